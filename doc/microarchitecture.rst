@@ -1,0 +1,252 @@
+Microarchitecture
+=================
+
+This document describes how the units of ``rbh_cache`` work together. The
+ports seen by the core, the home node and software are specified in the
+interface specification (``interface.rst``). Here you find the contracts
+between units: which cycle a signal belongs to, who owns a decision, and what
+happens when two units touch one line in the same cycle. The unit port lists
+in ``rtl/`` are authoritative for names and widths.
+
+Clock, reset and conventions
+----------------------------
+
+The block has one clock and one synchronous active-low reset (``rst_n``).
+Every control flop is reset. RAM contents are not reset and are never read
+before they are written, because the valid flops are.
+
+A signal marked *comb* in a port list is computed in the cycle it is used and
+must be derived from flops of the sender plus at most one compare stage, to
+keep each stage within the 2.60 ns budget. All state updates named ``*_upd_*``
+take effect at the end of the cycle in which they are asserted.
+
+Hart-indexed vectors carry hart ``h`` in bits ``[h]`` or ``[h*W +: W]``. The
+hart field of an access record is one bit wide in both tops.
+
+Access record
+-------------
+
+Loads and stores parked in an MSHR, woken from it, or presented to it travel
+as an ``RBH_ACC_W``-bit record with the fields defined in ``rbh_defs.vh``:
+store flag, hart, core tag, transactional flag, doubleword index within the
+line, byte enables and store data (zero for loads). The line address travels
+beside it.
+
+Pipelines and their cycles
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Load pipe
+     - Store pipe
+     - Snoop pipe
+   * - 0
+     - L0: accepted at the port, or injected from a wake-up or the replay
+       queue, and registered
+     - S0: accepted with a merge-buffer entry reserved, or injected from a
+       wake-up or the hold FIFO
+     - P0: accepted from the SNP channel
+   * - 1
+     - L1: tag copy A and one bank of all ways read; same-hart store check
+       (``ldchk``)
+     - S1: tag copy B read
+     - P1: tag copy C read; signature query issued (``ssq``)
+   * - 2
+     - L2: tag compare, state read, merge-buffer forwarding (``fwd``), R set,
+       MSHR presentation (``ldm``), hit broadcast (``l2_hit``)
+     - S2: tag compare, state read, perform (``st_upd``, merge-buffer entry),
+       MSHR presentation (``stm``)
+     - P2: check, conflict detection (``conf_det``), MSHR and wbuf lookups,
+       state change (``snp_upd``), hit broadcast (``p2_hit``)
+   * - 3
+     - L3: registered response
+     - S3: registered response
+     - P3: abort point of a conflicting hart, line read started
+   * - 4+
+     -
+     -
+     - response waits in its slot for RSP and DAT credits
+
+The request for a RAM port is made in the cycle before its data is needed
+(cycle 1) and is granted combinationally by ``rbh_arrays``. Read data appears
+on the unit's ``*_rdata`` bus in the next cycle.
+
+Same-cycle rules
+----------------
+
+These rules settle every case where two pipes touch one line in one cycle.
+
+- Snoop before store. A store in S2 whose hit way equals the snoop's P2 hit
+  (``p2_hit_*``) treats the line as invalid when ``p2_hit_inv`` is set and as
+  shared otherwise.
+- Load R bits seen by snoops. A snoop in P2 treats the R bit that the load in
+  L2 is setting (``l2_hit_*`` with ``l2_hit_tx``) as already set.
+- Load R bits seen by stores (two harts). A store in S2 treats a transactional
+  load of the other hart in L2 on the same set and way as a set R bit.
+- Eviction yields to hits. An allocation whose victim set and way equal the
+  L2 hit, the S2 hit (``s2_hit_*``, the store's ``st_upd``) or the P2 hit of
+  the same cycle is cancelled and retried, so no hit is performed on a line
+  that is leaving.
+- Commit and abort points. A snoop in P2 in the commit-point cycle of hart
+  ``h`` ignores that hart's R and W bits and signature. A snoop in P2 in the
+  abort-point cycle of hart ``h`` treats that hart's W lines as already
+  invalid and ignores its R bits and signature.
+
+``rbh_arrays`` applies same-line updates in this order, the later one winning:
+load R set, store dirty and W set, upgrade, fill, snoop, allocation, then the
+flash commit or abort clear.
+
+Transactions
+------------
+
+``rbh_txctl`` registers every abort detection (``*_det``) it receives, so the
+abort point is the cycle after detection. Detection sources are the snoop pipe
+(P2), the load pipe (uncacheable in L1 or later, other-hart W line in L2), the
+store pipe (uncacheable, other-hart R or W line in S2, other-hart signature
+hit on a store miss) and the MSHRs (capacity, at victim choice). The command
+channel, the interrupt and the TM enable are sampled in ``rbh_txctl`` itself.
+
+At the abort point (``abort_point[h]``) the following happens in the same
+cycle, and every unit removes its transactional requests of hart ``h``:
+
+- ``rbh_arrays`` clears valid on lines with W of hart ``h`` and clears the
+  hart's R and W bits.
+- ``rbh_sig`` of the hart clears.
+- The load pipe drops transactional loads of the hart in L0 to L3 and in the
+  replay queue. A woken load that is dropped still reports ``wkf_ok``.
+- The store pipe drops transactional stores of the hart in S0 to S3, in the
+  hold FIFO and in the merge buffer. It releases their wbuf reservations.
+- The MSHRs drop parked transactional requests of the hart that are not in
+  flight in a pipe. An entry left without requests still completes its
+  coherence transaction and installs its line without R or W bits.
+
+The commit point of hart ``h`` is decided at the end of the previous cycle from
+``commit_pending``, ``st_tx_busy``, ``mshr_tx_busy`` and the absence of any
+detection or registered abort request. ``st_tx_busy[h]`` is high while a
+transactional store of the hart is being accepted, is in S1 or S2 and does not
+perform in this cycle, or waits in the hold FIFO. ``mshr_tx_busy[h]`` is high
+while any MSHR holds a transactional request of the hart. In the commit point
+``rbh_arrays`` clears the hart's R and W bits and its signature clears.
+
+``commit_pending[h]`` is high from the cycle after an outermost TCOMMIT is
+accepted until the commit or abort point. A store of that hart in S1 with
+``commit_pending`` set raises ``st_tag_commit_prio``, and no allocation tag
+write takes copy B from it.
+
+``port_hold[h]`` drops the hart's load and store ready from the acceptance of
+an outermost TCOMMIT (or of any TCOMMIT in the aborted state) until the commit
+event or the abort acknowledgment.
+
+RAM ports and arbitration
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Priority, highest first
+   * - Tag copy A
+     - allocation tag write, victim tag read (``vt``), load
+   * - Tag copy B
+     - allocation tag write that has waited four cycles unless
+       ``st_tag_commit_prio``, store, allocation tag write
+   * - Tag copy C
+     - snoop, allocation tag write
+   * - Data bank ``b``
+     - snoop line read, refill beat, eviction or clean-copy line read, aged
+       merge-buffer operation, load, other merge-buffer operation
+
+A line read occupies all eight banks of one way for one cycle, and its 512
+bits appear on ``line_rdata`` in the next cycle. Only one line read is granted
+per cycle (snoop, then eviction, then clean copy). The unit whose read was
+granted captures ``line_rdata``: the snoop pipe into its response slot, and the
+wbuf for eviction and clean-copy reads on the capture strobe
+(``wbe_cap_*``, ``cc_cap_*``) that the MSHR or the store pipe asserts in that
+cycle.
+
+A line read is requested only when the store merge buffer holds no entry for
+that set and way that must be written first. The requester drives
+``*_drain_*`` with the line, the buffer raises the priority of those entries,
+and ``*_drain_busy`` stays high until they have written.
+
+Store merge buffer
+------------------
+
+Entries are reserved at S0 and filled at S2, so S2 never waits for one. An
+entry holds set, way, doubleword, byte mask, data, hart, a transactional flag
+and a hold flag. A transactional store never merges into an entry without the
+transactional flag, and a plain store never merges into a transactional one.
+Transactional entries of a hart become plain at its commit point and are
+discarded at its abort point. A clean-copy push drains only the entries of its
+line that are older than the push. Entries created after the push carry the
+hold flag until the clean-copy read is done. Entries for one doubleword write
+in creation order.
+
+Wbuf reservations
+-----------------
+
+A transactional store is accepted only if ``wb_rsv_ok`` is high, and the store
+pipe then raises ``wb_rsv_req`` for it. The store keeps the reservation until
+S2, where it either allocates its clean-copy entry (``cc_alloc_valid``, which
+consumes the reservation) or releases it (``wb_rsv_rel``). A store discarded
+by an abort releases its reservation. ``wbe_ready`` for victim entries is
+high only while unreserved free entries remain.
+
+Misses, wake-ups and MSHR slots
+-------------------------------
+
+A load in L2 presents itself to the MSHRs (``ldm_valid``) when it missed or
+when it is cacheable, not discarded, and not a woken request. The MSHRs answer
+combinationally with ``ldm_match`` (an entry holds the line) and ``ldm_park``
+(the load was taken into an entry, either a match with a free slot or a newly
+allocated entry for a miss). A load that is presented, hit, and not matched is
+answered by the pipe. A load that is matched or missed but not parked goes to
+the replay queue. Stores do the same at S2 through ``stm_*``, where
+``stm_shared`` marks a hit on a shared line (an Upgrade) with its way in
+``stm_way``. A store that is not parked goes to the hold FIFO. A load and a
+store that both miss on one line in one cycle share one new entry.
+
+A new entry is visible to the CAM from the cycle after allocation. Victim
+choice, eviction and tag writes are done by the entry later, one allocation
+per cycle for the whole MSHR file.
+
+Wake-ups are offered one per cycle per pipe, in slot order. The load pipe
+accepts every wake-up (``wkl_valid``) ahead of the replay queue and the port.
+The store pipe accepts one when ``wks_ready`` is high, which guarantees a
+merge-buffer entry. A woken request is in flight until its pipe reports
+``wkf_valid`` in cycle 3 with the MSHR id and slot. ``wkf_ok`` means it
+completed (responded, performed or was discarded). Otherwise it goes back to
+its slot and is woken again later. A woken request never enters the replay
+queue or the hold FIFO. When a woken request finds its line invalid, the MSHR
+sends CompAck if it has not yet been sent and then issues a new request for
+the line, keeping the remaining requests in order.
+
+Refill and fill
+---------------
+
+Refill beats from ``rbh_coh`` land in the refill buffer, whose size equals the
+DAT credits (``RFB_BEATS``). Each beat is written to its four banks of the
+reserved way when the bank port is granted, and ``rfd_release`` returns one
+credit per beat written. In the cycle in which the last beat is written, the
+entry queries every signature (``sfq``), and in the next cycle it drives
+``fill_upd`` with the granted state and ``fill_upd_rset`` set for each hart
+that is transactional and hits. Wake-ups start in the cycle after that.
+
+Signature
+---------
+
+A query presented in cycle ``t`` returns its hit in cycle ``t+1``. The hit
+includes an insert of the same line made in cycle ``t``, and is forced low when
+the signature clears in cycle ``t``. The hash matrices are reloaded from the
+seed registers in every cycle in which the hart has no transaction, so a new
+seed takes effect at the next outermost TBEGIN.
+
+Protocol errors
+---------------
+
+``rbh_coh`` flags DAT-in beats whose transaction ID expects no data and
+RSP-in messages whose ID expects no such response. ``rbh_snoop`` flags a snoop
+to a line whose MSHR has received data but not yet sent CompAck. Each flag is
+a one-cycle pulse to ``rbh_csr``, and the offending message is dropped.
