@@ -1,0 +1,32 @@
+# OpenROAD flow configuration, one file for both tops
+export TOP           ?= rbh_top_st
+export REPO_ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export DESIGN_NAME    = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
+export PLATFORM       = asap7
+
+export VERILOG_FILES  = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/$(TOP).f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
+export VERILOG_DEFINES = -DRBH_SYNTH_MACROS
+export SDC_FILE       = $(REPO_ROOT)/syn/constraints.sdc
+
+# Front end and synthesis options
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS     = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners and SRAM macros
+export CORNER         = WC
+export CORNERS        = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY  = 0.55
