@@ -12,7 +12,7 @@ SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
               --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab unit top model synth pnr clean
+.PHONY: all lint test elab unit top model synth pnr clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -27,24 +27,20 @@ lint:
 	@echo "lint: clean"
 
 # Run unit testbenches, then top-level suites
+UNIT_RUNS  := $(addprefix unit-,$(UNITS))
+SUITES     := tb-st tb-smt2 dir-st dir-smt2
+
 test: unit top
 
-unit:
-	@mkdir -p $(BUILD)/unit
-	@fail=0; for unit in $(UNITS); do \
-	  echo "unit: build $$unit"; \
-	  $(VERILATOR) $(SIMFLAGS) -f dv/unit/$$unit/tb.f --top-module tb_$$unit \
-	    -Mdir $(BUILD)/unit/$$unit > $(BUILD)/unit/$$unit.build.log 2>&1 \
-	    || { echo "unit: $$unit build FAILED"; tail -20 $(BUILD)/unit/$$unit.build.log; fail=1; continue; }; \
-	  echo "unit: run $$unit"; \
-	  $(BUILD)/unit/$$unit/Vtb_$$unit +verilator+rand+reset+2 > $(BUILD)/unit/$$unit.log 2>&1; \
-	  status=$$?; tail -1 $(BUILD)/unit/$$unit.log; \
-	  [ $$status -eq 0 ] || { echo "unit: $$unit FAILED"; fail=1; }; \
-	done; exit $$fail
+unit: $(UNIT_RUNS)
 
-top:
-	@sh dv/run_suite.sh $(BUILD)/top st dv/tests/tests_st.lst
-	@sh dv/run_suite.sh $(BUILD)/top smt2 dv/tests/tests_smt2.lst
+unit-%:
+	@JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
+
+top: $(SUITES)
+
+tb-st tb-smt2 dir-st dir-smt2:
+	@JOBS=$(JOBS) sh dv/run_suite.sh $(BUILD)/top $(subst -, ,$@)
 
 # Elaborate every top in Yosys and check for latches, loops and bad nets
 elab:

@@ -192,9 +192,12 @@ module rbh_cache #(
     // line state reads
     wire [SET_W-1:0]                    ld_st_set;
     wire [WAYS-1:0]                     ld_st_valid;
+    // The load pipe reads only valid and W of its set.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [WAYS-1:0]                     ld_st_unique;
     wire [WAYS-1:0]                     ld_st_dirty;
     wire [NUM_HARTS*WAYS-1:0]           ld_st_r;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [NUM_HARTS*WAYS-1:0]           ld_st_w;
     wire [SET_W-1:0]                    st_st_set;
     wire [WAYS-1:0]                     st_st_valid;
@@ -244,6 +247,7 @@ module rbh_cache #(
     // victim choice
     wire [WAYS-1:0]                     vic_excl;
     wire [WAYS-1:0]                     cc_lock_mask;
+    wire [WAYS-1:0]                     snp_lock_mask;
     wire                                vic_found;
     wire [WAY_W-1:0]                    vic_way;
     wire [`RBH_VK_W-1:0]                vic_kind;
@@ -266,7 +270,10 @@ module rbh_cache #(
     wire                                l2_hit_valid;
     wire [SET_W-1:0]                    l2_hit_set;
     wire [WAY_W-1:0]                    l2_hit_way;
+    // The L2 hit is matched by set and way, its line address serves assertions.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [`RBH_LINE_W-1:0]              l2_hit_line;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire                                l2_hit_tx;
     wire [`RBH_HART_W-1:0]              l2_hit_hart;
 
@@ -787,7 +794,7 @@ module rbh_cache #(
         .p2_hit_way        (p2_hit_way),
         .vic_set           (vic_set),
         .vic_excl          (vic_excl),
-        .cc_lock_mask      (cc_lock_mask),
+        .cc_lock_mask      (cc_lock_mask | snp_lock_mask),
         .vt_req            (vt_req),
         .vt_set            (vt_set),
         .vt_gnt            (vt_gnt),
@@ -1022,6 +1029,8 @@ module rbh_cache #(
         .abort_point    (abort_point),
         .conf_det       (conf_det),
         .conf_line      (conf_line),
+        .vic_set        (vic_set),
+        .snp_lock_mask  (snp_lock_mask),
         .proto_err      (snp_proto_err)
     );
 

@@ -5,6 +5,7 @@ set top $::env(TOP)
 yosys read_slang -Irtl/include -f rtl/$top.f --top $top
 yosys hierarchy -check -top $top
 yosys proc
+yosys flatten
 yosys opt_clean
 
 # Reject latches, loops, undriven and multiply driven nets

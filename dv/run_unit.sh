@@ -1,0 +1,38 @@
+#!/bin/sh
+# Unit testbench runner
+# usage: run_unit.sh <build dir> <unit>
+build=$1
+unit=$2
+obj=$build/$unit
+mkdir -p "$obj"
+
+# Build the unit testbench with its checkers
+echo "unit: build $unit"
+if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+    --x-initial unique --x-assign unique -j "${JOBS:-2}" \
+    -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
+    -Mdir "$obj" > "$obj/build.log" 2>&1; then
+  tail -20 "$obj/build.log"
+  echo "unit: $unit build FAILED"
+  exit 1
+fi
+
+# Run it and read its closing line
+"$obj/Vtb_$unit" +verilator+rand+reset+2 > "$obj/run.log" 2>&1
+status=$?
+summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$obj/run.log" | tail -1)
+[ -n "$summary" ] || status=1
+grep '^MEASURE ' "$obj/run.log" | sed "s/^/unit: $unit /"
+if grep -q "^unit $unit " dv/known_failures.lst 2>/dev/null; then
+  if [ $status -eq 0 ]; then
+    echo "unit: $unit XPASS (listed as known failure) $summary"
+  else
+    echo "unit: $unit XFAIL (known failure) $summary"
+  fi
+elif [ $status -eq 0 ]; then
+  echo "unit: $unit PASS $summary"
+else
+  tail -5 "$obj/run.log"
+  echo "unit: $unit FAIL $summary"
+  exit 1
+fi
