@@ -9,134 +9,536 @@ module rbh_arrays #(
     parameter WAY_W     = $clog2(WAYS),
     parameter TAG_W     = `RBH_LINE_W - SET_W
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // tag copy A, load lookup (grant comb, data next cycle)
-    input  wire                              ld_tag_req,
-    input  wire [SET_W-1:0]                  ld_tag_set,
-    output wire                              ld_tag_gnt,
-    output wire [WAYS*TAG_W-1:0]             ld_tag_rdata,
+    input  wire                  ld_tag_req,
+    input  wire [     SET_W-1:0] ld_tag_set,
+    output wire                  ld_tag_gnt,
+    output wire [WAYS*TAG_W-1:0] ld_tag_rdata,
 
     // tag copy A, victim tag read for allocation (data on ld_tag_rdata)
-    input  wire                              vt_req,
-    input  wire [SET_W-1:0]                  vt_set,
-    output wire                              vt_gnt,
+    input  wire             vt_req,
+    input  wire [SET_W-1:0] vt_set,
+    output wire             vt_gnt,
 
     // tag copy B, store lookup
-    input  wire                              st_tag_req,
-    input  wire                              st_tag_commit_prio,
-    input  wire [SET_W-1:0]                  st_tag_set,
-    output wire                              st_tag_gnt,
-    output wire [WAYS*TAG_W-1:0]             st_tag_rdata,
+    input  wire                  st_tag_req,
+    input  wire                  st_tag_commit_prio,
+    input  wire [     SET_W-1:0] st_tag_set,
+    output wire                  st_tag_gnt,
+    output wire [WAYS*TAG_W-1:0] st_tag_rdata,
 
     // tag copy C, snoop lookup (always granted)
-    input  wire                              snp_tag_req,
-    input  wire [SET_W-1:0]                  snp_tag_set,
-    output wire [WAYS*TAG_W-1:0]             snp_tag_rdata,
+    input  wire                  snp_tag_req,
+    input  wire [     SET_W-1:0] snp_tag_set,
+    output wire [WAYS*TAG_W-1:0] snp_tag_rdata,
 
     // allocation tag write, one request bit per copy A, B, C
-    input  wire [2:0]                        tw_req,
-    input  wire [SET_W-1:0]                  tw_set,
-    input  wire [WAY_W-1:0]                  tw_way,
-    input  wire [TAG_W-1:0]                  tw_tag,
-    output wire [2:0]                        tw_gnt,
+    input  wire [      2:0] tw_req,
+    input  wire [SET_W-1:0] tw_set,
+    input  wire [WAY_W-1:0] tw_way,
+    input  wire [TAG_W-1:0] tw_tag,
+    output wire [      2:0] tw_gnt,
 
     // load bank read, all ways of one bank
-    input  wire                              ld_bank_req,
-    input  wire [SET_W-1:0]                  ld_bank_set,
-    input  wire [`RBH_DW_IDX_W-1:0]          ld_bank_idx,
-    output wire                              ld_bank_gnt,
-    output wire [WAYS*`RBH_DATA_W-1:0]       ld_bank_rdata,
+    input  wire                        ld_bank_req,
+    input  wire [           SET_W-1:0] ld_bank_set,
+    input  wire [   `RBH_DW_IDX_W-1:0] ld_bank_idx,
+    output wire                        ld_bank_gnt,
+    output wire [WAYS*`RBH_DATA_W-1:0] ld_bank_rdata,
 
     // store merge buffer, one operation per bank
-    input  wire [`RBH_BANKS-1:0]             smb_req,
-    input  wire [`RBH_BANKS-1:0]             smb_aged,
-    input  wire [`RBH_BANKS-1:0]             smb_we,
-    input  wire [`RBH_BANKS*SET_W-1:0]       smb_set,
-    input  wire [`RBH_BANKS*WAY_W-1:0]       smb_way,
+    input  wire [            `RBH_BANKS-1:0] smb_req,
+    input  wire [            `RBH_BANKS-1:0] smb_aged,
+    input  wire [            `RBH_BANKS-1:0] smb_we,
+    input  wire [      `RBH_BANKS*SET_W-1:0] smb_set,
+    input  wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
     input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
-    output wire [`RBH_BANKS-1:0]             smb_gnt,
+    output wire [            `RBH_BANKS-1:0] smb_gnt,
     output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
 
     // whole-line reads: snoop, eviction, clean copy
-    input  wire                              snp_lr_req,
-    input  wire [SET_W-1:0]                  snp_lr_set,
-    input  wire [WAY_W-1:0]                  snp_lr_way,
-    output wire                              snp_lr_gnt,
-    input  wire                              ev_lr_req,
-    input  wire [SET_W-1:0]                  ev_lr_set,
-    input  wire [WAY_W-1:0]                  ev_lr_way,
-    output wire                              ev_lr_gnt,
-    input  wire                              cc_lr_req,
-    input  wire [SET_W-1:0]                  cc_lr_set,
-    input  wire [WAY_W-1:0]                  cc_lr_way,
-    output wire                              cc_lr_gnt,
-    output wire [`RBH_LINE_BITS-1:0]         line_rdata,
+    input  wire                      snp_lr_req,
+    input  wire [         SET_W-1:0] snp_lr_set,
+    input  wire [         WAY_W-1:0] snp_lr_way,
+    output wire                      snp_lr_gnt,
+    input  wire                      ev_lr_req,
+    input  wire [         SET_W-1:0] ev_lr_set,
+    input  wire [         WAY_W-1:0] ev_lr_way,
+    output wire                      ev_lr_gnt,
+    input  wire                      cc_lr_req,
+    input  wire [         SET_W-1:0] cc_lr_set,
+    input  wire [         WAY_W-1:0] cc_lr_way,
+    output wire                      cc_lr_gnt,
+    output wire [`RBH_LINE_BITS-1:0] line_rdata,
 
     // refill beat write
-    input  wire                              rf_req,
-    input  wire                              rf_beat,
-    input  wire [SET_W-1:0]                  rf_set,
-    input  wire [WAY_W-1:0]                  rf_way,
-    input  wire [`RBH_BEAT_W-1:0]            rf_wdata,
-    output wire                              rf_gnt,
+    input  wire                   rf_req,
+    input  wire                   rf_beat,
+    input  wire [      SET_W-1:0] rf_set,
+    input  wire [      WAY_W-1:0] rf_way,
+    input  wire [`RBH_BEAT_W-1:0] rf_wdata,
+    output wire                   rf_gnt,
 
     // line state read ports (comb)
-    input  wire [SET_W-1:0]                  ld_st_set,
-    output wire [WAYS-1:0]                   ld_st_valid,
-    output wire [WAYS-1:0]                   ld_st_unique,
-    output wire [WAYS-1:0]                   ld_st_dirty,
-    output wire [NUM_HARTS*WAYS-1:0]         ld_st_r,
-    output wire [NUM_HARTS*WAYS-1:0]         ld_st_w,
-    input  wire [SET_W-1:0]                  st_st_set,
-    output wire [WAYS-1:0]                   st_st_valid,
-    output wire [WAYS-1:0]                   st_st_unique,
-    output wire [WAYS-1:0]                   st_st_dirty,
-    output wire [NUM_HARTS*WAYS-1:0]         st_st_r,
-    output wire [NUM_HARTS*WAYS-1:0]         st_st_w,
-    input  wire [SET_W-1:0]                  snp_st_set,
-    output wire [WAYS-1:0]                   snp_st_valid,
-    output wire [WAYS-1:0]                   snp_st_unique,
-    output wire [WAYS-1:0]                   snp_st_dirty,
-    output wire [NUM_HARTS*WAYS-1:0]         snp_st_r,
-    output wire [NUM_HARTS*WAYS-1:0]         snp_st_w,
-    input  wire [SET_W-1:0]                  vic_st_set,
-    output wire [WAYS-1:0]                   vic_st_valid,
-    output wire [WAYS-1:0]                   vic_st_unique,
-    output wire [WAYS-1:0]                   vic_st_dirty,
-    output wire [NUM_HARTS*WAYS-1:0]         vic_st_r,
-    output wire [NUM_HARTS*WAYS-1:0]         vic_st_w,
-    output wire [WAYS-2:0]                   vic_st_plru,
+    input  wire [         SET_W-1:0] ld_st_set,
+    output wire [          WAYS-1:0] ld_st_valid,
+    output wire [          WAYS-1:0] ld_st_unique,
+    output wire [          WAYS-1:0] ld_st_dirty,
+    output wire [NUM_HARTS*WAYS-1:0] ld_st_r,
+    output wire [NUM_HARTS*WAYS-1:0] ld_st_w,
+    input  wire [         SET_W-1:0] st_st_set,
+    output wire [          WAYS-1:0] st_st_valid,
+    output wire [          WAYS-1:0] st_st_unique,
+    output wire [          WAYS-1:0] st_st_dirty,
+    output wire [NUM_HARTS*WAYS-1:0] st_st_r,
+    output wire [NUM_HARTS*WAYS-1:0] st_st_w,
+    input  wire [         SET_W-1:0] snp_st_set,
+    output wire [          WAYS-1:0] snp_st_valid,
+    output wire [          WAYS-1:0] snp_st_unique,
+    output wire [          WAYS-1:0] snp_st_dirty,
+    output wire [NUM_HARTS*WAYS-1:0] snp_st_r,
+    output wire [NUM_HARTS*WAYS-1:0] snp_st_w,
+    input  wire [         SET_W-1:0] vic_st_set,
+    output wire [          WAYS-1:0] vic_st_valid,
+    output wire [          WAYS-1:0] vic_st_unique,
+    output wire [          WAYS-1:0] vic_st_dirty,
+    output wire [NUM_HARTS*WAYS-1:0] vic_st_r,
+    output wire [NUM_HARTS*WAYS-1:0] vic_st_w,
+    output wire [          WAYS-2:0] vic_st_plru,
 
     // line state updates (end of cycle)
-    input  wire                              ld_upd_valid,
-    input  wire [SET_W-1:0]                  ld_upd_set,
-    input  wire [WAY_W-1:0]                  ld_upd_way,
-    input  wire [NUM_HARTS-1:0]              ld_upd_rset,
-    input  wire                              st_upd_valid,
-    input  wire [SET_W-1:0]                  st_upd_set,
-    input  wire [WAY_W-1:0]                  st_upd_way,
-    input  wire [NUM_HARTS-1:0]              st_upd_wset,
-    input  wire                              snp_upd_valid,
-    input  wire                              snp_upd_inv,
-    input  wire [SET_W-1:0]                  snp_upd_set,
-    input  wire [WAY_W-1:0]                  snp_upd_way,
-    input  wire                              fill_upd_valid,
-    input  wire                              fill_upd_unique,
-    input  wire [SET_W-1:0]                  fill_upd_set,
-    input  wire [WAY_W-1:0]                  fill_upd_way,
-    input  wire [NUM_HARTS-1:0]              fill_upd_rset,
-    input  wire                              upg_upd_valid,
-    input  wire [SET_W-1:0]                  upg_upd_set,
-    input  wire [WAY_W-1:0]                  upg_upd_way,
-    input  wire                              alloc_upd_valid,
-    input  wire [SET_W-1:0]                  alloc_upd_set,
-    input  wire [WAY_W-1:0]                  alloc_upd_way,
+    input wire                 ld_upd_valid,
+    input wire [    SET_W-1:0] ld_upd_set,
+    input wire [    WAY_W-1:0] ld_upd_way,
+    input wire [NUM_HARTS-1:0] ld_upd_rset,
+    input wire                 st_upd_valid,
+    input wire [    SET_W-1:0] st_upd_set,
+    input wire [    WAY_W-1:0] st_upd_way,
+    input wire [NUM_HARTS-1:0] st_upd_wset,
+    input wire                 snp_upd_valid,
+    input wire                 snp_upd_inv,
+    input wire [    SET_W-1:0] snp_upd_set,
+    input wire [    WAY_W-1:0] snp_upd_way,
+    input wire                 fill_upd_valid,
+    input wire                 fill_upd_unique,
+    input wire [    SET_W-1:0] fill_upd_set,
+    input wire [    WAY_W-1:0] fill_upd_way,
+    input wire [NUM_HARTS-1:0] fill_upd_rset,
+    input wire                 upg_upd_valid,
+    input wire [    SET_W-1:0] upg_upd_set,
+    input wire [    WAY_W-1:0] upg_upd_way,
+    input wire                 alloc_upd_valid,
+    input wire [    SET_W-1:0] alloc_upd_set,
+    input wire [    WAY_W-1:0] alloc_upd_way,
 
     // flash clears
-    input  wire [NUM_HARTS-1:0]              commit_point,
-    input  wire [NUM_HARTS-1:0]              abort_point
+    input wire [NUM_HARTS-1:0] commit_point,
+    input wire [NUM_HARTS-1:0] abort_point
 );
+
+  localparam BANKS = `RBH_BANKS;
+  localparam BANK_W = `RBH_DW_IDX_W;
+  localparam DATA_W = `RBH_DATA_W;
+  localparam BEAT_BANKS = `RBH_BEAT_W / `RBH_DATA_W;
+  localparam COPIES = 3;
+  localparam COPY_A = 0;
+  localparam COPY_B = 1;
+  localparam COPY_C = 2;
+  localparam PLRU_W = WAYS - 1;
+  localparam LEVELS = WAY_W;
+  localparam LINES = SETS * WAYS;
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] TW_AGE_LIMIT = 3'd4;
+  localparam [WAYS-1:0] WAY_ONE = 1;
+  localparam [BANKS-1:0] BANK_ONE = 1;
+  localparam [LINES-1:0] LINE_ONE = 1;
+  localparam [BANKS-1:0] BEAT0_BANKS = {BANKS{1'b1}} >> (BANKS - BEAT_BANKS);
+  localparam [BANKS-1:0] BEAT1_BANKS = BEAT0_BANKS << BEAT_BANKS;
+
+  // Tree PLRU, nodes numbered as a heap: node n has children 2n+1 (lower
+  // ways) and 2n+2 (upper ways). A node bit of 0 points the victim to the
+  // lower half and 1 to the upper half, and a touch points every node on
+  // the way's path away from it. rbh_victim walks the same tree.
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] bits;
+    input [WAY_W-1:0] way;
+    integer level;
+    integer node;
+    begin
+      plru_touch = bits;
+      node = 0;
+      for (level = 0; level < LEVELS; level = level + 1) begin
+        plru_touch[node] = ~way[LEVELS-1-level];
+        node = 2 * node + 1 + way[LEVELS-1-level];
+      end
+    end
+  endfunction
+
+  // Grant tag copy A
+  assign tw_gnt[COPY_A] = tw_req[COPY_A];
+  assign vt_gnt = vt_req & ~tw_req[COPY_A];
+  assign ld_tag_gnt = ld_tag_req & ~tw_req[COPY_A] & ~vt_req;
+
+  // Grant tag copy B
+  reg  [AGE_W-1:0] tw_b_age_reg;
+  wire             tw_b_overdue;
+
+  assign tw_b_overdue = (tw_b_age_reg == TW_AGE_LIMIT) & ~st_tag_commit_prio;
+  assign st_tag_gnt = st_tag_req & ~(tw_req[COPY_B] & tw_b_overdue);
+  assign tw_gnt[COPY_B] = tw_req[COPY_B] & (~st_tag_req | tw_b_overdue);
+
+  // Age the waiting copy-B write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tw_b_age_reg <= {AGE_W{1'b0}};
+    end else if (!tw_req[COPY_B] || tw_gnt[COPY_B]) begin
+      tw_b_age_reg <= {AGE_W{1'b0}};
+    end else if (tw_b_age_reg != TW_AGE_LIMIT) begin
+      tw_b_age_reg <= tw_b_age_reg + 1'b1;
+    end
+  end
+
+  // Grant tag copy C
+  assign tw_gnt[COPY_C] = tw_req[COPY_C] & ~snp_tag_req;
+
+  // Select tag RAM reads
+  wire [           COPIES-1:0] tag_read;
+  wire [     COPIES*SET_W-1:0] tag_read_set;
+  wire [             WAYS-1:0] tw_way_dec;
+  wire [COPIES*WAYS*TAG_W-1:0] tag_rdata;
+
+  assign tag_read[COPY_A] = vt_gnt | ld_tag_gnt;
+  assign tag_read[COPY_B] = st_tag_gnt;
+  assign tag_read[COPY_C] = snp_tag_req;
+  assign tag_read_set[COPY_A*SET_W+:SET_W] = vt_req ? vt_set : ld_tag_set;
+  assign tag_read_set[COPY_B*SET_W+:SET_W] = st_tag_set;
+  assign tag_read_set[COPY_C*SET_W+:SET_W] = snp_tag_set;
+  assign tw_way_dec = WAY_ONE << tw_way;
+
+  // Build tag RAMs per copy and way
+  genvar copy;
+  genvar way;
+  genvar bank;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      wire [SET_W-1:0] tag_addr;
+
+      assign tag_addr = tw_gnt[copy] ? tw_set : tag_read_set[copy*SET_W+:SET_W];
+
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        wire tag_write;
+
+        assign tag_write = tw_gnt[copy] & tw_way_dec[way];
+
+        rbh_ram_sp #(
+            .DEPTH(SETS),
+            .WIDTH(TAG_W)
+        ) u_tag_ram (
+            .clk  (clk),
+            .ce   (tag_read[copy] | tag_write),
+            .we   (tag_write),
+            .addr (tag_addr),
+            .wdata(tw_tag),
+            .rdata(tag_rdata[(copy*WAYS+way)*TAG_W+:TAG_W])
+        );
+      end
+    end
+  endgenerate
+
+  assign ld_tag_rdata  = tag_rdata[COPY_A*WAYS*TAG_W+:WAYS*TAG_W];
+  assign st_tag_rdata  = tag_rdata[COPY_B*WAYS*TAG_W+:WAYS*TAG_W];
+  assign snp_tag_rdata = tag_rdata[COPY_C*WAYS*TAG_W+:WAYS*TAG_W];
+
+  // Pick one line read
+  wire             lr_gnt;
+  wire [SET_W-1:0] lr_set;
+  wire [WAY_W-1:0] lr_way;
+  wire [ WAYS-1:0] lr_way_dec;
+
+  assign snp_lr_gnt = snp_lr_req;
+  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_req;
+  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_req & ~ev_lr_req;
+  assign lr_gnt = snp_lr_gnt | ev_lr_gnt | cc_lr_gnt;
+  assign lr_set = snp_lr_req ? snp_lr_set : (ev_lr_req ? ev_lr_set : cc_lr_set);
+  assign lr_way = snp_lr_req ? snp_lr_way : (ev_lr_req ? ev_lr_way : cc_lr_way);
+  assign lr_way_dec = WAY_ONE << lr_way;
+
+  // Grant the refill beat
+  wire [BANKS-1:0] rf_banks;
+  wire [ WAYS-1:0] rf_way_dec;
+
+  assign rf_gnt = rf_req & ~snp_lr_req;
+  assign rf_banks = rf_gnt ? (rf_beat ? BEAT1_BANKS : BEAT0_BANKS) : {BANKS{1'b0}};
+  assign rf_way_dec = WAY_ONE << rf_way;
+
+  // Grant the load and merge-buffer operations per bank
+  wire [BANKS-1:0] upper_busy;
+  wire [BANKS-1:0] ld_bank_dec;
+  wire [BANKS-1:0] ld_banks;
+
+  assign upper_busy = {BANKS{lr_gnt}} | rf_banks;
+  assign ld_bank_dec = BANK_ONE << ld_bank_idx;
+  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_req & smb_aged)));
+  assign ld_banks = ld_bank_gnt ? ld_bank_dec : {BANKS{1'b0}};
+  assign smb_gnt = smb_req & ~upper_busy & (smb_aged | ~({BANKS{ld_bank_req}} & ld_bank_dec));
+
+  // Build data RAMs per bank and way
+  wire [BANKS*WAYS*DATA_W-1:0] data_rdata;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [ SET_W-1:0] bank_addr;
+      wire [DATA_W-1:0] bank_wdata;
+      wire [  WAYS-1:0] smb_way_dec;
+      wire [  WAYS-1:0] bank_read;
+      wire [  WAYS-1:0] bank_write;
+
+      assign bank_addr = lr_gnt ? lr_set :
+                         rf_banks[bank] ? rf_set :
+                         smb_gnt[bank] ? smb_set[bank*SET_W+:SET_W] : ld_bank_set;
+      assign bank_wdata = rf_banks[bank] ? rf_wdata[(bank%BEAT_BANKS)*DATA_W+:DATA_W] :
+                                           smb_wdata[bank*DATA_W+:DATA_W];
+      assign smb_way_dec = WAY_ONE << smb_way[bank*WAY_W+:WAY_W];
+      assign bank_read = ({WAYS{lr_gnt}} & lr_way_dec) |
+                         ({WAYS{smb_gnt[bank] & ~smb_we[bank]}} & smb_way_dec) |
+                         {WAYS{ld_banks[bank]}};
+      assign bank_write = ({WAYS{rf_banks[bank]}} & rf_way_dec) |
+                          ({WAYS{smb_gnt[bank] & smb_we[bank]}} & smb_way_dec);
+
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        rbh_ram_sp #(
+            .DEPTH(SETS),
+            .WIDTH(DATA_W)
+        ) u_data_ram (
+            .clk  (clk),
+            .ce   (bank_read[way] | bank_write[way]),
+            .we   (bank_write[way]),
+            .addr (bank_addr),
+            .wdata(bank_wdata),
+            .rdata(data_rdata[(bank*WAYS+way)*DATA_W+:DATA_W])
+        );
+      end
+    end
+  endgenerate
+
+  // Remember where read data will come from
+  reg [BANK_W-1:0] ld_bank_idx_reg;
+  reg [BANKS*WAY_W-1:0] smb_way_reg;
+  reg [WAY_W-1:0] lr_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_bank_idx_reg <= {BANK_W{1'b0}};
+      smb_way_reg <= {(BANKS * WAY_W) {1'b0}};
+      lr_way_reg <= {WAY_W{1'b0}};
+    end else begin
+      ld_bank_idx_reg <= ld_bank_idx;
+      smb_way_reg <= smb_way;
+      lr_way_reg <= lr_way;
+    end
+  end
+
+  // Steer read data
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_ld_out
+      assign ld_bank_rdata[way*DATA_W+:DATA_W] =
+          data_rdata[(ld_bank_idx_reg*WAYS+way)*DATA_W+:DATA_W];
+    end
+
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_out
+      wire [WAYS*DATA_W-1:0] bank_rdata;
+
+      assign bank_rdata = data_rdata[bank*WAYS*DATA_W+:WAYS*DATA_W];
+      assign smb_rdata[bank*DATA_W+:DATA_W] =
+          bank_rdata[smb_way_reg[bank*WAY_W+:WAY_W]*DATA_W+:DATA_W];
+      assign line_rdata[bank*DATA_W+:DATA_W] = bank_rdata[lr_way_reg*DATA_W+:DATA_W];
+    end
+  endgenerate
+
+  // Decode the updated lines
+  wire [LINES-1:0] ld_line;
+  wire [LINES-1:0] st_line;
+  wire [LINES-1:0] snp_line;
+  wire [LINES-1:0] fill_line;
+  wire [LINES-1:0] upg_line;
+  wire [LINES-1:0] alloc_line;
+
+  assign ld_line = ld_upd_valid ? (LINE_ONE << {ld_upd_set, ld_upd_way}) : {LINES{1'b0}};
+  assign st_line = st_upd_valid ? (LINE_ONE << {st_upd_set, st_upd_way}) : {LINES{1'b0}};
+  assign snp_line = snp_upd_valid ? (LINE_ONE << {snp_upd_set, snp_upd_way}) : {LINES{1'b0}};
+  assign fill_line = fill_upd_valid ? (LINE_ONE << {fill_upd_set, fill_upd_way}) : {LINES{1'b0}};
+  assign upg_line = upg_upd_valid ? (LINE_ONE << {upg_upd_set, upg_upd_way}) : {LINES{1'b0}};
+  assign alloc_line = alloc_upd_valid ? (LINE_ONE << {alloc_upd_set, alloc_upd_way}) :
+                                        {LINES{1'b0}};
+
+  // Line state flops, R and W kept hart by hart
+  reg     [          LINES-1:0] valid_reg;
+  reg     [          LINES-1:0] unique_reg;
+  reg     [          LINES-1:0] dirty_reg;
+  reg     [NUM_HARTS*LINES-1:0] rbits_reg;
+  reg     [NUM_HARTS*LINES-1:0] wbits_reg;
+  reg     [          LINES-1:0] valid_next;
+  reg     [          LINES-1:0] unique_next;
+  reg     [          LINES-1:0] dirty_next;
+  reg     [NUM_HARTS*LINES-1:0] rbits_next;
+  reg     [NUM_HARTS*LINES-1:0] wbits_next;
+  reg     [          LINES-1:0] dropped;
+  integer                       hart;
+
+  // Apply same-line updates, the later one winning
+  always @* begin
+    valid_next  = valid_reg;
+    unique_next = unique_reg;
+    dirty_next  = dirty_reg;
+    rbits_next  = rbits_reg;
+    wbits_next  = wbits_reg;
+
+    // Set load R bits
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      if (ld_upd_rset[hart]) begin
+        rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] | ld_line;
+      end
+    end
+
+    // Set store dirty and W bits
+    dirty_next = dirty_next | st_line;
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      if (st_upd_wset[hart]) begin
+        wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] | st_line;
+      end
+    end
+
+    // Mark upgraded lines unique
+    unique_next = unique_next | upg_line;
+
+    // Install the fill
+    valid_next  = valid_next | fill_line;
+    unique_next = fill_upd_unique ? (unique_next | fill_line) : (unique_next & ~fill_line);
+    dirty_next  = dirty_next & ~fill_line;
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] & ~fill_line;
+      if (fill_upd_rset[hart]) begin
+        rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] | fill_line;
+      end
+      wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] & ~fill_line;
+    end
+
+    // Invalidate or downgrade for a snoop
+    if (snp_upd_inv) begin
+      valid_next = valid_next & ~snp_line;
+    end
+    unique_next = unique_next & ~snp_line;
+    dirty_next  = dirty_next & ~snp_line;
+
+    // Clear the allocated victim
+    valid_next  = valid_next & ~alloc_line;
+    unique_next = unique_next & ~alloc_line;
+    dirty_next  = dirty_next & ~alloc_line;
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] & ~alloc_line;
+      wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] & ~alloc_line;
+    end
+
+    // Flash-clear on abort and commit
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
+      dropped = abort_point[hart] ? wbits_next[hart*LINES+:LINES] : {LINES{1'b0}};
+      valid_next = valid_next & ~dropped;
+      unique_next = unique_next & ~dropped;
+      dirty_next = dirty_next & ~dropped;
+      if (abort_point[hart] || commit_point[hart]) begin
+        rbits_next[hart*LINES+:LINES] = {LINES{1'b0}};
+        wbits_next[hart*LINES+:LINES] = {LINES{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg  <= {LINES{1'b0}};
+      unique_reg <= {LINES{1'b0}};
+      dirty_reg  <= {LINES{1'b0}};
+      rbits_reg  <= {(NUM_HARTS * LINES) {1'b0}};
+      wbits_reg  <= {(NUM_HARTS * LINES) {1'b0}};
+    end else begin
+      valid_reg  <= valid_next;
+      unique_reg <= unique_next;
+      dirty_reg  <= dirty_next;
+      rbits_reg  <= rbits_next;
+      wbits_reg  <= wbits_next;
+    end
+  end
+
+  // Keep PLRU per set
+  wire [SETS*PLRU_W-1:0] set_plru;
+
+  genvar set;
+  generate
+    for (set = 0; set < SETS; set = set + 1) begin : g_set
+      reg [PLRU_W-1:0] plru_reg;
+      reg [PLRU_W-1:0] plru_next;
+
+      // Touch for load, store and fill in turn
+      always @* begin
+        plru_next = plru_reg;
+        if (|ld_line[set*WAYS+:WAYS]) begin
+          plru_next = plru_touch(plru_next, ld_upd_way);
+        end
+        if (|st_line[set*WAYS+:WAYS]) begin
+          plru_next = plru_touch(plru_next, st_upd_way);
+        end
+        if (|fill_line[set*WAYS+:WAYS]) begin
+          plru_next = plru_touch(plru_next, fill_upd_way);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          plru_reg <= {PLRU_W{1'b0}};
+        end else begin
+          plru_reg <= plru_next;
+        end
+      end
+
+      assign set_plru[set*PLRU_W+:PLRU_W] = plru_reg;
+    end
+  endgenerate
+
+  // Read line state by set
+  assign ld_st_valid   = valid_reg[ld_st_set*WAYS+:WAYS];
+  assign ld_st_unique  = unique_reg[ld_st_set*WAYS+:WAYS];
+  assign ld_st_dirty   = dirty_reg[ld_st_set*WAYS+:WAYS];
+  assign st_st_valid   = valid_reg[st_st_set*WAYS+:WAYS];
+  assign st_st_unique  = unique_reg[st_st_set*WAYS+:WAYS];
+  assign st_st_dirty   = dirty_reg[st_st_set*WAYS+:WAYS];
+  assign snp_st_valid  = valid_reg[snp_st_set*WAYS+:WAYS];
+  assign snp_st_unique = unique_reg[snp_st_set*WAYS+:WAYS];
+  assign snp_st_dirty  = dirty_reg[snp_st_set*WAYS+:WAYS];
+  assign vic_st_valid  = valid_reg[vic_st_set*WAYS+:WAYS];
+  assign vic_st_unique = unique_reg[vic_st_set*WAYS+:WAYS];
+  assign vic_st_dirty  = dirty_reg[vic_st_set*WAYS+:WAYS];
+  assign vic_st_plru   = set_plru[vic_st_set*PLRU_W+:PLRU_W];
+
+  genvar hart_id;
+  generate
+    for (hart_id = 0; hart_id < NUM_HARTS; hart_id = hart_id + 1) begin : g_hart
+      wire [LINES-1:0] hart_rbits;
+      wire [LINES-1:0] hart_wbits;
+
+      assign hart_rbits = rbits_reg[hart_id*LINES+:LINES];
+      assign hart_wbits = wbits_reg[hart_id*LINES+:LINES];
+      assign ld_st_r[hart_id*WAYS+:WAYS] = hart_rbits[ld_st_set*WAYS+:WAYS];
+      assign ld_st_w[hart_id*WAYS+:WAYS] = hart_wbits[ld_st_set*WAYS+:WAYS];
+      assign st_st_r[hart_id*WAYS+:WAYS] = hart_rbits[st_st_set*WAYS+:WAYS];
+      assign st_st_w[hart_id*WAYS+:WAYS] = hart_wbits[st_st_set*WAYS+:WAYS];
+      assign snp_st_r[hart_id*WAYS+:WAYS] = hart_rbits[snp_st_set*WAYS+:WAYS];
+      assign snp_st_w[hart_id*WAYS+:WAYS] = hart_wbits[snp_st_set*WAYS+:WAYS];
+      assign vic_st_r[hart_id*WAYS+:WAYS] = hart_rbits[vic_st_set*WAYS+:WAYS];
+      assign vic_st_w[hart_id*WAYS+:WAYS] = hart_wbits[vic_st_set*WAYS+:WAYS];
+    end
+  endgenerate
+
 
 endmodule

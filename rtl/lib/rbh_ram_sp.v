@@ -13,11 +13,17 @@ module rbh_ram_sp #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  localparam MACRO_W = 32;
+`ifdef RBH_SYNTH_MACROS
+  localparam USE_MACROS = 1;
+`else
+  localparam USE_MACROS = 0;
+`endif
+  localparam USE_128X64 = USE_MACROS && DEPTH == 128 && WIDTH == 64;
+  localparam USE_256X32 = USE_MACROS && DEPTH == 128 && WIDTH <= 32;
 
   generate
+    if (USE_128X64) begin : g_macro_128x64
 `ifdef RBH_SYNTH_MACROS
-    if (DEPTH == 128 && WIDTH == 64) begin : g_macro_128x64
       fakeram7_128x64 u_macro (
           .clk    (clk),
           .ce_in  (ce),
@@ -26,7 +32,11 @@ module rbh_ram_sp #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
-    end else if (DEPTH == 128 && WIDTH <= MACRO_W) begin : g_macro_256x32
+`endif
+    end else if (USE_256X32) begin : g_macro_256x32
+`ifdef RBH_SYNTH_MACROS
+      localparam MACRO_W = 32;
+
       wire [MACRO_W-1:0] macro_wdata;
       wire [MACRO_W-1:0] macro_rdata;
 
@@ -36,7 +46,7 @@ module rbh_ram_sp #(
         assign macro_wdata[MACRO_W-1:WIDTH] = {(MACRO_W - WIDTH) {1'b0}};
       end
 
-      // Use the lower half only, the upper 128 words stay unused
+      // Use the lower 128 words only
       fakeram7_256x32 u_macro (
           .clk    (clk),
           .ce_in  (ce),
@@ -47,10 +57,9 @@ module rbh_ram_sp #(
       );
 
       assign rdata = macro_rdata[WIDTH-1:0];
-    end else
 `endif
-    begin : g_model
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+    end else begin : g_model
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
       // Read before write, as the macros do
