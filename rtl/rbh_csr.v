@@ -4,34 +4,256 @@
 module rbh_csr #(
     parameter NUM_HARTS = 1
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // APB slave
-    input  wire                                s_apb_psel,
-    input  wire                                s_apb_penable,
-    input  wire                                s_apb_pwrite,
-    input  wire [`RBH_APB_ADDR_W-1:0]          s_apb_paddr,
-    input  wire [31:0]                         s_apb_pwdata,
-    output wire [31:0]                         s_apb_prdata,
-    output wire                                s_apb_pready,
-    output wire                                s_apb_pslverr,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`RBH_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [               31:0] s_apb_pwdata,
+    output wire [               31:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
 
     // controls
-    output wire [NUM_HARTS-1:0]                tm_en,
-    output wire [31:0]                         seed0,
-    output wire [31:0]                         seed1,
-    output wire                                m_irq,
+    output wire [NUM_HARTS-1:0] tm_en,
+    output wire [         31:0] seed0,
+    output wire [         31:0] seed1,
+    output wire                 m_irq,
 
     // status and event capture
-    input  wire [NUM_HARTS-1:0]                tx_active,
-    input  wire [NUM_HARTS-1:0]                tx_aborted,
-    input  wire [NUM_HARTS-1:0]                evt_commit,
-    input  wire [NUM_HARTS-1:0]                evt_abort,
-    input  wire [NUM_HARTS*`RBH_CAUSE_W-1:0]   evt_cause,
-    input  wire [NUM_HARTS*`RBH_CODE_W-1:0]    evt_code,
-    input  wire [NUM_HARTS*`RBH_LINE_W-1:0]    evt_line,
-    input  wire [2:0]                          proto_err
+    input wire [             NUM_HARTS-1:0] tx_active,
+    input wire [             NUM_HARTS-1:0] tx_aborted,
+    input wire [             NUM_HARTS-1:0] evt_commit,
+    input wire [             NUM_HARTS-1:0] evt_abort,
+    input wire [NUM_HARTS*`RBH_CAUSE_W-1:0] evt_cause,
+    input wire [ NUM_HARTS*`RBH_CODE_W-1:0] evt_code,
+    input wire [ NUM_HARTS*`RBH_LINE_W-1:0] evt_line,
+    input wire [                       2:0] proto_err
 );
+
+  localparam DATA_W = 32;
+  localparam [23:0] ID_MAGIC = 24'h524248;
+  localparam [3:0] ID_VERSION = 4'd1;
+  localparam [3:0] ID_HARTS = NUM_HARTS[3:0];
+
+  localparam CTRL_IRQ_EN_BIT = 8;
+  localparam STATUS_ABORTED_LSB = 4;
+  localparam ERR_W = 3;
+
+  localparam [DATA_W-1:0] SEED0_RESET = 32'h9E3779B9;
+  localparam [DATA_W-1:0] SEED1_RESET = 32'h7F4A7C15;
+
+  localparam HART_SHIFT = $clog2(`RBH_REG_HART_STRIDE);
+  localparam integer HART_SPAN = NUM_HARTS * `RBH_REG_HART_STRIDE;
+  localparam [`RBH_APB_ADDR_W-1:0] HART_END = `RBH_REG_HART_BASE + HART_SPAN[`RBH_APB_ADDR_W-1:0];
+  localparam [`RBH_APB_ADDR_W-1:0] HART_OFFSET_MASK = `RBH_REG_HART_STRIDE - 1;
+
+  localparam CAUSE_CODE_LSB = 8;
+  localparam ADDR_HI_W = `RBH_PA_W - DATA_W;
+  localparam LINE_LO_W = DATA_W - `RBH_LINE_OFF_W;
+
+  reg     [             NUM_HARTS-1:0] tm_en_reg;
+  reg                                  irq_en_reg;
+  reg     [                 ERR_W-1:0] err_reg;
+  reg     [                DATA_W-1:0] seed0_reg;
+  reg     [                DATA_W-1:0] seed1_reg;
+  reg                                  irq_reg;
+  reg     [                DATA_W-1:0] rdata_reg;
+  reg                                  slverr_reg;
+
+  reg     [NUM_HARTS*`RBH_CAUSE_W-1:0] cause_reg;
+  reg     [ NUM_HARTS*`RBH_CODE_W-1:0] code_reg;
+  reg     [ NUM_HARTS*`RBH_LINE_W-1:0] line_reg;
+  reg     [      NUM_HARTS*DATA_W-1:0] aborts_reg;
+  reg     [      NUM_HARTS*DATA_W-1:0] commits_reg;
+
+  reg     [                DATA_W-1:0] read_value;
+  reg                                  mapped;
+  reg                                  read_only;
+
+  wire                                 setup;
+  wire                                 write_fire;
+  wire                                 access_err;
+  wire                                 in_hart_block;
+  wire    [       `RBH_APB_ADDR_W-1:0] hart_rel;
+  wire    [       `RBH_APB_ADDR_W-1:0] hart_offset;
+  wire    [       `RBH_APB_ADDR_W-1:0] hart_index;
+  wire    [                DATA_W-1:0] status_value;
+  wire    [                 ERR_W-1:0] err_clear;
+
+  integer                              h;
+
+  // Decode the address
+  assign setup = s_apb_psel & ~s_apb_penable;
+  assign in_hart_block = (s_apb_paddr >= `RBH_REG_HART_BASE) && (s_apb_paddr < HART_END);
+  assign hart_rel = s_apb_paddr - `RBH_REG_HART_BASE;
+  assign hart_offset = hart_rel & HART_OFFSET_MASK;
+  assign hart_index = hart_rel >> HART_SHIFT;
+
+  // Collect status bits
+  assign status_value = {
+    {(DATA_W - STATUS_ABORTED_LSB - NUM_HARTS) {1'b0}},
+    tx_aborted,
+    {(STATUS_ABORTED_LSB - NUM_HARTS) {1'b0}},
+    tx_active
+  };
+
+  // Select read value
+  always @(*) begin
+    read_value = {DATA_W{1'b0}};
+    mapped     = 1'b1;
+    read_only  = 1'b1;
+    case (s_apb_paddr)
+      `RBH_REG_ID: begin
+        read_value = {ID_MAGIC, ID_VERSION, ID_HARTS};
+      end
+      `RBH_REG_CTRL: begin
+        read_only = 1'b0;
+        read_value[NUM_HARTS-1:0] = tm_en_reg;
+        read_value[CTRL_IRQ_EN_BIT] = irq_en_reg;
+      end
+      `RBH_REG_STATUS: begin
+        read_value = status_value;
+      end
+      `RBH_REG_ERR: begin
+        read_only = 1'b0;
+        read_value[ERR_W-1:0] = err_reg;
+      end
+      `RBH_REG_SEED0: begin
+        read_only  = 1'b0;
+        read_value = seed0_reg;
+      end
+      `RBH_REG_SEED1: begin
+        read_only  = 1'b0;
+        read_value = seed1_reg;
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (in_hart_block && hart_index == h[`RBH_APB_ADDR_W-1:0]) begin
+        mapped = 1'b1;
+        case (hart_offset)
+          `RBH_REG_H_CAUSE: begin
+            read_value[`RBH_CAUSE_W-1:0] = cause_reg[h*`RBH_CAUSE_W+:`RBH_CAUSE_W];
+            read_value[CAUSE_CODE_LSB+:`RBH_CODE_W] = code_reg[h*`RBH_CODE_W+:`RBH_CODE_W];
+          end
+          `RBH_REG_H_ADDR_LO: begin
+            read_value = {line_reg[h*`RBH_LINE_W+:LINE_LO_W], {`RBH_LINE_OFF_W{1'b0}}};
+          end
+          `RBH_REG_H_ADDR_HI: begin
+            read_value[ADDR_HI_W-1:0] = line_reg[h*`RBH_LINE_W+LINE_LO_W+:ADDR_HI_W];
+          end
+          `RBH_REG_H_ABORTS: begin
+            read_value = aborts_reg[h*DATA_W+:DATA_W];
+          end
+          `RBH_REG_H_COMMITS: begin
+            read_value = commits_reg[h*DATA_W+:DATA_W];
+          end
+          default: begin
+            mapped = 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // A misaligned address matches no register, so it fails as unmapped.
+  assign access_err = ~mapped | (s_apb_pwrite & read_only);
+  assign write_fire = s_apb_psel & s_apb_penable & s_apb_pwrite & ~access_err;
+
+  // Register read data and error in the setup phase so that the access
+  // phase drives both straight from flops.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_reg  <= {DATA_W{1'b0}};
+      slverr_reg <= 1'b0;
+    end else begin
+      slverr_reg <= setup & access_err;
+      if (setup && !s_apb_pwrite && !access_err) begin
+        rdata_reg <= read_value;
+      end else begin
+        rdata_reg <= {DATA_W{1'b0}};
+      end
+    end
+  end
+
+  // Write control and seeds
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tm_en_reg  <= {NUM_HARTS{1'b1}};
+      irq_en_reg <= 1'b0;
+      seed0_reg  <= SEED0_RESET;
+      seed1_reg  <= SEED1_RESET;
+    end else if (write_fire) begin
+      case (s_apb_paddr)
+        `RBH_REG_CTRL: begin
+          tm_en_reg  <= s_apb_pwdata[NUM_HARTS-1:0];
+          irq_en_reg <= s_apb_pwdata[CTRL_IRQ_EN_BIT];
+        end
+        `RBH_REG_SEED0: seed0_reg <= s_apb_pwdata;
+        `RBH_REG_SEED1: seed1_reg <= s_apb_pwdata;
+        default: ;
+      endcase
+    end
+  end
+
+  // Clear and set error bits
+  // A new error wins over a write-one-to-clear of the same bit in the same
+  // cycle, so no error can be lost.
+  assign err_clear = (write_fire && s_apb_paddr == `RBH_REG_ERR) ? s_apb_pwdata[ERR_W-1:0] :
+        {ERR_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_reg <= {ERR_W{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      err_reg <= (err_reg & ~err_clear) | proto_err;
+      irq_reg <= irq_en_reg & (|err_reg);
+    end
+  end
+
+  // Capture events per hart
+  genvar g;
+  generate
+    for (g = 0; g < NUM_HARTS; g = g + 1) begin : g_hart
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cause_reg[g*`RBH_CAUSE_W+:`RBH_CAUSE_W] <= `RBH_CAUSE_NONE;
+          code_reg[g*`RBH_CODE_W+:`RBH_CODE_W]    <= {`RBH_CODE_W{1'b0}};
+          line_reg[g*`RBH_LINE_W+:`RBH_LINE_W]    <= {`RBH_LINE_W{1'b0}};
+          aborts_reg[g*DATA_W+:DATA_W]            <= {DATA_W{1'b0}};
+        end else if (evt_abort[g]) begin
+          cause_reg[g*`RBH_CAUSE_W+:`RBH_CAUSE_W] <= evt_cause[g*`RBH_CAUSE_W+:`RBH_CAUSE_W];
+          code_reg[g*`RBH_CODE_W+:`RBH_CODE_W]    <= evt_code[g*`RBH_CODE_W+:`RBH_CODE_W];
+          line_reg[g*`RBH_LINE_W+:`RBH_LINE_W]    <= evt_line[g*`RBH_LINE_W+:`RBH_LINE_W];
+          aborts_reg[g*DATA_W+:DATA_W]            <= aborts_reg[g*DATA_W+:DATA_W] + 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          commits_reg[g*DATA_W+:DATA_W] <= {DATA_W{1'b0}};
+        end else if (evt_commit[g]) begin
+          commits_reg[g*DATA_W+:DATA_W] <= commits_reg[g*DATA_W+:DATA_W] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Drive outputs
+  assign s_apb_prdata = rdata_reg;
+  assign s_apb_pready = 1'b1;
+  assign s_apb_pslverr = slverr_reg;
+  assign tm_en = tm_en_reg;
+  assign seed0 = seed0_reg;
+  assign seed1 = seed1_reg;
+  assign m_irq = irq_reg;
 
 endmodule
