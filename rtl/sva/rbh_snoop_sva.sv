@@ -1,0 +1,213 @@
+// Snoop pipe checker
+`include "rbh_defs.vh"
+
+module rbh_snoop_sva #(
+    parameter NUM_HARTS   = 1,
+    parameter WAYS        = `RBH_WAYS_DEF,
+    parameter SNP_CREDITS = `RBH_SNP_CREDITS_DEF,
+    parameter SET_W       = 7,
+    parameter WAY_W       = 3,
+    parameter TAG_W       = `RBH_LINE_W - SET_W,
+    parameter REL_W       = 4,
+    parameter SLOT_W      = 2
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      sin_valid,
+    input logic                      srsp_valid,
+    input logic                      srsp_ready,
+    input logic [ `RBH_SNP_ID_W-1:0] srsp_id,
+    input logic [     `RBH_ST_W-1:0] srsp_state,
+    input logic                      srsp_data,
+    input logic                      snp_drain_valid,
+    input logic [         SET_W-1:0] snp_drain_set,
+    input logic [         WAY_W-1:0] snp_drain_way,
+    input logic                      snp_lr_req,
+    input logic                      snp_lr_gnt,
+    input logic [    WAYS*TAG_W-1:0] snp_tag_rdata,
+    input logic [          WAYS-1:0] snp_st_valid,
+    input logic [NUM_HARTS*WAYS-1:0] snp_st_w,
+    input logic [     NUM_HARTS-1:0] tx_active,
+    input logic [     NUM_HARTS-1:0] commit_point,
+    input logic [     NUM_HARTS-1:0] abort_point,
+    input logic [     NUM_HARTS-1:0] conf_det,
+    input logic                      snp_upd_valid,
+    input logic                      wsq_clean_copy,
+    input logic                      slot_release,
+    input logic                      p2_valid_reg,
+    input logic [   `RBH_LINE_W-1:0] p2_line_reg,
+    input logic                      answer_array,
+    input logic                      answer_wbuf,
+    input logic [   SNP_CREDITS-1:0] busy_reg,
+    input logic [   SNP_CREDITS-1:0] rsp_reg,
+    input logic [   SNP_CREDITS-1:0] alloc_onehot,
+    input logic [   SNP_CREDITS-1:0] dat_reg,
+    input logic [   SNP_CREDITS-1:0] ready_reg,
+    input logic                      cap_valid_reg,
+    input logic [        SLOT_W-1:0] cap_slot_reg,
+    input logic [         REL_W-1:0] release_count_reg
+);
+
+  // Recompute the live write set of the P2 line
+  logic [WAYS-1:0] chk_match;
+  logic            chk_w_live;
+
+  always_comb begin
+    chk_w_live = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      chk_match[w] = snp_st_valid[w] &&
+          (snp_tag_rdata[w*TAG_W+:TAG_W] == p2_line_reg[`RBH_LINE_W-1:SET_W]);
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (chk_match[w] && snp_st_w[h*WAYS+w] && tx_active[h] && !commit_point[h] &&
+            !abort_point[h]) begin
+          chk_w_live = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slots
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sin_valid |-> !(&busy_reg));
+
+  a_alloc_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sin_valid |-> $onehot(
+      alloc_onehot
+  ) && ((alloc_onehot & busy_reg) == '0));
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      busy_reg
+  ) + release_count_reg) <= SNP_CREDITS);
+
+  a_release_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> release_count_reg != '0);
+
+  // Response handshake
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srsp_valid && !srsp_ready |=> srsp_valid && $stable(
+      srsp_id
+  ) && $stable(
+      srsp_state
+  ) && $stable(
+      srsp_data
+  ));
+
+  a_rsp_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_reg & ~busy_reg) == '0);
+
+  // Line read
+  a_capture_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_valid_reg |-> busy_reg[cap_slot_reg] && dat_reg[cap_slot_reg] &&
+      !ready_reg[cap_slot_reg]);
+
+  a_drain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_drain_valid && !(snp_lr_req && snp_lr_gnt) |=> snp_drain_valid &&
+      $stable(
+      snp_drain_set
+  ) && $stable(
+      snp_drain_way
+  ));
+
+  a_lr_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_lr_req |-> snp_drain_valid);
+
+  // Isolation of the write set
+  a_no_live_w_array_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid_reg && answer_array |-> !chk_w_live);
+
+  a_live_w_clean_copy_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2_valid_reg && chk_w_live && answer_wbuf |-> wsq_clean_copy);
+
+  a_conf_in_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n) (conf_det != '0) |-> p2_valid_reg);
+
+  a_upd_in_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_upd_valid |-> p2_valid_reg);
+
+  // Response bound
+  // A response leaves in P3 unless srsp_ready was low. The check skips slots
+  // allocated within 8 cycles of such a stall, by which time any backlog of
+  // older responses has drained.
+  logic [5:0] quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (srsp_valid && !srsp_ready)) begin
+      quiet <= 6'd0;
+    end else if (quiet != 6'd63) begin
+      quiet <= quiet + 6'd1;
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < SNP_CREDITS; s++) begin : g_slot
+      logic [5:0] age;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || alloc_onehot[s]) begin
+          age <= {5'd0, alloc_onehot[s]};
+        end else if (busy_reg[s] && age != 6'd63) begin
+          age <= age + 6'd1;
+        end
+      end
+
+      a_rsp_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rsp_reg[s] && (quiet >= age + 6'd8) |-> age <= 6'd3);
+    end
+  endgenerate
+
+endmodule
+
+bind rbh_snoop rbh_snoop_sva #(
+    .NUM_HARTS  (NUM_HARTS),
+    .WAYS       (WAYS),
+    .SNP_CREDITS(SNP_CREDITS),
+    .SET_W      (SET_W),
+    .WAY_W      (WAY_W),
+    .TAG_W      (TAG_W),
+    .REL_W      (REL_W),
+    .SLOT_W     (SLOT_W)
+) u_rbh_snoop_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sin_valid        (sin_valid),
+    .srsp_valid       (srsp_valid),
+    .srsp_ready       (srsp_ready),
+    .srsp_id          (srsp_id),
+    .srsp_state       (srsp_state),
+    .srsp_data        (srsp_data),
+    .snp_drain_valid  (snp_drain_valid),
+    .snp_drain_set    (snp_drain_set),
+    .snp_drain_way    (snp_drain_way),
+    .snp_lr_req       (snp_lr_req),
+    .snp_lr_gnt       (snp_lr_gnt),
+    .snp_tag_rdata    (snp_tag_rdata),
+    .snp_st_valid     (snp_st_valid),
+    .snp_st_w         (snp_st_w),
+    .tx_active        (tx_active),
+    .commit_point     (commit_point),
+    .abort_point      (abort_point),
+    .conf_det         (conf_det),
+    .snp_upd_valid    (snp_upd_valid),
+    .wsq_clean_copy   (wsq_clean_copy),
+    .slot_release     (slot_release),
+    .p2_valid_reg     (p2_valid_reg),
+    .p2_line_reg      (p2_line_reg),
+    .answer_array     (answer_array),
+    .answer_wbuf      (answer_wbuf),
+    .busy_reg         (busy_reg),
+    .rsp_reg          (rsp_reg),
+    .alloc_onehot     (alloc_onehot),
+    .dat_reg          (dat_reg),
+    .ready_reg        (ready_reg),
+    .cap_valid_reg    (cap_valid_reg),
+    .cap_slot_reg     (cap_slot_reg),
+    .release_count_reg(release_count_reg)
+);
