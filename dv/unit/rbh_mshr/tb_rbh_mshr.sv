@@ -1,0 +1,1060 @@
+// MSHR and write-back buffer unit testbench
+`include "rbh_defs.vh"
+
+module tb_rbh_mshr;
+
+    localparam NUM_HARTS = 1;
+    localparam SETS = `RBH_SETS_DEF;
+    localparam WAYS = `RBH_WAYS_DEF;
+    localparam MSHRS = `RBH_MSHRS_DEF;
+    localparam WBUF = `RBH_WBUF_DEF;
+    localparam RFB_BEATS = `RBH_RFB_BEATS_DEF;
+    localparam SET_W = $clog2(SETS);
+    localparam WAY_W = $clog2(WAYS);
+    localparam TAG_W = `RBH_LINE_W - SET_W;
+    localparam MSHR_W = $clog2(MSHRS);
+    localparam WBUF_W = $clog2(WBUF);
+    localparam LINE_W = `RBH_LINE_W;
+    localparam ACC_W = `RBH_ACC_W;
+
+    // Request states in the testbench
+    localparam int Q_WAIT = 0;
+    localparam int Q_PARKED = 1;
+    localparam int Q_FLIGHT = 2;
+    localparam int Q_DONE = 3;
+    localparam int Q_DROPPED = 4;
+
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    always #5 clk = ~clk;
+
+    // DUT ports
+    logic ldm_valid, ldm_miss, ldm_match, ldm_park;
+    logic [LINE_W-1:0] ldm_line;
+    logic [ACC_W-1:0] ldm_acc;
+    logic stm_valid, stm_miss, stm_shared, stm_match, stm_park;
+    logic [WAY_W-1:0] stm_way;
+    logic [LINE_W-1:0] stm_line;
+    logic [ACC_W-1:0] stm_acc;
+    logic l2_hit_valid, s2_hit_valid, p2_hit_valid;
+    logic [SET_W-1:0] l2_hit_set, s2_hit_set, p2_hit_set;
+    logic [WAY_W-1:0] l2_hit_way, s2_hit_way, p2_hit_way;
+    logic [SET_W-1:0] vic_set;
+    logic [WAYS-1:0] vic_excl, cc_lock_mask;
+    logic vt_req, vt_gnt;
+    logic [SET_W-1:0] vt_set;
+    logic [WAYS*TAG_W-1:0] vic_tags;
+    logic vic_found, vic_capacity;
+    logic [WAY_W-1:0] vic_way;
+    logic [`RBH_VK_W-1:0] vic_kind;
+    logic [NUM_HARTS-1:0] vic_sig_insert, vic_capacity_harts;
+    logic alloc_upd_valid;
+    logic [SET_W-1:0] alloc_upd_set;
+    logic [WAY_W-1:0] alloc_upd_way;
+    logic ev_drain_valid, ev_drain_busy, ev_lr_req, ev_lr_gnt;
+    logic [SET_W-1:0] ev_drain_set, ev_lr_set, tw_set, rf_set, fill_upd_set, upg_upd_set;
+    logic [WAY_W-1:0] ev_drain_way, ev_lr_way, tw_way, rf_way, fill_upd_way, upg_upd_way;
+    logic [2:0] tw_req, tw_gnt;
+    logic [TAG_W-1:0] tw_tag;
+    logic rf_req, rf_beat, rf_gnt;
+    logic [`RBH_BEAT_W-1:0] rf_wdata;
+    logic fill_upd_valid, fill_upd_unique, upg_upd_valid;
+    logic [NUM_HARTS-1:0] fill_upd_rset;
+    logic wbe_valid, wbe_ready, wbe_cap_valid, wbq_hit;
+    logic [`RBH_VK_W-1:0] wbe_kind;
+    logic [LINE_W-1:0] wbe_line, wbq_line;
+    logic [WBUF_W-1:0] wbe_id, wbe_cap_id;
+    logic [NUM_HARTS-1:0] sig_ins_valid, sfq_hit, tx_active, abort_point, mshr_tx_busy, cap_det;
+    logic [LINE_W-1:0] sig_ins_line, sfq_line, cap_line;
+    logic sfq_valid;
+    logic mreq_valid, mreq_ready, mack_valid, mack_ready, grant_valid;
+    logic [`RBH_REQ_OP_W-1:0] mreq_op;
+    logic [LINE_W-1:0] mreq_line;
+    logic [MSHR_W-1:0] mreq_id, mack_id, grant_id, rfd_id;
+    logic rfd_valid, rfd_beat, rfd_release;
+    logic [`RBH_ST_W-1:0] rfd_state;
+    logic [`RBH_BEAT_W-1:0] rfd_data;
+    logic [MSHRS-1:0] exp_grant, exp_data;
+    logic [LINE_W-1:0] snq_line;
+    logic snq_hit, snq_upg_pending, snq_data_recv, snl_valid;
+    logic [MSHR_W-1:0] snq_id, snl_id;
+    logic wkl_valid, wklf_valid, wklf_ok, wks_valid, wks_ready, wksf_valid, wksf_ok;
+    logic [LINE_W-1:0] wkl_line, wks_line;
+    logic [ACC_W-1:0] wkl_acc, wks_acc;
+    logic [MSHR_W-1:0] wkl_id, wklf_id, wks_id, wksf_id;
+    logic [2:0] wkl_slot, wklf_slot, wks_slot, wksf_slot;
+
+    // Write-back buffer ports
+    logic wb_rsv_ok, wreq_valid, wreq_ready, wdat_valid, wdat_ready, wack_valid, wack_evict;
+    logic [WBUF_W-1:0] cc_alloc_id, wreq_id, wdat_id, wack_id, wsq_id;
+    logic [`RBH_LINE_BITS-1:0] line_rdata, wsr_data;
+    logic [`RBH_REQ_OP_W-1:0] wreq_op;
+    logic [LINE_W-1:0] wreq_line;
+    logic wdat_beat, wsq_hit, wsq_has_data, wsq_clean_copy, wsr_ready;
+    logic [`RBH_BEAT_W-1:0] wdat_data;
+    logic [WBUF-1:0] exp_ack, exp_evict_ack;
+
+    rbh_mshr #(
+        .NUM_HARTS(NUM_HARTS)
+    ) dut (
+        .*
+    );
+
+    rbh_wbuf #(
+        .WBUF(WBUF)
+    ) wbuf (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .wb_rsv_req    (1'b0),
+        .wb_rsv_ok     (wb_rsv_ok),
+        .wb_rsv_rel    (1'b0),
+        .cc_alloc_valid(1'b0),
+        .cc_alloc_line ('0),
+        .cc_alloc_id   (cc_alloc_id),
+        .cc_cap_valid  (1'b0),
+        .cc_cap_id     ('0),
+        .wbe_valid     (wbe_valid),
+        .wbe_kind      (wbe_kind),
+        .wbe_line      (wbe_line),
+        .wbe_ready     (wbe_ready),
+        .wbe_id        (wbe_id),
+        .wbe_cap_valid (wbe_cap_valid),
+        .wbe_cap_id    (wbe_cap_id),
+        .line_rdata    (line_rdata),
+        .wbq_line      (wbq_line),
+        .wbq_hit       (wbq_hit),
+        .wsq_line      (snq_line),
+        .wsq_hit       (wsq_hit),
+        .wsq_id        (wsq_id),
+        .wsq_has_data  (wsq_has_data),
+        .wsq_clean_copy(wsq_clean_copy),
+        .wsr_id        (wsq_id),
+        .wsr_ready     (wsr_ready),
+        .wsr_data      (wsr_data),
+        .wreq_valid    (wreq_valid),
+        .wreq_ready    (wreq_ready),
+        .wreq_op       (wreq_op),
+        .wreq_line     (wreq_line),
+        .wreq_id       (wreq_id),
+        .wdat_valid    (wdat_valid),
+        .wdat_ready    (wdat_ready),
+        .wdat_id       (wdat_id),
+        .wdat_beat     (wdat_beat),
+        .wdat_data     (wdat_data),
+        .wack_valid    (wack_valid),
+        .wack_id       (wack_id),
+        .wack_evict    (wack_evict),
+        .exp_ack       (exp_ack),
+        .exp_evict_ack (exp_evict_ack)
+    );
+
+    // ------------------------------------------------------------------
+    // Reference state of the arrays
+    logic m_valid[SETS][WAYS];
+    logic m_unique[SETS][WAYS];
+    logic m_dirty[SETS][WAYS];
+    logic m_rbit[SETS][WAYS];
+    logic m_wbit[SETS][WAYS];
+    logic [TAG_W-1:0] m_tag[3][SETS][WAYS];
+    logic [`RBH_LINE_BITS-1:0] m_data[SETS][WAYS];
+
+    // Per-test knobs
+    int p_vt = 80, p_tw = 70, p_lr = 70, p_rf = 70, p_drain = 20, p_hit = 5;
+    int p_mreq = 70, p_mack = 70, p_wks = 80, p_fail = 10, p_wreq = 70, p_wdat = 70;
+    int p_notfound = 0;
+    bit starve = 0;
+    bit grant_shared = 0;
+    bit hold_wb_ack = 0;
+    bit capacity_set_full = 0;
+    int capacity_set = -1;
+
+    bit verbose = 0;
+    int passed = 0, failed = 0;
+    int cycle = 0;
+
+    task automatic check(input bit cond, input string what);
+        if (cond) passed++;
+        else begin
+            failed++;
+            $display("  FAIL @%0d: %s", cycle, what);
+        end
+    endtask
+
+    // Requests known to the testbench
+    typedef struct {
+        bit store;
+        bit tx;
+        bit [2:0] dw;
+        bit [7:0] be;
+        bit [63:0] data;
+        bit [LINE_W-1:0] line;
+        bit [4:0] tag;
+        int state;
+        bit [MSHR_W-1:0] id;
+        bit [2:0] slot;
+        int order;
+    } req_t;
+
+    req_t reqs[int];
+    int tag_seq[32];
+    int ldq[$];
+    int stq[$];
+    int next_seq = 0;
+    int park_order = 0;
+
+    // Per-line miss bookkeeping of the reference model
+    typedef struct {
+        bit active;
+        bit created_shared;
+        bit has_store;
+        bit sent;
+        int sends;
+        bit grant_s;
+        int first_store_seq;
+    } line_t;
+    line_t lines[bit [LINE_W-1:0]];
+
+    // Home transactions by MSHR id
+    typedef struct {
+        bit busy;
+        bit [LINE_W-1:0] line;
+        bit [2:0] op;
+        int delay;
+        bit responded;
+        bit lost;
+    } txn_t;
+    txn_t txns[MSHRS];
+
+    // Write-back expectations
+    typedef struct {
+        bit busy;
+        bit [LINE_W-1:0] line;
+        bit [2:0] op;
+        bit [`RBH_LINE_BITS-1:0] data;
+        bit sent;
+        int beats;
+        int delay;
+    } wbx_t;
+    wbx_t wbx[WBUF];
+    bit [`RBH_LINE_BITS-1:0] captured[WBUF];
+
+    // Refill beats waiting for credits
+    typedef struct {
+        bit [MSHR_W-1:0] id;
+        bit beat;
+        bit [1:0] state;
+        bit [`RBH_BEAT_W-1:0] data;
+    } beat_t;
+    beat_t beatq[$];
+    int dat_credits;
+
+    // Woken requests in the pipes
+    typedef struct {
+        int seq;
+        int due;
+        bit aborted;
+    } fly_t;
+    fly_t ld_fly[$];
+    fly_t st_fly[$];
+
+    function automatic bit [LINE_W-1:0] mkline(input int set, input int tag);
+        return {TAG_W'(tag), SET_W'(set)};
+    endfunction
+
+    function automatic int find_way(input bit [LINE_W-1:0] line);
+        int set = int'(line[SET_W-1:0]);
+        for (int w = 0; w < WAYS; w++) begin
+            if (m_valid[set][w] && m_tag[0][set][w] == line[LINE_W-1:SET_W]) return w;
+        end
+        return -1;
+    endfunction
+
+    // Victim choice model: invalid way first, then lowest clean or dirty way outside the write set
+    always_comb begin
+        int s;
+        int inv;
+        int pick;
+        bit allw;
+        s = int'(vic_set);
+        inv = -1;
+        pick = -1;
+        allw = 1'b1;
+        for (int w = WAYS - 1; w >= 0; w--) begin
+            if (!m_wbit[s][w]) allw = 1'b0;
+            if (!vic_excl[w] && !m_valid[s][w]) inv = w;
+            if (!vic_excl[w] && m_valid[s][w] && !m_wbit[s][w]) pick = w;
+        end
+        if (inv >= 0) pick = inv;
+        vic_capacity = allw;
+        vic_capacity_harts = allw ? 1'b1 : 1'b0;
+        vic_found = pick >= 0 && !allw && !(p_notfound > 0);
+        vic_way = pick >= 0 ? WAY_W'(pick) : '0;
+        vic_sig_insert = '0;
+        vic_kind = `RBH_VK_NONE;
+        if (pick >= 0 && m_valid[s][pick]) begin
+            if (m_dirty[s][pick]) vic_kind = m_rbit[s][pick] ? `RBH_VK_WB_KEEP : `RBH_VK_WB_RELEASE;
+            else vic_kind = m_rbit[s][pick] ? `RBH_VK_SILENT : `RBH_VK_EVICT;
+            vic_sig_insert = m_rbit[s][pick] ? 1'b1 : 1'b0;
+        end
+    end
+
+    // Random grants for this cycle
+    bit g_vt, g_lr, g_rf, g_drain;
+    bit [2:0] g_tw;
+    assign vt_gnt = vt_req && g_vt;
+    assign tw_gnt = tw_req & g_tw;
+    assign ev_lr_gnt = ev_lr_req && g_lr;
+    assign rf_gnt = rf_req && g_rf;
+    assign ev_drain_busy = ev_drain_valid && g_drain;
+    assign cc_lock_mask = '0;
+    assign snq_line = '0;
+
+    // Registered array reads
+    always @(posedge clk) begin
+        for (int w = 0; w < WAYS; w++) vic_tags[w*TAG_W+:TAG_W] <= m_tag[0][vt_set][w];
+        if (ev_lr_req && ev_lr_gnt) line_rdata <= m_data[ev_lr_set][ev_lr_way];
+        sfq_hit <= sfq_valid ? NUM_HARTS'($urandom_range(0, 1)) : '0;
+    end
+
+    // ------------------------------------------------------------------
+    // Request generation
+    function automatic int new_req(input bit store, input bit tx, input bit [LINE_W-1:0] line,
+                                   input int dw, input bit [7:0] be);
+        req_t r;
+        int seq;
+        int tag;
+        tag = -1;
+        for (int t = 0; t < 32; t++) begin
+            if (tag_seq[t] < 0) begin
+                tag = t;
+                break;
+            end
+        end
+        if (tag < 0) return -1;
+        seq = next_seq++;
+        r.store = store;
+        r.tx = tx;
+        r.dw = 3'(dw);
+        r.be = be;
+        r.data = {$urandom, $urandom};
+        r.line = line;
+        r.tag = 5'(tag);
+        r.state = Q_WAIT;
+        r.id = '0;
+        r.slot = '0;
+        r.order = 0;
+        reqs[seq] = r;
+        tag_seq[tag] = seq;
+        if (store) stq.push_back(seq);
+        else ldq.push_back(seq);
+        return seq;
+    endfunction
+
+    function automatic bit [ACC_W-1:0] pack(input int seq);
+        bit [ACC_W-1:0] a;
+        a = '0;
+        a[`RBH_ACC_STORE] = reqs[seq].store;
+        a[`RBH_ACC_HART] = 1'b0;
+        a[`RBH_ACC_TAG] = reqs[seq].tag;
+        a[`RBH_ACC_TX] = reqs[seq].tx;
+        a[`RBH_ACC_DW] = reqs[seq].dw;
+        a[`RBH_ACC_BE] = reqs[seq].be;
+        a[`RBH_ACC_DATA] = reqs[seq].store ? reqs[seq].data : 64'd0;
+        return a;
+    endfunction
+
+    // Conflict between two requests of one hart
+    function automatic bit conflicts(input int a, input int b);
+        return reqs[a].line == reqs[b].line && reqs[a].dw == reqs[b].dw &&
+            (reqs[a].be & reqs[b].be) != 0 && (reqs[a].store || reqs[b].store);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Per-cycle stimulus and checks
+    int ld_present, st_present;
+    bit [1:0] pending_abort;
+    int abort_at = -1;
+    bit abort_now;
+
+    // Deferred array updates, applied at the next clock edge
+    typedef struct {
+        int kind;
+        int set;
+        int way;
+        bit flag;
+        bit [`RBH_LINE_BITS-1:0] data;
+    } upd_t;
+    upd_t upds[$];
+
+    task automatic apply_updates();
+        foreach (upds[n]) begin
+            upd_t u = upds[n];
+            case (u.kind)
+                0: m_valid[u.set][u.way] = 1'b0;
+                1: begin
+                    m_valid[u.set][u.way] = 1'b1;
+                    m_unique[u.set][u.way] = u.flag;
+                    m_dirty[u.set][u.way] = 1'b0;
+                    m_rbit[u.set][u.way] = 1'b0;
+                    m_wbit[u.set][u.way] = 1'b0;
+                end
+                2: m_unique[u.set][u.way] = 1'b1;
+                3: begin
+                    m_data[u.set][u.way] = u.data;
+                    m_dirty[u.set][u.way] = 1'b1;
+                    m_wbit[u.set][u.way] = u.flag;
+                end
+                default: ;
+            endcase
+        end
+        upds.delete();
+    endtask
+
+    task automatic drive();
+        int s;
+        // Random grants and stalls
+        g_vt = $urandom_range(99) < p_vt;
+        g_tw = {3{1'b0}};
+        for (int c = 0; c < 3; c++) g_tw[c] = $urandom_range(99) < p_tw;
+        g_lr = $urandom_range(99) < p_lr;
+        g_rf = $urandom_range(99) < p_rf;
+        g_drain = $urandom_range(99) < p_drain;
+        if (p_notfound > 0) p_notfound--;
+
+        // Hits aimed at the victim set to force cancellations
+        l2_hit_valid = $urandom_range(99) < p_hit;
+        l2_hit_set = vic_set;
+        l2_hit_way = WAY_W'($urandom_range(WAYS - 1));
+        s2_hit_valid = $urandom_range(99) < p_hit;
+        s2_hit_set = alloc_upd_set;
+        s2_hit_way = WAY_W'($urandom_range(WAYS - 1));
+        p2_hit_valid = 1'b0;
+        p2_hit_set = '0;
+        p2_hit_way = '0;
+
+        // Abort point
+        abort_now = (abort_at == cycle);
+        abort_point = abort_now ? 1'b1 : 1'b0;
+
+        // Park requests from the pipes
+        ldm_valid = 1'b0;
+        ldm_miss = 1'b0;
+        ldm_line = '0;
+        ldm_acc = '0;
+        ld_present = -1;
+        if (ldq.size() > 0 && $urandom_range(99) < 60) begin
+            ld_present = ldq[0];
+            ldm_valid = 1'b1;
+            ldm_line = reqs[ld_present].line;
+            ldm_miss = find_way(ldm_line) < 0;
+            ldm_acc = pack(ld_present);
+        end
+        stm_valid = 1'b0;
+        stm_miss = 1'b0;
+        stm_shared = 1'b0;
+        stm_way = '0;
+        stm_line = '0;
+        stm_acc = '0;
+        st_present = -1;
+        if (stq.size() > 0 && $urandom_range(99) < 60) begin
+            int w;
+            st_present = stq[0];
+            stm_valid = 1'b1;
+            stm_line = reqs[st_present].line;
+            w = find_way(stm_line);
+            stm_miss = w < 0;
+            stm_shared = w >= 0 && !m_unique[stm_line[SET_W-1:0]][w];
+            stm_way = w >= 0 ? WAY_W'(w) : '0;
+            stm_acc = pack(st_present);
+        end
+
+        // Wake-up returns, three cycles after issue
+        wklf_valid = 1'b0;
+        wklf_id = '0;
+        wklf_slot = '0;
+        wklf_ok = 1'b0;
+        if (ld_fly.size() > 0 && ld_fly[0].due == cycle) begin
+            fly_t f = ld_fly.pop_front();
+            int w = find_way(reqs[f.seq].line);
+            wklf_valid = 1'b1;
+            wklf_id = reqs[f.seq].id;
+            wklf_slot = reqs[f.seq].slot;
+            if (f.aborted) wklf_ok = 1'b1;
+            else begin
+                check(w >= 0, $sformatf("woken load %0d finds its line", f.seq));
+                wklf_ok = w >= 0 && $urandom_range(99) >= p_fail;
+            end
+            finish_wake(f.seq, wklf_ok, f.aborted);
+        end
+        wksf_valid = 1'b0;
+        wksf_id = '0;
+        wksf_slot = '0;
+        wksf_ok = 1'b0;
+        if (st_fly.size() > 0 && st_fly[0].due == cycle) begin
+            fly_t f = st_fly.pop_front();
+            int w = find_way(reqs[f.seq].line);
+            int set = int'(reqs[f.seq].line[SET_W-1:0]);
+            wksf_valid = 1'b1;
+            wksf_id = reqs[f.seq].id;
+            wksf_slot = reqs[f.seq].slot;
+            if (f.aborted) wksf_ok = 1'b1;
+            else begin
+                check(w >= 0 && m_unique[set][w], $sformatf("woken store %0d finds its line unique", f.seq));
+                wksf_ok = w >= 0 && m_unique[set][w] && $urandom_range(99) >= p_fail;
+                if (wksf_ok) begin
+                    upd_t u;
+                    bit [`RBH_LINE_BITS-1:0] d = m_data[set][w];
+                    for (int b = 0; b < 8; b++) begin
+                        if (reqs[f.seq].be[b]) d[reqs[f.seq].dw*64+b*8+:8] = reqs[f.seq].data[b*8+:8];
+                    end
+                    u.kind = 3;
+                    u.set = set;
+                    u.way = w;
+                    u.flag = reqs[f.seq].tx;
+                    u.data = d;
+                    upds.push_back(u);
+                end
+            end
+            finish_wake(f.seq, wksf_ok, f.aborted);
+        end
+        wks_ready = $urandom_range(99) < p_wks;
+
+        // Coherence side: credits, grants and refill beats
+        mreq_ready = !starve && $urandom_range(99) < p_mreq;
+        mack_ready = !starve && $urandom_range(99) < p_mack;
+        grant_valid = 1'b0;
+        grant_id = '0;
+        snl_valid = 1'b0;
+        snl_id = '0;
+        for (int i = 0; i < MSHRS; i++) begin
+            if (txns[i].busy && !txns[i].responded && txns[i].delay > 0) txns[i].delay--;
+        end
+        for (int i = 0; i < MSHRS; i++) begin
+            if (txns[i].busy && !txns[i].responded && txns[i].delay == 0) begin
+                if (txns[i].op == `RBH_REQ_UPGRADE && !txns[i].lost) begin
+                    if (!grant_valid) begin
+                        grant_valid = 1'b1;
+                        grant_id = MSHR_W'(i);
+                        txns[i].responded = 1'b1;
+                    end
+                end else begin
+                    bit [1:0] st;
+                    bit [`RBH_LINE_BITS-1:0] d = {16{$urandom}};
+                    st = (txns[i].op == `RBH_REQ_READ_SHARED && (grant_shared || $urandom_range(1))) ?
+                        `RBH_ST_S : `RBH_ST_E;
+                    lines[txns[i].line].grant_s = st == `RBH_ST_S;
+                    beatq.push_back('{MSHR_W'(i), 1'b0, st, d[255:0]});
+                    beatq.push_back('{MSHR_W'(i), 1'b1, st, d[511:256]});
+                    txns[i].responded = 1'b1;
+                end
+            end
+        end
+        rfd_valid = 1'b0;
+        rfd_id = '0;
+        rfd_beat = 1'b0;
+        rfd_state = '0;
+        rfd_data = '0;
+        if (beatq.size() > 0 && dat_credits > 0 && !starve && $urandom_range(99) < 70) begin
+            beat_t b = beatq.pop_front();
+            check(exp_data[b.id], $sformatf("MSHR %0d expects the refill beat", b.id));
+            rfd_valid = 1'b1;
+            rfd_id = b.id;
+            rfd_beat = b.beat;
+            rfd_state = b.state;
+            rfd_data = b.data;
+            dat_credits--;
+        end
+
+        // Write-back channel
+        wreq_ready = !hold_wb_ack && $urandom_range(99) < p_wreq;
+        wdat_ready = $urandom_range(99) < p_wdat;
+        wack_valid = 1'b0;
+        wack_id = '0;
+        wack_evict = 1'b0;
+        for (int i = 0; i < WBUF; i++) begin
+            bit done_data = wbx[i].op == `RBH_REQ_EVICT || wbx[i].beats == 2;
+            if (wbx[i].busy && wbx[i].sent && done_data && !hold_wb_ack) begin
+                if (wbx[i].delay > 0) wbx[i].delay--;
+                else if (!wack_valid) begin
+                    wack_valid = 1'b1;
+                    wack_id = WBUF_W'(i);
+                    wack_evict = wbx[i].op == `RBH_REQ_EVICT;
+                    check(wack_evict ? exp_evict_ack[i] : exp_ack[i], $sformatf("wbuf %0d expects its ack", i));
+                    wbx[i].busy = 1'b0;
+                end
+            end
+        end
+    endtask
+
+    // Complete a woken request in the model
+    task automatic finish_wake(input int seq, input bit ok, input bit aborted);
+        if (ok) begin
+            if (!aborted) begin
+                foreach (reqs[o]) begin
+                    if (reqs[o].order < reqs[seq].order && reqs[o].state inside {Q_PARKED, Q_FLIGHT} &&
+                        conflicts(o, seq)) begin
+                        check(0, $sformatf("request %0d completes before older %0d", seq, o));
+                    end
+                end
+            end
+            reqs[seq].state = aborted ? Q_DROPPED : Q_DONE;
+            tag_seq[reqs[seq].tag] = -1;
+        end else begin
+            reqs[seq].state = Q_PARKED;
+        end
+    endtask
+
+    // Observe this cycle's handshakes
+    task automatic observe();
+        // Requests to the home; a store parked in the sending cycle counts as late
+        if (mreq_valid && mreq_ready) begin
+            bit [2:0] want;
+            line_t l;
+            check(lines.exists(mreq_line) && lines[mreq_line].active, "request for an active line");
+            l = lines[mreq_line];
+            if (l.sends == 0) begin
+                want = l.created_shared ? `RBH_REQ_UPGRADE : l.has_store ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
+            end else begin
+                want = `RBH_REQ_UPGRADE;
+            end
+            check(mreq_op == want, $sformatf("request op %0d for line %h, expected %0d", mreq_op, mreq_line, want));
+            check(!txns[mreq_id].busy, "request on a free transaction id");
+            for (int i = 0; i < MSHRS; i++) begin
+                check(!(txns[i].busy && txns[i].line == mreq_line), "one request per line at the home");
+            end
+            for (int i = 0; i < WBUF; i++) begin
+                check(!(wbx[i].busy && wbx[i].line == mreq_line), $sformatf("no request while the wbuf holds line %h", mreq_line));
+            end
+            if (verbose) $display("  @%0d request op %0d line %h id %0d", cycle, mreq_op, mreq_line, mreq_id);
+            lines[mreq_line].sent = 1'b1;
+            lines[mreq_line].sends++;
+            txns[mreq_id] = '{1'b1, mreq_line, mreq_op, $urandom_range(1, 12), 1'b0, 1'b0};
+        end
+
+        // Line matches and parking
+        if (ldm_valid) begin
+            bit act = lines.exists(ldm_line) && lines[ldm_line].active;
+            check(ldm_match == act, $sformatf("ldm_match for line %h", ldm_line));
+        end
+        if (stm_valid) begin
+            bit act = lines.exists(stm_line) && lines[stm_line].active;
+            check(stm_match == act, $sformatf("stm_match for line %h", stm_line));
+        end
+        if (stm_valid && stm_park) begin
+            if (!stm_match) begin
+                lines[stm_line] = '{1'b1, stm_shared, 1'b1, 1'b0, 0, 1'b0, st_present};
+            end else if (!lines[stm_line].sent) begin
+                lines[stm_line].has_store = 1'b1;
+            end
+            if (lines[stm_line].first_store_seq < 0) lines[stm_line].first_store_seq = st_present;
+            reqs[st_present].state = Q_PARKED;
+            reqs[st_present].order = park_order++;
+            void'(stq.pop_front());
+        end else if (stm_valid && !stm_match && !stm_miss && !stm_shared) begin
+            reqs[st_present].state = Q_DONE;
+            tag_seq[reqs[st_present].tag] = -1;
+            void'(stq.pop_front());
+        end
+        if (ldm_valid && ldm_park) begin
+            if (!ldm_match && !(stm_valid && stm_park && !stm_match && stm_line == ldm_line)) begin
+                lines[ldm_line] = '{1'b1, 1'b0, 1'b0, 1'b0, 0, 1'b0, -1};
+            end
+            reqs[ld_present].state = Q_PARKED;
+            reqs[ld_present].order = park_order++;
+            void'(ldq.pop_front());
+        end else if (ldm_valid && !ldm_match && !ldm_miss) begin
+            reqs[ld_present].state = Q_DONE;
+            tag_seq[reqs[ld_present].tag] = -1;
+            void'(ldq.pop_front());
+        end
+
+        // Abort: parked transactional requests are gone, woken ones come back dropped
+        if (abort_now) begin
+            foreach (reqs[q]) begin
+                if (reqs[q].tx && reqs[q].state == Q_PARKED) begin
+                    reqs[q].state = Q_DROPPED;
+                    tag_seq[reqs[q].tag] = -1;
+                end
+            end
+            foreach (ld_fly[n]) if (reqs[ld_fly[n].seq].tx) ld_fly[n].aborted = 1'b1;
+            foreach (st_fly[n]) if (reqs[st_fly[n].seq].tx) st_fly[n].aborted = 1'b1;
+        end
+
+        // Wake-ups
+        if (verbose && (wkl_valid || (wks_valid && wks_ready)))
+            $display("  @%0d wake load %0b store %0b", cycle, wkl_valid, wks_valid && wks_ready);
+        if (verbose && mack_valid && mack_ready) $display("  @%0d CompAck id %0d", cycle, mack_id);
+        if (verbose && rfd_valid) $display("  @%0d beat %0d state %0d", cycle, rfd_beat, rfd_state);
+        if (wkl_valid) begin
+            int seq = tag_seq[wkl_acc[`RBH_ACC_TAG]];
+            check(seq >= 0 && reqs[seq].state == Q_PARKED, $sformatf("load wake-up of a parked request (tag %0d)", wkl_acc[`RBH_ACC_TAG]));
+            if (seq >= 0) begin
+                check(wkl_acc == pack(seq) && wkl_line == reqs[seq].line, "load wake-up record intact");
+                check(!(abort_now && reqs[seq].tx), "no transactional wake-up at the abort point");
+                reqs[seq].state = Q_FLIGHT;
+                reqs[seq].id = wkl_id;
+                reqs[seq].slot = wkl_slot;
+                ld_fly.push_back('{seq, cycle + 3, 1'b0});
+                wake_checks(seq);
+            end
+        end
+        if (wks_valid && wks_ready) begin
+            int seq = tag_seq[wks_acc[`RBH_ACC_TAG]];
+            check(seq >= 0 && reqs[seq].state == Q_PARKED, "store wake-up of a parked request");
+            if (seq >= 0) begin
+                check(wks_acc == pack(seq) && wks_line == reqs[seq].line, "store wake-up record intact");
+                reqs[seq].state = Q_FLIGHT;
+                reqs[seq].id = wks_id;
+                reqs[seq].slot = wks_slot;
+                st_fly.push_back('{seq, cycle + 3, 1'b0});
+                wake_checks(seq);
+            end
+        end
+
+        // CompAck after every released wake-up has completed
+        if (mack_valid && mack_ready) begin
+            bit [LINE_W-1:0] ln = txns[mack_id].line;
+            bit remaining = 0;
+            check(txns[mack_id].busy && txns[mack_id].responded && beat_left(mack_id) == 0,
+                  $sformatf("CompAck for MSHR %0d after its response", mack_id));
+            foreach (reqs[q]) begin
+                if (reqs[q].line == ln && reqs[q].state == Q_FLIGHT) check(0, $sformatf("CompAck with request %0d in flight", q));
+                if (reqs[q].line == ln && reqs[q].state == Q_PARKED) begin
+                    remaining = 1;
+                    check(lines[ln].grant_s && reqs[q].store || (lines[ln].first_store_seq >= 0 && q > lines[ln].first_store_seq),
+                          $sformatf("CompAck leaves only requests from the first store on (%0d)", q));
+                end
+            end
+            txns[mack_id].busy = 1'b0;
+            if (!remaining) lines[ln].active = 1'b0;
+            else lines[ln].first_store_seq = first_parked_store(ln);
+        end
+
+        // Array updates
+        if (alloc_upd_valid) begin
+            check(!(l2_hit_valid && l2_hit_set == alloc_upd_set && l2_hit_way == alloc_upd_way) &&
+                  !(s2_hit_valid && s2_hit_set == alloc_upd_set && s2_hit_way == alloc_upd_way),
+                  "no eviction of a line hit in the same cycle");
+            upds.push_back('{0, int'(alloc_upd_set), int'(alloc_upd_way), 1'b0, '0});
+            if (wbe_valid) begin
+                check(wbe_ready, "victim entry only when the wbuf is ready");
+                check(wbe_line == {m_tag[0][alloc_upd_set][alloc_upd_way], alloc_upd_set}, "victim line");
+                wbx[wbe_id] = '{1'b1, wbe_line, wbe_kind == `RBH_VK_WB_RELEASE ? `RBH_REQ_WB_RELEASE :
+                    wbe_kind == `RBH_VK_WB_KEEP ? `RBH_REQ_WB_KEEP : `RBH_REQ_EVICT,
+                    m_data[alloc_upd_set][alloc_upd_way], 1'b0, 0, $urandom_range(0, 6)};
+            end
+            check(wbe_valid == (m_valid[alloc_upd_set][alloc_upd_way] &&
+                  !(m_rbit[alloc_upd_set][alloc_upd_way] && !m_dirty[alloc_upd_set][alloc_upd_way])),
+                  "wbuf entry for every victim that needs one");
+            check(sig_ins_valid == (m_valid[alloc_upd_set][alloc_upd_way] ? m_rbit[alloc_upd_set][alloc_upd_way] : 1'b0),
+                  "signature insert for read-set victims");
+        end
+        for (int c = 0; c < 3; c++) begin
+            if (tw_req[c] && tw_gnt[c]) m_tag[c][tw_set][tw_way] = tw_tag;
+        end
+        if (rf_req && rf_gnt) begin
+            upd_t u;
+            bit [`RBH_LINE_BITS-1:0] d = m_data[rf_set][rf_way];
+            if (rf_beat) d[511:256] = rf_wdata;
+            else d[255:0] = rf_wdata;
+            m_data[rf_set][rf_way] = d;
+        end
+        if (rfd_release) dat_credits++;
+        if (fill_upd_valid) begin
+            for (int c = 0; c < 3; c++) begin
+                check(m_tag[c][fill_upd_set][fill_upd_way] == m_tag[0][fill_upd_set][fill_upd_way] &&
+                      m_tag[c][fill_upd_set][fill_upd_way] != '1, "every tag copy written before the fill");
+            end
+            check(fill_upd_rset == (sfq_hit & tx_active), "fill R bits from the signature lookup");
+            upds.push_back('{1, int'(fill_upd_set), int'(fill_upd_way), fill_upd_unique, '0});
+        end
+        if (upg_upd_valid) begin
+            upds.push_back('{2, int'(upg_upd_set), int'(upg_upd_way), 1'b1, '0});
+        end
+        if (cap_det != 0) begin
+            check(capacity_set_full && int'(cap_line[SET_W-1:0]) == capacity_set, "capacity abort for the full set");
+            check(lines.exists(cap_line) && lines[cap_line].active, "capacity line is a missing line");
+        end
+
+        // Write-back buffer traffic
+        if (wbe_cap_valid) captured[wbe_cap_id] = line_rdata;
+        if (wreq_valid && wreq_ready) begin
+            check(wbx[wreq_id].busy && !wbx[wreq_id].sent, "WriteBack request for a live entry");
+            check(wreq_op == wbx[wreq_id].op && wreq_line == wbx[wreq_id].line, "WriteBack op and line");
+            wbx[wreq_id].sent = 1'b1;
+        end
+        if (wdat_valid && wdat_ready) begin
+            check(wbx[wdat_id].sent && wbx[wdat_id].beats == int'(wdat_beat), "WriteBack beat order");
+            check(wdat_data == (wdat_beat ? wbx[wdat_id].data[511:256] : wbx[wdat_id].data[255:0]),
+                  "WriteBack data");
+            wbx[wdat_id].beats++;
+        end
+    endtask
+
+    function automatic int beat_left(input int id);
+        int n = 0;
+        foreach (beatq[b]) if (beatq[b].id == id) n++;
+        return n;
+    endfunction
+
+    function automatic int first_parked_store(input bit [LINE_W-1:0] ln);
+        foreach (reqs[q]) if (reqs[q].line == ln && reqs[q].store && reqs[q].state == Q_PARKED) return q;
+        return -1;
+    endfunction
+
+    // Wake-up rules: stores only on unique lines, and nothing behind the first store before an Upgrade grant
+    task automatic wake_checks(input int seq);
+        bit [LINE_W-1:0] ln = reqs[seq].line;
+        int w = find_way(ln);
+        if (reqs[seq].store) begin
+            check(w >= 0 && m_unique[ln[SET_W-1:0]][w], $sformatf("store %0d woken on a unique line", seq));
+        end else if (w >= 0 && !m_unique[ln[SET_W-1:0]][w] && lines[ln].first_store_seq >= 0) begin
+            check(seq < lines[ln].first_store_seq, $sformatf("load %0d behind a store woken before the Upgrade", seq));
+        end
+    endtask
+
+    // ------------------------------------------------------------------
+    // Test control
+    task automatic reset_model();
+        for (int s = 0; s < SETS; s++) begin
+            for (int w = 0; w < WAYS; w++) begin
+                m_valid[s][w] = 1'b0;
+                m_unique[s][w] = 1'b0;
+                m_dirty[s][w] = 1'b0;
+                m_rbit[s][w] = 1'b0;
+                m_wbit[s][w] = 1'b0;
+                for (int c = 0; c < 3; c++) m_tag[c][s][w] = '1;
+                m_data[s][w] = '0;
+            end
+        end
+        for (int t = 0; t < 32; t++) tag_seq[t] = -1;
+        reqs.delete();
+        lines.delete();
+        ldq.delete();
+        stq.delete();
+        beatq.delete();
+        ld_fly.delete();
+        st_fly.delete();
+        upds.delete();
+        for (int i = 0; i < MSHRS; i++) txns[i] = '{default: '0};
+        for (int i = 0; i < WBUF; i++) wbx[i] = '{default: '0};
+        dat_credits = RFB_BEATS;
+        abort_at = -1;
+        tx_active = '1;
+    endtask
+
+    task automatic preload(input int set, input int tag, input bit dirty, input bit rbit, input bit uniq);
+        for (int w = 0; w < WAYS; w++) begin
+            if (!m_valid[set][w]) begin
+                m_valid[set][w] = 1'b1;
+                m_unique[set][w] = uniq || dirty;
+                m_dirty[set][w] = dirty;
+                m_rbit[set][w] = rbit;
+                for (int c = 0; c < 3; c++) m_tag[c][set][w] = TAG_W'(tag);
+                m_data[set][w] = {16{$urandom}};
+                return;
+            end
+        end
+    endtask
+
+    task automatic step();
+        @(posedge clk);
+        cycle++;
+        apply_updates();
+        #1;
+        drive();
+        #1;
+        observe();
+    endtask
+
+    function automatic bit all_done();
+        foreach (reqs[q]) if (!(reqs[q].state inside {Q_DONE, Q_DROPPED})) return 0;
+        for (int i = 0; i < MSHRS; i++) if (txns[i].busy) return 0;
+        return 1;
+    endfunction
+
+    task automatic run_until_idle(input string name, input int limit);
+        int n = 0;
+        while (!all_done() && n < limit) begin
+            step();
+            n++;
+        end
+        check(all_done(), $sformatf("%s: every request completed within %0d cycles", name, limit));
+        for (int k = 0; k < 8; k++) step();
+        check(mshr_tx_busy == 0 && exp_data == 0 && exp_grant == 0, $sformatf("%s: MSHRs idle", name));
+        $display("%s: done in %0d cycles, %0d passed, %0d failed so far", name, n, passed, failed);
+    endtask
+
+    task automatic do_reset();
+        rst_n = 1'b0;
+        ldm_valid = 0;
+        stm_valid = 0;
+        wklf_valid = 0;
+        wksf_valid = 0;
+        rfd_valid = 0;
+        grant_valid = 0;
+        snl_valid = 0;
+        wack_valid = 0;
+        abort_point = '0;
+        repeat (3) @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+    endtask
+
+    // DR-5: load miss, ReadShared sent, then a store and a second load merge; S grant
+    task automatic test_upgrade_mark();
+        bit [LINE_W-1:0] ln = mkline(5, 100);
+        int l0, s0, l1;
+        $display("upgrade_mark: load, late store and load, S grant");
+        reset_model();
+        do_reset();
+        grant_shared = 1;
+        p_fail = 0;
+        verbose = 1;
+        l0 = new_req(0, 0, ln, 2, 8'hff);
+        while (!(lines.exists(ln) && lines[ln].sent)) step();
+        s0 = new_req(1, 0, ln, 2, 8'h0f);
+        l1 = new_req(0, 0, ln, 2, 8'hff);
+        run_until_idle("upgrade_mark", 400);
+        check(lines[ln].sends == 2, "ReadShared then Upgrade sent");
+        check(reqs[l0].state == Q_DONE && reqs[s0].state == Q_DONE && reqs[l1].state == Q_DONE, "all three complete");
+        grant_shared = 0;
+        p_fail = 10;
+        verbose = 0;
+    endtask
+
+    // Merging: a store before the request makes it ReadUnique
+    task automatic test_merge();
+        bit [LINE_W-1:0] ln = mkline(6, 200);
+        $display("merge: load and store miss on one line");
+        reset_model();
+        do_reset();
+        starve = 1;
+        void'(new_req(0, 0, ln, 0, 8'hff));
+        void'(new_req(1, 0, ln, 1, 8'hff));
+        void'(new_req(0, 0, ln, 1, 8'hff));
+        void'(new_req(0, 0, ln, 3, 8'h01));
+        void'(new_req(1, 0, ln, 3, 8'h01));
+        for (int k = 0; k < 40; k++) step();
+        starve = 0;
+        run_until_idle("merge", 400);
+        check(lines[ln].sends == 1, "one ReadUnique for the merged line");
+    endtask
+
+    // Abort discards parked transactional requests
+    task automatic test_abort();
+        $display("abort: transactional misses discarded at the abort point");
+        reset_model();
+        do_reset();
+        starve = 1;
+        for (int k = 0; k < 6; k++) void'(new_req(k % 2, 1, mkline(9 + k % 3, 300 + k), k % 8, 8'hff));
+        void'(new_req(0, 0, mkline(9, 300), 7, 8'hff));
+        for (int k = 0; k < 40; k++) step();
+        check(mshr_tx_busy == 1'b1, "tx busy while transactional requests are parked");
+        abort_at = cycle + 1;
+        step();
+        step();
+        check(mshr_tx_busy == 1'b0, "tx busy clears after the abort point");
+        starve = 0;
+        run_until_idle("abort", 600);
+    endtask
+
+    // Capacity: every way of the set is in the write set
+    task automatic test_capacity();
+        bit [LINE_W-1:0] ln = mkline(12, 500);
+        int n = 0;
+        $display("capacity: miss to a set full of write-set lines");
+        reset_model();
+        do_reset();
+        capacity_set_full = 1;
+        capacity_set = 12;
+        for (int w = 0; w < WAYS; w++) begin
+            preload(12, 400 + w, 1, 0, 1);
+            m_wbit[12][w] = 1'b1;
+        end
+        void'(new_req(1, 1, ln, 0, 8'hff));
+        while (cap_det == 0 && n < 100) begin
+            step();
+            n++;
+        end
+        check(cap_det == 1'b1 && cap_line == ln, "capacity abort raised with the missing line");
+        for (int k = 0; k < 5; k++) step();
+        // The abort point removes the write set and the parked store
+        for (int w = 0; w < WAYS; w++) begin
+            m_valid[12][w] = 1'b0;
+            m_wbit[12][w] = 1'b0;
+        end
+        abort_at = cycle + 1;
+        capacity_set_full = 0;
+        run_until_idle("capacity", 400);
+    endtask
+
+    // Retry when blocked: no victim, cancelling hits, held wbuf
+    task automatic test_wbuf_order();
+        bit [LINE_W-1:0] victim;
+        $display("wbuf_order: a miss waits while the wbuf holds its line");
+        reset_model();
+        do_reset();
+        for (int w = 0; w < WAYS; w++) preload(20, 600 + w, 1, 0, 1);
+        victim = mkline(20, 600);
+        hold_wb_ack = 1;
+        p_notfound = 20;
+        p_hit = 30;
+        void'(new_req(0, 0, mkline(20, 700), 0, 8'hff));
+        for (int k = 0; k < 80; k++) step();
+        p_hit = 5;
+        void'(new_req(0, 0, victim, 0, 8'hff));
+        for (int k = 0; k < 60; k++) step();
+        check(!(lines.exists(victim) && lines[victim].sent), "no request for a line held by the wbuf");
+        hold_wb_ack = 0;
+        run_until_idle("wbuf_order", 600);
+    endtask
+
+    // Random traffic on a few crowded sets
+    task automatic test_random(input int seed, input int count);
+        int sent = 0;
+        void'($urandom(seed));
+        $display("random seed %0d: %0d requests", seed, count);
+        reset_model();
+        do_reset();
+        for (int s = 30; s < 33; s++) begin
+            for (int k = 0; k < 6; k++) preload(s, 800 + k * 3 + s, $urandom_range(1), $urandom_range(3) == 0, $urandom_range(1));
+        end
+        while (sent < count) begin
+            if (ldq.size() + stq.size() < 6 && $urandom_range(99) < 40) begin
+                int s = $urandom_range(30, 32);
+                bit [LINE_W-1:0] ln = mkline(s, 800 + $urandom_range(0, 20));
+                if (new_req($urandom_range(2) == 0, 0, ln, $urandom_range(7), 8'($urandom_range(1, 255))) >= 0) sent++;
+            end
+            starve = (cycle % 200) > 180;
+            step();
+            if (sent % 100 == 0 && sent > 0 && ldq.size() + stq.size() == 0) $display("  random: %0d requests issued", sent);
+        end
+        starve = 0;
+        run_until_idle($sformatf("random seed %0d", seed), 4000);
+    endtask
+
+    initial begin
+        reset_model();
+        do_reset();
+        test_merge();
+        test_upgrade_mark();
+        test_abort();
+        test_capacity();
+        test_wbuf_order();
+        test_random(1, 300);
+        test_random(2, 300);
+        test_random(3, 300);
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed != 0) $fatal(1, "rbh_mshr unit test failed");
+        $finish;
+    end
+
+    // Watchdog
+    initial begin
+        #2000000;
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog expired");
+    end
+
+endmodule

@@ -1,0 +1,312 @@
+// MSHR allocation and tag-write sequencer
+`include "rbh_defs.vh"
+
+module rbh_mshr_alloc #(
+    parameter NUM_HARTS = 1,
+    parameter SETS      = `RBH_SETS_DEF,
+    parameter WAYS      = `RBH_WAYS_DEF,
+    parameter MSHRS     = `RBH_MSHRS_DEF,
+    parameter WBUF      = `RBH_WBUF_DEF,
+    parameter SET_W     = $clog2(SETS),
+    parameter WAY_W     = $clog2(WAYS),
+    parameter TAG_W     = `RBH_LINE_W - SET_W,
+    parameter MSHR_W    = $clog2(MSHRS),
+    parameter WBUF_W    = $clog2(WBUF)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // entry state
+    input wire [            MSHRS-1:0] alloc_want,
+    input wire [            MSHRS-1:0] tag_want,
+    input wire [MSHRS*`RBH_LINE_W-1:0] entry_line,
+    input wire [      MSHRS*WAY_W-1:0] entry_way,
+    input wire [            MSHRS-1:0] entry_held,
+
+    // allocation events
+    output wire              alloc_take,
+    output wire [MSHR_W-1:0] alloc_take_id,
+    output wire              alloc_fail,
+    output wire              alloc_done,
+    output wire [MSHR_W-1:0] alloc_id,
+    output wire [ WAY_W-1:0] alloc_way,
+    output wire              tag_take,
+    output wire [MSHR_W-1:0] tag_take_id,
+    output wire              tag_done,
+    output wire [MSHR_W-1:0] tag_id,
+
+    // same-cycle hits
+    input wire             l2_hit_valid,
+    input wire [SET_W-1:0] l2_hit_set,
+    input wire [WAY_W-1:0] l2_hit_way,
+    input wire             s2_hit_valid,
+    input wire [SET_W-1:0] s2_hit_set,
+    input wire [WAY_W-1:0] s2_hit_way,
+    input wire             p2_hit_valid,
+    input wire [SET_W-1:0] p2_hit_set,
+    input wire [WAY_W-1:0] p2_hit_way,
+
+    // victim choice
+    output wire [      SET_W-1:0] vic_set,
+    output reg  [       WAYS-1:0] vic_excl,
+    input  wire [       WAYS-1:0] cc_lock_mask,
+    output wire                   vt_req,
+    output wire [      SET_W-1:0] vt_set,
+    input  wire                   vt_gnt,
+    input  wire [ WAYS*TAG_W-1:0] vic_tags,
+    input  wire                   vic_found,
+    input  wire [      WAY_W-1:0] vic_way,
+    input  wire [  `RBH_VK_W-1:0] vic_kind,
+    input  wire [  NUM_HARTS-1:0] vic_sig_insert,
+    input  wire                   vic_capacity,
+    input  wire [  NUM_HARTS-1:0] vic_capacity_harts,
+    output wire [  NUM_HARTS-1:0] cap_det,
+    output wire [`RBH_LINE_W-1:0] cap_line,
+
+    // victim invalidate, eviction and tag writes
+    output wire             alloc_upd_valid,
+    output wire [SET_W-1:0] alloc_upd_set,
+    output wire [WAY_W-1:0] alloc_upd_way,
+    output wire             ev_drain_valid,
+    output wire [SET_W-1:0] ev_drain_set,
+    output wire [WAY_W-1:0] ev_drain_way,
+    input  wire             ev_drain_busy,
+    output wire             ev_lr_req,
+    output wire [SET_W-1:0] ev_lr_set,
+    output wire [WAY_W-1:0] ev_lr_way,
+    input  wire             ev_lr_gnt,
+    output wire [      2:0] tw_req,
+    output wire [SET_W-1:0] tw_set,
+    output wire [WAY_W-1:0] tw_way,
+    output wire [TAG_W-1:0] tw_tag,
+    input  wire [      2:0] tw_gnt,
+
+    // write-back buffer and signature
+    output wire                   wbe_valid,
+    output wire [  `RBH_VK_W-1:0] wbe_kind,
+    output wire [`RBH_LINE_W-1:0] wbe_line,
+    input  wire                   wbe_ready,
+    input  wire [     WBUF_W-1:0] wbe_id,
+    output wire                   wbe_cap_valid,
+    output wire [     WBUF_W-1:0] wbe_cap_id,
+    output wire [  NUM_HARTS-1:0] sig_ins_valid,
+    output wire [`RBH_LINE_W-1:0] sig_ins_line
+);
+
+  localparam LINE_W = `RBH_LINE_W;
+
+  // Tag read stage
+  reg                     t_valid_reg;
+  reg     [   MSHR_W-1:0] t_id_reg;
+  reg     [    SET_W-1:0] t_set_reg;
+  reg     [   LINE_W-1:0] t_line_reg;
+
+  // Victim choice stage
+  reg                     v_valid_reg;
+  reg     [   MSHR_W-1:0] v_id_reg;
+  reg     [    SET_W-1:0] v_set_reg;
+  reg     [   LINE_W-1:0] v_line_reg;
+
+  // Eviction stage
+  reg                     e_valid_reg;
+  reg     [   MSHR_W-1:0] e_id_reg;
+  reg     [    SET_W-1:0] e_set_reg;
+  reg     [    WAY_W-1:0] e_way_reg;
+  reg     [`RBH_VK_W-1:0] e_kind_reg;
+  reg     [NUM_HARTS-1:0] e_sig_reg;
+  reg     [    TAG_W-1:0] e_tag_reg;
+
+  // Capture strobe for the line read
+  reg                     cap_valid_reg;
+  reg     [   WBUF_W-1:0] cap_id_reg;
+
+  // Tag-write slot
+  reg                     ts_valid_reg;
+  reg     [   MSHR_W-1:0] ts_id_reg;
+  reg     [    SET_W-1:0] ts_set_reg;
+  reg     [    WAY_W-1:0] ts_way_reg;
+  reg     [    TAG_W-1:0] ts_tag_reg;
+  reg     [          2:0] ts_pend_reg;
+
+  reg     [   MSHR_W-1:0] pick_alloc;
+  reg                     any_alloc;
+  reg     [   MSHR_W-1:0] pick_tag;
+  reg                     any_tag;
+  reg     [   MSHR_W-1:0] rr_reg;
+  integer                 i;
+
+  wire    [          2:0] ts_pend_next = ts_pend_reg & ~tw_gnt;
+
+  // Pick the next entry for allocation, round robin
+  always @* begin
+    any_alloc  = 1'b0;
+    pick_alloc = {MSHR_W{1'b0}};
+    for (i = MSHRS; i >= 1; i = i - 1) begin
+      if (alloc_want[rr_reg+i[MSHR_W-1:0]]) begin
+        any_alloc  = 1'b1;
+        pick_alloc = rr_reg + i[MSHR_W-1:0];
+      end
+    end
+  end
+
+  // Pick the next entry for tag writes
+  always @* begin
+    any_tag  = 1'b0;
+    pick_tag = {MSHR_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (tag_want[i]) begin
+        any_tag  = 1'b1;
+        pick_tag = i[MSHR_W-1:0];
+      end
+    end
+  end
+
+  // Exclude ways held by other entries in the victim set
+  always @* begin
+    vic_excl = cc_lock_mask;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (entry_held[i] && entry_line[i*LINE_W+:SET_W] == v_set_reg) begin
+        vic_excl[entry_way[i*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Hits that cancel the victim
+  function hit_on;
+    input [SET_W-1:0] set;
+    input [WAY_W-1:0] way;
+    begin
+      hit_on = (l2_hit_valid && l2_hit_set == set && l2_hit_way == way) ||
+                (s2_hit_valid && s2_hit_set == set && s2_hit_way == way) ||
+                (p2_hit_valid && p2_hit_set == set && p2_hit_way == way);
+    end
+  endfunction
+
+  wire v_cancel = hit_on(v_set_reg, vic_way);
+  wire v_ok = v_valid_reg && vic_found && !vic_capacity && !v_cancel;
+  wire v_fail = v_valid_reg && !v_ok;
+
+  wire e_dirty = e_kind_reg == `RBH_VK_WB_RELEASE || e_kind_reg == `RBH_VK_WB_KEEP;
+  wire e_needs_wb = e_dirty || e_kind_reg == `RBH_VK_EVICT;
+  wire e_cancel = e_valid_reg && hit_on(e_set_reg, e_way_reg);
+  wire e_go = e_valid_reg && !e_cancel && (!e_needs_wb || wbe_ready) &&
+        (!e_dirty || (!ev_drain_busy && ev_lr_gnt));
+
+  wire t_load = !t_valid_reg && !v_valid_reg && !e_valid_reg && any_alloc;
+  wire t_move = t_valid_reg && vt_gnt;
+
+  // Allocation pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid_reg   <= 1'b0;
+      v_valid_reg   <= 1'b0;
+      e_valid_reg   <= 1'b0;
+      cap_valid_reg <= 1'b0;
+      rr_reg        <= {MSHR_W{1'b0}};
+    end else begin
+      if (t_load) begin
+        t_valid_reg <= 1'b1;
+        rr_reg      <= pick_alloc;
+      end else if (t_move) begin
+        t_valid_reg <= 1'b0;
+      end
+      v_valid_reg <= t_move;
+      if (v_ok) begin
+        e_valid_reg <= 1'b1;
+      end else if (e_go || e_cancel) begin
+        e_valid_reg <= 1'b0;
+      end
+      cap_valid_reg <= e_go && e_dirty;
+    end
+  end
+
+  // Stage payloads
+  always @(posedge clk) begin
+    if (t_load) begin
+      t_id_reg   <= pick_alloc;
+      t_line_reg <= entry_line[pick_alloc*LINE_W+:LINE_W];
+      t_set_reg  <= entry_line[pick_alloc*LINE_W+:SET_W];
+    end
+    if (t_move) begin
+      v_id_reg   <= t_id_reg;
+      v_set_reg  <= t_set_reg;
+      v_line_reg <= t_line_reg;
+    end
+    if (v_ok) begin
+      e_id_reg   <= v_id_reg;
+      e_set_reg  <= v_set_reg;
+      e_way_reg  <= vic_way;
+      e_kind_reg <= vic_kind;
+      e_sig_reg  <= vic_sig_insert;
+      e_tag_reg  <= vic_tags[vic_way*TAG_W+:TAG_W];
+    end
+    if (e_go) begin
+      cap_id_reg <= wbe_id;
+    end
+  end
+
+  // Tag-write slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ts_valid_reg <= 1'b0;
+      ts_pend_reg  <= 3'b000;
+    end else if (!ts_valid_reg) begin
+      ts_valid_reg <= any_tag;
+      ts_pend_reg  <= any_tag ? 3'b111 : 3'b000;
+    end else begin
+      ts_pend_reg <= ts_pend_next;
+      if (ts_pend_next == 3'b000) begin
+        ts_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!ts_valid_reg && any_tag) begin
+      ts_id_reg  <= pick_tag;
+      ts_set_reg <= entry_line[pick_tag*LINE_W+:SET_W];
+      ts_tag_reg <= entry_line[pick_tag*LINE_W+SET_W+:TAG_W];
+      ts_way_reg <= entry_way[pick_tag*WAY_W+:WAY_W];
+    end
+  end
+
+  assign alloc_take      = t_load;
+  assign alloc_take_id   = pick_alloc;
+  assign alloc_fail      = v_fail || e_cancel;
+  assign alloc_done      = e_go;
+  assign alloc_id        = v_fail ? v_id_reg : e_id_reg;
+  assign alloc_way       = e_way_reg;
+  assign tag_take        = !ts_valid_reg && any_tag;
+  assign tag_take_id     = pick_tag;
+  assign tag_done        = ts_valid_reg && ts_pend_next == 3'b000;
+  assign tag_id          = ts_id_reg;
+
+  assign vt_req          = t_valid_reg;
+  assign vt_set          = t_set_reg;
+  assign vic_set         = v_set_reg;
+  assign cap_det         = (v_valid_reg && vic_capacity) ? vic_capacity_harts : {NUM_HARTS{1'b0}};
+  assign cap_line        = v_line_reg;
+
+  assign alloc_upd_valid = e_go;
+  assign alloc_upd_set   = e_set_reg;
+  assign alloc_upd_way   = e_way_reg;
+  assign ev_drain_valid  = e_valid_reg && e_dirty;
+  assign ev_drain_set    = e_set_reg;
+  assign ev_drain_way    = e_way_reg;
+  assign ev_lr_req       = e_valid_reg && e_dirty && !e_cancel && !ev_drain_busy && wbe_ready;
+  assign ev_lr_set       = e_set_reg;
+  assign ev_lr_way       = e_way_reg;
+  assign tw_req          = ts_valid_reg ? ts_pend_reg : 3'b000;
+  assign tw_set          = ts_set_reg;
+  assign tw_way          = ts_way_reg;
+  assign tw_tag          = ts_tag_reg;
+
+  assign wbe_valid       = e_go && e_needs_wb;
+  assign wbe_kind        = e_kind_reg;
+  assign wbe_line        = {e_tag_reg, e_set_reg};
+  assign wbe_cap_valid   = cap_valid_reg;
+  assign wbe_cap_id      = cap_id_reg;
+  assign sig_ins_valid   = e_go ? e_sig_reg : {NUM_HARTS{1'b0}};
+  assign sig_ins_line    = {e_tag_reg, e_set_reg};
+
+endmodule

@@ -1,0 +1,205 @@
+// MSHR checks
+`include "rbh_defs.vh"
+
+module rbh_mshr_sva #(
+    parameter MSHRS     = `RBH_MSHRS_DEF,
+    parameter RFB_BEATS = `RBH_RFB_BEATS_DEF,
+    parameter MSHR_W    = $clog2(MSHRS),
+    parameter SLOTS     = `RBH_SLOTS_DEF
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire [              MSHRS-1:0] entry_valid,
+    input wire [  MSHRS*`RBH_LINE_W-1:0] entry_line,
+    input wire [            MSHRS*3-1:0] entry_slot_count,
+    input wire [        MSHRS*SLOTS-1:0] entry_slot_live,
+    input wire [        MSHRS*SLOTS-1:0] entry_slot_fly,
+    input wire [$clog2(RFB_BEATS+1)-1:0] rfb_count,
+    input wire                           mreq_valid,
+    input wire                           mreq_ready,
+    input wire [             MSHR_W-1:0] mreq_id,
+    input wire                           wbq_hit,
+    input wire                           mack_valid,
+    input wire                           mack_ready,
+    input wire [             MSHR_W-1:0] mack_id,
+    input wire                           grant_valid,
+    input wire [             MSHR_W-1:0] grant_id,
+    input wire                           rfd_valid,
+    input wire [             MSHR_W-1:0] rfd_id,
+    input wire                           rfd_release,
+    input wire [              MSHRS-1:0] exp_grant,
+    input wire [              MSHRS-1:0] exp_data,
+    input wire                           wkl_valid,
+    input wire [             MSHR_W-1:0] wkl_id,
+    input wire [                    2:0] wkl_slot,
+    input wire                           wklf_valid,
+    input wire [             MSHR_W-1:0] wklf_id,
+    input wire [                    2:0] wklf_slot,
+    input wire                           wks_valid,
+    input wire                           wks_ready,
+    input wire [             MSHR_W-1:0] wks_id,
+    input wire [                    2:0] wks_slot,
+    input wire                           wksf_valid,
+    input wire [             MSHR_W-1:0] wksf_id,
+    input wire [                    2:0] wksf_slot,
+    input wire                           alloc_upd_valid,
+    input wire                           fill_upd_valid,
+    input wire                           upg_upd_valid
+);
+
+  localparam LINE_W = `RBH_LINE_W;
+
+  reg     [MSHRS-1:0] ack_owed_reg;
+  reg                 duplicate;
+  reg                 count_bad;
+  integer             i;
+  integer             j;
+
+  // Find two live entries for one line
+  always @* begin
+    duplicate = 1'b0;
+    count_bad = 1'b0;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (entry_slot_count[i*3+:3] > SLOTS) begin
+        count_bad = 1'b1;
+      end
+      for (j = i + 1; j < MSHRS; j = j + 1) begin
+        if (entry_valid[i] && entry_valid[j] &&
+                    entry_line[i*LINE_W+:LINE_W] == entry_line[j*LINE_W+:LINE_W]) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track the CompAck each transaction owes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_owed_reg <= {MSHRS{1'b0}};
+    end else begin
+      if (mreq_valid && mreq_ready) begin
+        ack_owed_reg[mreq_id] <= 1'b1;
+      end
+      if (mack_valid && mack_ready) begin
+        ack_owed_reg[mack_id] <= 1'b0;
+      end
+    end
+  end
+
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> rst_n || (!mreq_valid && !mack_valid && !wkl_valid && !wks_valid));
+
+  // Entries and slots
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+
+  a_slot_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad);
+
+  a_wake_load_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wkl_valid |-> entry_slot_live[wkl_id*SLOTS+wkl_slot] && !entry_slot_fly[wkl_id*SLOTS+wkl_slot]);
+
+  a_wake_store_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wks_valid && wks_ready |-> entry_slot_live[wks_id*SLOTS+wks_slot] &&
+        !entry_slot_fly[wks_id*SLOTS+wks_slot]);
+
+  a_wake_load_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) wkl_valid |=> entry_slot_fly[$past(
+      wkl_id
+  )*SLOTS+$past(
+      wkl_slot
+  )]);
+
+  a_return_load_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wklf_valid |-> entry_slot_fly[wklf_id*SLOTS+wklf_slot]);
+
+  a_return_store_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wksf_valid |-> entry_slot_fly[wksf_id*SLOTS+wksf_slot]);
+
+  a_one_wake_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wkl_valid && wks_valid && wks_ready |-> wkl_id != wks_id || wkl_slot != wks_slot);
+
+  // Coherence transactions
+  a_compack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mack_valid |-> ack_owed_reg[mack_id]);
+
+  a_request_after_compack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        mreq_valid |-> !ack_owed_reg[mreq_id] && !wbq_hit);
+
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rfd_valid |-> exp_data[rfd_id]);
+
+  a_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> exp_grant[grant_id]);
+
+  a_not_both_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) (exp_grant & exp_data) == {MSHRS{1'b0}});
+
+  a_refill_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        rfd_valid |-> rfb_count < RFB_BEATS || rfd_release);
+
+  a_refill_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rfb_count <= RFB_BEATS);
+
+  c_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_valid);
+
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_upd_valid);
+
+  c_upgrade :
+  cover property (@(posedge clk) disable iff (!rst_n) upg_upd_valid);
+
+endmodule
+
+bind rbh_mshr rbh_mshr_sva #(
+    .MSHRS    (MSHRS),
+    .RFB_BEATS(RFB_BEATS)
+) u_rbh_mshr_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .entry_valid     (entry_valid),
+    .entry_line      (entry_line),
+    .entry_slot_count(entry_slot_count),
+    .entry_slot_live (entry_slot_live),
+    .entry_slot_fly  (entry_slot_fly),
+    .rfb_count       (rfb_count),
+    .mreq_valid      (mreq_valid),
+    .mreq_ready      (mreq_ready),
+    .mreq_id         (mreq_id),
+    .wbq_hit         (wbq_hit),
+    .mack_valid      (mack_valid),
+    .mack_ready      (mack_ready),
+    .mack_id         (mack_id),
+    .grant_valid     (grant_valid),
+    .grant_id        (grant_id),
+    .rfd_valid       (rfd_valid),
+    .rfd_id          (rfd_id),
+    .rfd_release     (rfd_release),
+    .exp_grant       (exp_grant),
+    .exp_data        (exp_data),
+    .wkl_valid       (wkl_valid),
+    .wkl_id          (wkl_id),
+    .wkl_slot        (wkl_slot),
+    .wklf_valid      (wklf_valid),
+    .wklf_id         (wklf_id),
+    .wklf_slot       (wklf_slot),
+    .wks_valid       (wks_valid),
+    .wks_ready       (wks_ready),
+    .wks_id          (wks_id),
+    .wks_slot        (wks_slot),
+    .wksf_valid      (wksf_valid),
+    .wksf_id         (wksf_id),
+    .wksf_slot       (wksf_slot),
+    .alloc_upd_valid (alloc_upd_valid),
+    .fill_upd_valid  (fill_upd_valid),
+    .upg_upd_valid   (upg_upd_valid)
+);
