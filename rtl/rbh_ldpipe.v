@@ -11,101 +11,528 @@ module rbh_ldpipe #(
     parameter TAG_W     = `RBH_LINE_W - SET_W,
     parameter MSHR_W    = $clog2(MSHRS)
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // core load channel, per hart
-    input  wire [NUM_HARTS-1:0]                s_ld_valid,
-    output wire [NUM_HARTS-1:0]                s_ld_ready,
-    input  wire [NUM_HARTS*`RBH_PA_W-1:0]      s_ld_addr,
-    input  wire [NUM_HARTS*`RBH_BE_W-1:0]      s_ld_be,
-    input  wire [NUM_HARTS*`RBH_CTAG_W-1:0]    s_ld_tag,
-    input  wire [NUM_HARTS-1:0]                s_ld_tx,
-    input  wire [NUM_HARTS-1:0]                s_ld_uc,
+    input  wire [            NUM_HARTS-1:0] s_ld_valid,
+    output wire [            NUM_HARTS-1:0] s_ld_ready,
+    input  wire [  NUM_HARTS*`RBH_PA_W-1:0] s_ld_addr,
+    input  wire [  NUM_HARTS*`RBH_BE_W-1:0] s_ld_be,
+    input  wire [NUM_HARTS*`RBH_CTAG_W-1:0] s_ld_tag,
+    input  wire [            NUM_HARTS-1:0] s_ld_tx,
+    input  wire [            NUM_HARTS-1:0] s_ld_uc,
 
     // core load response, per hart
-    output wire [NUM_HARTS-1:0]                m_ldr_valid,
-    output wire [NUM_HARTS*`RBH_CTAG_W-1:0]    m_ldr_tag,
-    output wire [NUM_HARTS*`RBH_DATA_W-1:0]    m_ldr_data,
-    output wire [NUM_HARTS-1:0]                m_ldr_err,
+    output wire [            NUM_HARTS-1:0] m_ldr_valid,
+    output wire [NUM_HARTS*`RBH_CTAG_W-1:0] m_ldr_tag,
+    output wire [NUM_HARTS*`RBH_DATA_W-1:0] m_ldr_data,
+    output wire [            NUM_HARTS-1:0] m_ldr_err,
 
     // transaction state
-    input  wire [NUM_HARTS-1:0]                tx_active,
-    input  wire [NUM_HARTS-1:0]                tx_aborted,
-    input  wire [NUM_HARTS-1:0]                port_hold,
-    input  wire [NUM_HARTS-1:0]                abort_point,
+    input wire [NUM_HARTS-1:0] tx_active,
+    input wire [NUM_HARTS-1:0] tx_aborted,
+    input wire [NUM_HARTS-1:0] port_hold,
+    input wire [NUM_HARTS-1:0] abort_point,
 
     // abort detections (comb, registered in rbh_txctl)
-    output wire [NUM_HARTS-1:0]                uc_det,
-    output wire [`RBH_LINE_W-1:0]              uc_line,
-    output wire [NUM_HARTS-1:0]                xhart_det,
-    output wire [`RBH_LINE_W-1:0]              xhart_line,
+    output wire [  NUM_HARTS-1:0] uc_det,
+    output wire [`RBH_LINE_W-1:0] uc_line,
+    output wire [  NUM_HARTS-1:0] xhart_det,
+    output wire [`RBH_LINE_W-1:0] xhart_line,
 
     // tag copy A
-    output wire                                ld_tag_req,
-    output wire [SET_W-1:0]                    ld_tag_set,
-    input  wire                                ld_tag_gnt,
-    input  wire [WAYS*TAG_W-1:0]               ld_tag_rdata,
+    output wire                  ld_tag_req,
+    output wire [     SET_W-1:0] ld_tag_set,
+    input  wire                  ld_tag_gnt,
+    input  wire [WAYS*TAG_W-1:0] ld_tag_rdata,
 
     // data bank
-    output wire                                ld_bank_req,
-    output wire [SET_W-1:0]                    ld_bank_set,
-    output wire [`RBH_DW_IDX_W-1:0]            ld_bank_idx,
-    input  wire                                ld_bank_gnt,
-    input  wire [WAYS*`RBH_DATA_W-1:0]         ld_bank_rdata,
+    output wire                        ld_bank_req,
+    output wire [           SET_W-1:0] ld_bank_set,
+    output wire [   `RBH_DW_IDX_W-1:0] ld_bank_idx,
+    input  wire                        ld_bank_gnt,
+    input  wire [WAYS*`RBH_DATA_W-1:0] ld_bank_rdata,
 
     // line state read and R-bit update
-    output wire [SET_W-1:0]                    ld_st_set,
-    input  wire [WAYS-1:0]                     ld_st_valid,
-    input  wire [NUM_HARTS*WAYS-1:0]           ld_st_w,
-    output wire                                ld_upd_valid,
-    output wire [SET_W-1:0]                    ld_upd_set,
-    output wire [WAY_W-1:0]                    ld_upd_way,
-    output wire [NUM_HARTS-1:0]                ld_upd_rset,
+    output wire [         SET_W-1:0] ld_st_set,
+    input  wire [          WAYS-1:0] ld_st_valid,
+    input  wire [NUM_HARTS*WAYS-1:0] ld_st_w,
+    output wire                      ld_upd_valid,
+    output wire [         SET_W-1:0] ld_upd_set,
+    output wire [         WAY_W-1:0] ld_upd_way,
+    output wire [     NUM_HARTS-1:0] ld_upd_rset,
 
     // L1 check against same-hart stores (comb)
-    output wire                                ldchk_valid,
-    output wire [`RBH_HART_W-1:0]              ldchk_hart,
-    output wire [`RBH_DWA_W-1:0]               ldchk_dwa,
-    output wire [`RBH_BE_W-1:0]                ldchk_be,
-    input  wire                                ldchk_hit,
+    output wire                   ldchk_valid,
+    output wire [`RBH_HART_W-1:0] ldchk_hart,
+    output wire [ `RBH_DWA_W-1:0] ldchk_dwa,
+    output wire [  `RBH_BE_W-1:0] ldchk_be,
+    input  wire                   ldchk_hit,
 
     // L2 store-merge-buffer forwarding (comb)
-    output wire                                fwd_valid,
-    output wire [SET_W-1:0]                    fwd_set,
-    output wire [`RBH_DW_IDX_W-1:0]            fwd_dw,
-    output wire [WAYS-1:0]                     fwd_way_oh,
-    input  wire [`RBH_BE_W-1:0]                fwd_mask,
-    input  wire [`RBH_DATA_W-1:0]              fwd_data,
+    output wire                     fwd_valid,
+    output wire [        SET_W-1:0] fwd_set,
+    output wire [`RBH_DW_IDX_W-1:0] fwd_dw,
+    output wire [         WAYS-1:0] fwd_way_oh,
+    input  wire [    `RBH_BE_W-1:0] fwd_mask,
+    input  wire [  `RBH_DATA_W-1:0] fwd_data,
 
     // L2 hit broadcast
-    output wire                                l2_hit_valid,
-    output wire [SET_W-1:0]                    l2_hit_set,
-    output wire [WAY_W-1:0]                    l2_hit_way,
-    output wire [`RBH_LINE_W-1:0]              l2_hit_line,
-    output wire                                l2_hit_tx,
-    output wire [`RBH_HART_W-1:0]              l2_hit_hart,
+    output wire                   l2_hit_valid,
+    output wire [      SET_W-1:0] l2_hit_set,
+    output wire [      WAY_W-1:0] l2_hit_way,
+    output wire [`RBH_LINE_W-1:0] l2_hit_line,
+    output wire                   l2_hit_tx,
+    output wire [`RBH_HART_W-1:0] l2_hit_hart,
 
     // L2 miss or MSHR match, park request (comb ack)
-    output wire                                ldm_valid,
-    output wire                                ldm_miss,
-    output wire [`RBH_LINE_W-1:0]              ldm_line,
-    output wire [`RBH_ACC_W-1:0]               ldm_acc,
-    input  wire                                ldm_match,
-    input  wire                                ldm_park,
+    output wire                   ldm_valid,
+    output wire                   ldm_miss,
+    output wire [`RBH_LINE_W-1:0] ldm_line,
+    output wire [ `RBH_ACC_W-1:0] ldm_acc,
+    input  wire                   ldm_match,
+    input  wire                   ldm_park,
 
     // MSHR wake-up, always accepted
-    input  wire                                wk_valid,
-    input  wire [`RBH_LINE_W-1:0]              wk_line,
-    input  wire [`RBH_ACC_W-1:0]               wk_acc,
-    input  wire [MSHR_W-1:0]                   wk_id,
-    input  wire [2:0]                          wk_slot,
+    input wire                   wk_valid,
+    input wire [`RBH_LINE_W-1:0] wk_line,
+    input wire [ `RBH_ACC_W-1:0] wk_acc,
+    input wire [     MSHR_W-1:0] wk_id,
+    input wire [            2:0] wk_slot,
 
     // wake-up outcome, registered in L3
-    output wire                                wkf_valid,
-    output wire [MSHR_W-1:0]                   wkf_id,
-    output wire [2:0]                          wkf_slot,
-    output wire                                wkf_ok
+    output wire              wkf_valid,
+    output wire [MSHR_W-1:0] wkf_id,
+    output wire [       2:0] wkf_slot,
+    output wire              wkf_ok
 );
+
+  localparam PA_W = `RBH_PA_W;
+  localparam DWA_W = `RBH_DWA_W;
+  localparam LINE_W = `RBH_LINE_W;
+  localparam DW_W = `RBH_DW_IDX_W;
+  localparam BE_W = `RBH_BE_W;
+  localparam DATA_W = `RBH_DATA_W;
+  localparam CTAG_W = `RBH_CTAG_W;
+  localparam HART_W = `RBH_HART_W;
+  localparam SLOT_W = 3;
+  localparam DWA_LSB = PA_W - DWA_W;
+  localparam REPLAY_DEPTH = 4;
+  localparam REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
+  localparam REPLAY_W = CTAG_W + DWA_W + BE_W;
+  localparam integer LAST_HART_NUMBER = NUM_HARTS - 1;
+  localparam [HART_W-1:0] LAST_HART = LAST_HART_NUMBER[HART_W-1:0];
+
+  function [NUM_HARTS-1:0] hart_onehot;
+    input [HART_W-1:0] hart;
+    integer h;
+    begin
+      for (h = 0; h < NUM_HARTS; h = h + 1) begin
+        hart_onehot[h] = (hart == h[HART_W-1:0]);
+      end
+    end
+  endfunction
+
+  function [HART_W-1:0] hart_number;
+    input [NUM_HARTS-1:0] onehot;
+    integer h;
+    begin
+      hart_number = {HART_W{1'b0}};
+      for (h = 1; h < NUM_HARTS; h = h + 1) begin
+        if (onehot[h]) begin
+          hart_number = h[HART_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Hold each stage
+  reg                       l1_valid_reg;
+  reg                       l1_woken_reg;
+  reg                       l1_discard_reg;
+  reg  [     NUM_HARTS-1:0] l1_hart_oh_reg;
+  reg                       l1_tx_reg;
+  reg                       l1_uc_reg;
+  reg  [        CTAG_W-1:0] l1_core_tag_reg;
+  reg  [         DWA_W-1:0] l1_dwa_reg;
+  reg  [          BE_W-1:0] l1_be_reg;
+  reg  [        MSHR_W-1:0] l1_mshr_id_reg;
+  reg  [        SLOT_W-1:0] l1_slot_reg;
+
+  reg                       l2_valid_reg;
+  reg                       l2_woken_reg;
+  reg                       l2_discard_reg;
+  reg                       l2_retry_reg;
+  reg  [     NUM_HARTS-1:0] l2_hart_oh_reg;
+  reg                       l2_tx_reg;
+  reg                       l2_uc_reg;
+  reg  [        CTAG_W-1:0] l2_core_tag_reg;
+  reg  [         DWA_W-1:0] l2_dwa_reg;
+  reg  [          BE_W-1:0] l2_be_reg;
+  reg  [        MSHR_W-1:0] l2_mshr_id_reg;
+  reg  [        SLOT_W-1:0] l2_slot_reg;
+
+  reg                       l3_respond_reg;
+  reg                       l3_woken_reg;
+  reg                       l3_ok_reg;
+  reg  [     NUM_HARTS-1:0] l3_hart_oh_reg;
+  reg                       l3_tx_reg;
+  reg                       l3_err_reg;
+  reg  [        CTAG_W-1:0] l3_core_tag_reg;
+  reg  [        DATA_W-1:0] l3_data_reg;
+  reg  [        MSHR_W-1:0] l3_mshr_id_reg;
+  reg  [        SLOT_W-1:0] l3_slot_reg;
+
+  reg  [        HART_W-1:0] priority_hart_reg;
+
+  // Queue loads that must replay
+  wire                      queue_push;
+  wire                      queue_head_valid;
+  wire                      queue_head_live;
+  wire [     NUM_HARTS-1:0] queue_head_hart_oh;
+  wire                      queue_head_tx;
+  wire [      REPLAY_W-1:0] queue_head_data;
+  wire [REPLAY_COUNT_W-1:0] queue_free;
+  wire                      replay_pop;
+  wire                      replay_take;
+
+  rbh_ld_replayq #(
+      .NUM_HARTS(NUM_HARTS),
+      .DEPTH    (REPLAY_DEPTH),
+      .DATA_W   (REPLAY_W)
+  ) u_replayq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (queue_push),
+      .push_hart_oh(l2_hart_oh_reg),
+      .push_tx     (l2_tx_reg),
+      .push_data   ({l2_core_tag_reg, l2_dwa_reg, l2_be_reg}),
+      .pop         (replay_pop),
+      .head_valid  (queue_head_valid),
+      .head_live   (queue_head_live),
+      .head_hart_oh(queue_head_hart_oh),
+      .head_tx     (queue_head_tx),
+      .head_data   (queue_head_data),
+      .abort_point (abort_point),
+      .free_count  (queue_free)
+  );
+
+  // Pick the L0 source, wake-up first
+  assign replay_pop  = ~wk_valid & queue_head_valid;
+  assign replay_take = replay_pop & queue_head_live;
+
+  // Admit port loads
+  // Every load in L1 and L2 that may still replay holds a claim on a free
+  // queue entry, so the pipe never has to stall on a full queue.
+  wire [          1:0] pending_loads;
+  wire                 queue_room;
+  wire                 port_open;
+  wire [NUM_HARTS-1:0] hart_open;
+  wire [NUM_HARTS-1:0] contender;
+  wire [NUM_HARTS-1:0] priority_oh;
+  wire [NUM_HARTS-1:0] port_accept;
+
+  assign pending_loads = {1'b0, l1_valid_reg & ~l1_woken_reg}
+                         + {1'b0, l2_valid_reg & ~l2_woken_reg};
+  assign queue_room = (queue_free > {{(REPLAY_COUNT_W - 2) {1'b0}}, pending_loads});
+  assign port_open = rst_n & ~wk_valid & ~replay_take & queue_room;
+  assign hart_open = {NUM_HARTS{port_open}} & ~port_hold;
+  assign contender = s_ld_valid & hart_open;
+  assign priority_oh = hart_onehot(priority_hart_reg);
+
+  genvar h;
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_ready
+      localparam integer HART_INDEX = h;
+      wire [NUM_HARTS-1:0] others = ~hart_onehot(HART_INDEX[HART_W-1:0]);
+      assign s_ld_ready[h] = hart_open[h] & (priority_oh[h] | ~(|(contender & others)));
+    end
+  endgenerate
+
+  assign port_accept = s_ld_valid & s_ld_ready;
+
+  // Select the accepted port request
+  reg     [ DWA_W-1:0] port_dwa;
+  reg     [  BE_W-1:0] port_be;
+  reg     [CTAG_W-1:0] port_core_tag;
+  reg                  port_tx;
+  reg                  port_uc;
+  wire                 port_take = |port_accept;
+  wire    [HART_W-1:0] port_hart = hart_number(port_accept);
+  wire                 port_in_tx = |(port_accept & (tx_active | tx_aborted));
+  integer              port_index;
+
+  always @* begin
+    port_dwa      = {DWA_W{1'b0}};
+    port_be       = {BE_W{1'b0}};
+    port_core_tag = {CTAG_W{1'b0}};
+    port_tx       = 1'b0;
+    port_uc       = 1'b0;
+    for (port_index = 0; port_index < NUM_HARTS; port_index = port_index + 1) begin
+      port_dwa = port_dwa
+                | ({DWA_W{port_accept[port_index]}} & s_ld_addr[port_index*PA_W+DWA_LSB+:DWA_W]);
+      port_be = port_be | ({BE_W{port_accept[port_index]}} & s_ld_be[port_index*BE_W+:BE_W]);
+      port_core_tag = port_core_tag
+                | ({CTAG_W{port_accept[port_index]}} & s_ld_tag[port_index*CTAG_W+:CTAG_W]);
+      port_tx = port_tx | (port_accept[port_index] & s_ld_tx[port_index]);
+      port_uc = port_uc | (port_accept[port_index] & s_ld_uc[port_index]);
+    end
+  end
+
+  // Drop the unused wake-up fields
+  // Wake-ups of this pipe carry loads only, so the store flag and data are
+  // never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 wake_unused = &{1'b0, wk_acc[`RBH_ACC_STORE], wk_acc[`RBH_ACC_DATA]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Merge the three L0 sources
+  // A transactional load of an idle hart is performed as a plain load, so
+  // its tx flag is cleared here.
+  wire                 wake_hart = wk_acc[`RBH_ACC_HART];
+  wire                 l0_valid = wk_valid | replay_take | port_take;
+  wire [NUM_HARTS-1:0] l0_hart_oh;
+  wire                 l0_tx;
+  wire                 l0_uc;
+  wire [   CTAG_W-1:0] l0_core_tag;
+  wire [    DWA_W-1:0] l0_dwa;
+  wire [     BE_W-1:0] l0_be;
+  wire                 l0_discard;
+
+  assign l0_hart_oh = wk_valid ? hart_onehot(
+      wake_hart
+  ) : replay_take ? queue_head_hart_oh : port_accept;
+  assign l0_tx       = wk_valid ? wk_acc[`RBH_ACC_TX]
+                       : replay_take ? queue_head_tx : (port_tx & port_in_tx);
+  assign l0_uc = ~wk_valid & ~replay_take & port_uc;
+  assign l0_core_tag = wk_valid ? wk_acc[`RBH_ACC_TAG]
+                       : replay_take ? queue_head_data[REPLAY_W-1-:CTAG_W] : port_core_tag;
+  assign l0_dwa      = wk_valid ? {wk_line, wk_acc[`RBH_ACC_DW]}
+                       : replay_take ? queue_head_data[BE_W+:DWA_W] : port_dwa;
+  assign l0_be = wk_valid ? wk_acc[`RBH_ACC_BE] : replay_take ? queue_head_data[BE_W-1:0] : port_be;
+  assign l0_discard = l0_tx & (|(l0_hart_oh & (tx_aborted | abort_point)));
+
+  // Rotate the hart priority
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      priority_hart_reg <= {HART_W{1'b0}};
+    end else if (port_take) begin
+      priority_hart_reg <= (port_hart == LAST_HART) ? {HART_W{1'b0}} : port_hart + 1'b1;
+    end
+  end
+
+  // Register L0 into L1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1_valid_reg <= 1'b0;
+      l1_woken_reg <= 1'b0;
+    end else begin
+      l1_valid_reg <= l0_valid;
+      l1_woken_reg <= wk_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    l1_discard_reg  <= l0_discard;
+    l1_hart_oh_reg  <= l0_hart_oh;
+    l1_tx_reg       <= l0_tx;
+    l1_uc_reg       <= l0_uc;
+    l1_core_tag_reg <= l0_core_tag;
+    l1_dwa_reg      <= l0_dwa;
+    l1_be_reg       <= l0_be;
+    l1_mshr_id_reg  <= wk_id;
+    l1_slot_reg     <= wk_slot;
+  end
+
+  // Request the arrays and the store check
+  wire [LINE_W-1:0] l1_line = l1_dwa_reg[DWA_W-1:DW_W];
+  wire l1_access = l1_valid_reg & ~l1_uc_reg & ~l1_discard_reg;
+  wire l1_abort = l1_tx_reg & (|(l1_hart_oh_reg & abort_point));
+  wire l1_uc_abort = l1_valid_reg & l1_uc_reg & l1_tx_reg & ~l1_discard_reg & ~l1_abort;
+  wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt | ldchk_hit;
+
+  assign ld_tag_req  = l1_access;
+  assign ld_tag_set  = l1_line[SET_W-1:0];
+  assign ld_bank_req = l1_access;
+  assign ld_bank_set = l1_line[SET_W-1:0];
+  assign ld_bank_idx = l1_dwa_reg[DW_W-1:0];
+
+  assign ldchk_valid = l1_access;
+  assign ldchk_hart  = hart_number(l1_hart_oh_reg);
+  assign ldchk_dwa   = l1_dwa_reg;
+  assign ldchk_be    = l1_be_reg;
+
+  // Report an uncacheable access inside a transaction
+  assign uc_det      = {NUM_HARTS{l1_uc_abort}} & l1_hart_oh_reg;
+  assign uc_line     = l1_line;
+
+  // Register L1 into L2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l2_valid_reg <= 1'b0;
+      l2_woken_reg <= 1'b0;
+    end else begin
+      l2_valid_reg <= l1_valid_reg;
+      l2_woken_reg <= l1_woken_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    l2_discard_reg  <= l1_discard_reg | l1_abort | (l1_uc_reg & l1_tx_reg);
+    l2_retry_reg    <= l1_retry;
+    l2_hart_oh_reg  <= l1_hart_oh_reg;
+    l2_tx_reg       <= l1_tx_reg;
+    l2_uc_reg       <= l1_uc_reg;
+    l2_core_tag_reg <= l1_core_tag_reg;
+    l2_dwa_reg      <= l1_dwa_reg;
+    l2_be_reg       <= l1_be_reg;
+    l2_mshr_id_reg  <= l1_mshr_id_reg;
+    l2_slot_reg     <= l1_slot_reg;
+  end
+
+  // Compare tags
+  wire [LINE_W-1:0] l2_line = l2_dwa_reg[DWA_W-1:DW_W];
+  wire [ TAG_W-1:0] l2_tag = l2_line[LINE_W-1:SET_W];
+  wire [  WAYS-1:0] tag_equal;
+  wire [  WAYS-1:0] hit_way;
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      assign tag_equal[w] = (ld_tag_rdata[w*TAG_W+:TAG_W] == l2_tag);
+    end
+  endgenerate
+
+  assign ld_st_set = l2_line[SET_W-1:0];
+  assign hit_way   = tag_equal & ld_st_valid;
+
+  // Collect W bits of the other hart
+  reg     [WAYS-1:0] other_w;
+  integer            hart_index;
+
+  always @* begin
+    other_w = {WAYS{1'b0}};
+    for (hart_index = 0; hart_index < NUM_HARTS; hart_index = hart_index + 1) begin
+      other_w = other_w | ({WAYS{~l2_hart_oh_reg[hart_index]}} & ld_st_w[hart_index*WAYS+:WAYS]);
+    end
+  end
+
+  // Encode the hit way
+  reg     [WAY_W-1:0] hit_index;
+  integer             way_index;
+
+  always @* begin
+    hit_index = {WAY_W{1'b0}};
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      hit_index = hit_index | ({WAY_W{hit_way[way_index]}} & way_index[WAY_W-1:0]);
+    end
+  end
+
+  // Decide the L2 outcome
+  // A load that lost a port in L1 has no tag data, so it skips the MSHRs
+  // and replays. A woken load dropped by an abort still reports ok, which
+  // frees its MSHR slot.
+  wire l2_abort = l2_tx_reg & (|(l2_hart_oh_reg & abort_point));
+  wire l2_live = l2_valid_reg & ~l2_discard_reg & ~l2_abort;
+  wire l2_look = l2_live & ~l2_uc_reg & ~l2_retry_reg;
+  wire l2_hit = l2_look & (|hit_way);
+  wire l2_xhart = l2_hit & (|(hit_way & other_w));
+  wire l2_parked = ldm_valid & ldm_park;
+  wire l2_served = l2_hit & ~l2_xhart & (l2_woken_reg | ~(ldm_match | ldm_park));
+  wire l2_error = l2_live & l2_uc_reg;
+  wire l2_respond = l2_served | l2_error;
+  wire l2_woken_ok = l2_served | ~l2_live;
+
+  assign queue_push = l2_live & ~l2_woken_reg & ~l2_respond & ~l2_parked;
+
+  // Present to the MSHRs
+  assign ldm_valid = l2_look & ~l2_woken_reg;
+  assign ldm_miss = ~(|hit_way);
+  assign ldm_line = l2_line;
+  assign ldm_acc[`RBH_ACC_STORE] = 1'b0;
+  assign ldm_acc[`RBH_ACC_HART] = hart_number(l2_hart_oh_reg);
+  assign ldm_acc[`RBH_ACC_TAG] = l2_core_tag_reg;
+  assign ldm_acc[`RBH_ACC_TX] = l2_tx_reg;
+  assign ldm_acc[`RBH_ACC_DW] = l2_dwa_reg[DW_W-1:0];
+  assign ldm_acc[`RBH_ACC_BE] = l2_be_reg;
+  assign ldm_acc[`RBH_ACC_DATA] = {DATA_W{1'b0}};
+
+  // Request forwarding and touch the line
+  assign fwd_valid = l2_look;
+  assign fwd_set = l2_line[SET_W-1:0];
+  assign fwd_dw = l2_dwa_reg[DW_W-1:0];
+  assign fwd_way_oh = hit_way;
+
+  assign ld_upd_valid = l2_served;
+  assign ld_upd_set = l2_line[SET_W-1:0];
+  assign ld_upd_way = hit_index;
+  assign ld_upd_rset = {NUM_HARTS{l2_tx_reg}} & l2_hart_oh_reg & tx_active;
+
+  assign l2_hit_valid = l2_hit;
+  assign l2_hit_set = l2_line[SET_W-1:0];
+  assign l2_hit_way = hit_index;
+  assign l2_hit_line = l2_line;
+  assign l2_hit_tx = l2_tx_reg;
+  assign l2_hit_hart = hart_number(l2_hart_oh_reg);
+
+  // Abort the other hart on its write-set line
+  assign xhart_det = {NUM_HARTS{l2_xhart}} & ~l2_hart_oh_reg;
+  assign xhart_line = l2_line;
+
+  // Select the way and merge forwarded bytes
+  reg     [DATA_W-1:0] way_data;
+  reg     [DATA_W-1:0] load_data;
+  integer              data_way;
+  integer              byte_index;
+
+  always @* begin
+    way_data = {DATA_W{1'b0}};
+    for (data_way = 0; data_way < WAYS; data_way = data_way + 1) begin
+      way_data = way_data | ({DATA_W{hit_way[data_way]}} & ld_bank_rdata[data_way*DATA_W+:DATA_W]);
+    end
+  end
+
+  always @* begin
+    for (byte_index = 0; byte_index < BE_W; byte_index = byte_index + 1) begin
+      load_data[byte_index*8+:8] = ~l2_be_reg[byte_index] | l2_uc_reg ? 8'h00
+                : fwd_mask[byte_index] ? fwd_data[byte_index*8+:8] : way_data[byte_index*8+:8];
+    end
+  end
+
+  // Register L2 into L3
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l3_respond_reg <= 1'b0;
+      l3_woken_reg   <= 1'b0;
+    end else begin
+      l3_respond_reg <= l2_respond;
+      l3_woken_reg   <= l2_valid_reg & l2_woken_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    l3_ok_reg       <= l2_woken_ok;
+    l3_hart_oh_reg  <= l2_hart_oh_reg;
+    l3_tx_reg       <= l2_tx_reg;
+    l3_err_reg      <= l2_uc_reg;
+    l3_core_tag_reg <= l2_core_tag_reg;
+    l3_data_reg     <= load_data;
+    l3_mshr_id_reg  <= l2_mshr_id_reg;
+    l3_slot_reg     <= l2_slot_reg;
+  end
+
+  // Drive the response unless its hart aborts now
+  wire l3_abort = l3_tx_reg & (|(l3_hart_oh_reg & abort_point));
+
+  assign m_ldr_valid = {NUM_HARTS{l3_respond_reg & ~l3_abort}} & l3_hart_oh_reg;
+  assign m_ldr_tag = {NUM_HARTS{l3_core_tag_reg}};
+  assign m_ldr_data = {NUM_HARTS{l3_data_reg}};
+  assign m_ldr_err = {NUM_HARTS{l3_err_reg}};
+
+  assign wkf_valid = l3_woken_reg;
+  assign wkf_id = l3_mshr_id_reg;
+  assign wkf_slot = l3_slot_reg;
+  assign wkf_ok = l3_ok_reg | l3_abort;
 
 endmodule
