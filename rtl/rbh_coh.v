@@ -199,7 +199,7 @@ module rbh_coh #(
     end
   end
 
-  assign m_req_valid = req_valid_reg;
+  assign m_req_valid = req_valid_reg & rst_n;
   assign m_req_op    = req_op_reg;
   assign m_req_addr  = req_addr_reg;
   assign m_req_txn   = req_txn_reg;
@@ -242,7 +242,7 @@ module rbh_coh #(
     end
   end
 
-  assign m_rsp_valid = rsp_valid_reg;
+  assign m_rsp_valid = rsp_valid_reg & rst_n;
   assign m_rsp_op    = rsp_op_reg;
   assign m_rsp_id    = rsp_id_reg;
   assign m_rsp_state = rsp_state_reg;
@@ -281,7 +281,7 @@ module rbh_coh #(
     end
   end
 
-  assign m_dat_valid = dat_valid_reg;
+  assign m_dat_valid = dat_valid_reg & rst_n;
   assign m_dat_src   = dat_src_reg;
   assign m_dat_id    = dat_id_reg;
   assign m_dat_beat  = dat_beat_reg;
