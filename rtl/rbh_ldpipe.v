@@ -525,7 +525,7 @@ module rbh_ldpipe #(
   // Drive the response unless its hart aborts now
   wire l3_abort = l3_tx_reg & (|(l3_hart_oh_reg & abort_point));
 
-  assign m_ldr_valid = {NUM_HARTS{l3_respond_reg & ~l3_abort}} & l3_hart_oh_reg;
+  assign m_ldr_valid = {NUM_HARTS{l3_respond_reg & ~l3_abort & rst_n}} & l3_hart_oh_reg;
   assign m_ldr_tag = {NUM_HARTS{l3_core_tag_reg}};
   assign m_ldr_data = {NUM_HARTS{l3_data_reg}};
   assign m_ldr_err = {NUM_HARTS{l3_err_reg}};
