@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work began. The
+reviewers worked concrete cases through it and reported only faults they could
+show with a failing case. A second review of the corrected plan found six more
+cases. The plan was fixed for every finding, and the interface specification
+and the Microarchitecture document describe the fixed design.
+
+Each row gives the failing case, its severity, the fix and the test or run
+that covers it. Test names are those of the test plan. No test in this table
+has been run yet, because the RTL is not complete. The message model of
+``make model`` has been run, at the size given in the Protocol models section
+of the interface specification.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A transactional read-set line is evicted silently. A SnpShared for it
+       finds no line and is answered I, so the home drops the cache and a
+       later remote write is never snooped. The transaction commits a stale
+       view.
+     - critical, isolation
+     - Every snoop queries the signatures. A SnpShared to an absent line that
+       hits a signature is answered S without data (Snoop answers, interface
+       specification).
+     - ``snoop_signature_shared``, planned, not yet run. The message model
+       covers it and passes.
+   * - DR-2
+     - After commit, a snoop hits the clean copy still waiting in the
+       write-back buffer and returns the pre-transaction data, so the
+       committed write is lost.
+     - critical, data
+     - Data for a valid line in no write set always comes from the array. The
+       buffer answers only for absent lines and for write-set lines being
+       aborted.
+     - ``snoop_after_commit_stale_copy``, planned, not yet run. The message
+       model covers it and passes.
+   * - DR-3
+     - Two harts: a transactional load in L2 and the other hart's store in S2
+       to one line read each other's bits before either update, so neither
+       aborts.
+     - critical, isolation
+     - S2 treats a transactional load of the other hart in L2 on the same
+       line as a set R bit.
+     - ``smt2_same_cycle_load_store``, planned, not yet run.
+   * - DR-4
+     - Two misses to one set in adjacent cycles. The second allocation writes
+       back a stale tag row and undoes the first one's tag.
+     - critical, data
+     - One tag RAM per way in each copy, so an allocation writes only its own
+       way.
+     - ``two_misses_one_set``, planned, not yet run.
+   * - DR-5
+     - An entry marked for an Upgrade and granted S wakes a store it cannot
+       perform. A later load returns the value from before the store, or the
+       last wake-up never comes and CompAck is never sent.
+     - critical, ordering and hang
+     - Only requests ahead of the first parked store wake before the Upgrade.
+       The rest wake on its grant or data.
+     - ``upgrade_wake_order``, planned, not yet run.
+   * - DR-6
+     - Eight stores to one missing line fill the merge slots and the hold
+       register. The woken stores cannot pass S2, so no CompAck is sent. A
+       full replay queue blocks loads the same way.
+     - critical, hang
+     - Waiting requests leave the pipe. The hold FIFO and replay queue drop
+       ready early enough, and a woken request that cannot complete returns
+       to its MSHR slot.
+     - ``secondary_miss_overflow``, ``all_mshrs_busy`` and
+       ``random_credit_starvation``, planned, not yet run.
+   * - DR-7
+     - Two harts: hart 0's read-set line overflows into its signature, hart 1
+       refills it unique and stores to it as a hit. Only store misses queried
+       the signature, so hart 0 is not aborted.
+     - critical, isolation
+     - Every refill queries the signatures of transactional harts and sets
+       the R bit of each hart that hits.
+     - ``smt2_signature_store_hit``, planned, not yet run.
+   * - DR-8
+     - A nested transaction aborts, and a TBEGIN and a store sent before the
+       core saw the abort open a new transaction. The stale store is
+       performed, and the real retry can never commit.
+     - critical, isolation and hang
+     - The hart stays aborted, dropping every transactional access and
+       command, until TACK.
+     - ``tx_aborted_state_drop``, planned, not yet run.
+   * - DR-9
+     - The commit point slips past 3 cycles when a store accepted with
+       TCOMMIT loses its tag lookup, a load with TCOMMIT replays, or a clean
+       copy must be read first.
+     - critical, target
+     - S2 is the performing point and merge-buffer entries are reserved at
+       acceptance. Allocation never takes tag copy B from a store ahead of an
+       accepted TCOMMIT. TCOMMIT follows every load response. The clean-copy
+       read follows the commit without delaying it.
+     - ``measure_commit_latency`` and ``tx_commit_with_store``, planned, not
+       yet run.
+   * - DR-10
+     - Partial stores on single-port RAMs: a read in S1 meets the previous
+       store's write in S2, so byte stores run at one every two cycles.
+     - critical, target
+     - The store merge buffer takes data writes out of the store pipe, merges
+       same-doubleword stores and uses banks that no load is using.
+     - ``measure_throughput`` and ``store_byte_burst``, planned, not yet run.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - A transactional store merges into a merge-buffer entry of an earlier
+       plain store to the same doubleword. The clean copy then either holds
+       the transactional bytes or waits for an entry that waits for it.
+     - critical, data and hang
+     - Entries are marked transactional until commit and never mix plain and
+       transactional bytes. A clean-copy read drains only older entries and
+       holds younger ones.
+     - ``tx_smb_plain_then_tx``, planned, not yet run.
+   * - SR-2
+     - Two harts' stores park in one MSHR. Hart 1's woken store aborts hart 0,
+       whose write-set line is invalidated, and replays to an invalid line.
+       The MSHR has no rule for this, so CompAck never comes.
+     - critical, hang
+     - A woken request that finds its line invalid makes the MSHR send CompAck
+       and then re-request the line with the remaining requests in order.
+     - ``smt2_woken_line_invalid``, planned, not yet run.
+   * - SR-3
+     - A load or store hits a line in the cycle it is evicted. The hit is
+       performed on a leaving line, so its R or W bit is lost and a later
+       conflict goes unseen.
+     - critical, isolation
+     - An eviction whose victim is hit in L2, S2 or P2 in the same cycle is
+       cancelled and retried.
+     - ``eviction_cancel_on_hit``, planned, not yet run.
+   * - SR-4
+     - A dirty read-set line is evicted and its WriteBack waits in the
+       buffer. A SnpShared finds no line and hits the signature, so it is
+       answered S without data, and the home forwards stale memory data.
+     - critical, data
+     - When the line is absent and the buffer holds its current data, the
+       data is always sent, with final state S if a signature hits.
+     - ``snoop_absent_wbuf_data``, planned, not yet run. The message model
+       covers it and passes. It also showed that a clean copy must stop
+       answering snoops at its commit point (``model_stale_clean_copy``,
+       planned, not yet run).
+   * - SR-5
+     - Plain stores that follow TCOMMIT are performed before the commit point
+       and stay visible when the transaction then aborts.
+     - critical, atomicity
+     - Load and store ready stay low after an outermost TCOMMIT until the
+       commit event or TACK.
+     - ``tx_port_hold_abort`` and ``tx_port_hold_commit``, planned, not yet
+       run.
+   * - SR-6
+     - Clean copies fill the write-back buffer while the home is slow. A
+       store that needs one waits for the home, so commit latency depends on
+       the footprint.
+     - critical, target
+     - A transactional store is accepted only when a buffer entry can be
+       reserved for its clean copy. S2 uses or releases the reservation, and
+       buffer waits no longer count as misses.
+     - ``tx_wbuf_reservation`` and ``measure_commit_latency``, planned, not
+       yet run.

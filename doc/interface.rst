@@ -1,0 +1,1284 @@
+Interface specification
+=======================
+
+Ribadeo-HTM is a 64 KiB, 8-way, write-back L1 data-cache controller with
+best-effort hardware transactional memory. Lines are 64 bytes, so the cache
+has 128 sets. It serves one or two hardware threads (harts) of a core through
+the core port, keeps itself coherent with a directory home node through the
+coherence port, and is configured through an APB slave. It tracks, per hart,
+the lines that a live transaction has read (R bit) and written (W bit). Read-set
+lines that are evicted are remembered in a per-hart 4,096-bit signature.
+Conflicts are resolved requester-wins: the cache that receives a conflicting
+snoop aborts its own transaction.
+
+This document specifies everything that can be seen at the ports and in the
+registers. You can write a reference model and the tests from it without
+reading the RTL. Names of signals, widths and encodings are those of the two
+top-level modules and of the shared definitions header (``rbh_defs.vh``),
+whose ``RBH_*`` macros carry the numeric values given here.
+
+Addresses are physical and 44 bits wide. A line address is the byte address
+without its low six bits (``addr[43:6]``, 38 bits). Data is little-endian: byte
+lane ``i`` of a 64-bit bus (bits ``8i+7:8i``) holds the byte at offset ``i`` of
+the doubleword, and byte ``j`` of a 256-bit beat holds byte ``j`` of its half
+of the line.
+
+Build variants
+--------------
+
+Two builds ship, both from one source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top module
+     - ``NUM_HARTS``
+     - Notes
+   * - ``rbh_top_st``
+     - 1
+     - One core port.
+   * - ``rbh_top_smt2``
+     - 2
+     - Two core ports sharing the arrays, MSHRs, write-back buffer and
+       coherence port. Each hart has its own transaction state, R and W bits
+       and signature.
+
+Every core-port signal is a vector over the harts. Hart ``h`` uses bit
+``[h]`` of a one-bit signal and bits ``[h*W +: W]`` of a ``W``-bit signal. The
+coherence port and the APB port are shared. The differences of the two-hart
+build are collected in `Two-hart build`_.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``) and one synchronous active-low reset
+(``rst_n``). There is no other clock domain.
+
+While ``rst_n`` is low, in every such cycle including the first:
+
+- every ready output (``s_ld_ready``, ``s_st_ready``, ``s_cmd_ready``) and
+  every credit output (``s_snp_crd``, ``s_rsp_crd``, ``s_dat_crd``) is low,
+- no valid output is asserted (``m_ldr_valid``, ``m_str_valid``,
+  ``m_evt_commit``, ``m_evt_abort``, ``m_req_valid``, ``m_rsp_valid``,
+  ``m_dat_valid``) and ``m_irq`` is low,
+- every input valid and every incoming credit pulse is ignored. APB reads
+  return zero and writes have no effect.
+
+Reset returns all control state to its reset value: line valid, unique, dirty,
+R and W bits, PLRU bits, MSHRs, refill buffer, write-back buffer, store merge
+buffer, hold FIFO, replay queue, snoop response slots, every credit counter
+(the cache then holds no credit on any channel), transaction state, nesting
+depth, signatures and every register. RAM contents (tags and data) are not
+reset and are never used before they are written.
+
+The first cycle with ``rst_n`` high is called the first cycle after reset. In
+that cycle the core port may accept loads, stores and commands, and APB may
+access the registers. The cache starts granting its own credits (SNP, RSP in,
+DAT in) in that cycle and has granted all of them within 8 cycles. It counts
+credit pulses from the home from that cycle on.
+
+A reset of the block alone discards every line, dirty lines included, and every
+outstanding request and response on both ports. Coherence with the rest of the
+system is then lost unless the home node forgets this cache (its directory
+entries, its outstanding transactions with it and the credits in both
+directions) and the core forgets its outstanding accesses and transaction. The
+testbench resets its home node and core models in the same cycles as the
+block.
+
+Core port
+---------
+
+Signals
+~~~~~~~
+
+The table gives the signals of one hart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 8 68
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_ld_valid``
+     - in
+     - 1
+     - Load request valid.
+   * - ``s_ld_ready``
+     - out
+     - 1
+     - Load request accepted when high together with valid.
+   * - ``s_ld_addr``
+     - in
+     - 44
+     - Byte address. Bits ``[2:0]`` are ignored.
+   * - ``s_ld_be``
+     - in
+     - 8
+     - Byte enables of the doubleword ``addr[43:3]``. At least one bit must be
+       set.
+   * - ``s_ld_tag``
+     - in
+     - 5
+     - Returned unchanged with the response.
+   * - ``s_ld_tx``
+     - in
+     - 1
+     - Transactional access.
+   * - ``s_ld_uc``
+     - in
+     - 1
+     - Uncacheable access.
+   * - ``m_ldr_valid``
+     - out
+     - 1
+     - Load response, one cycle, no ready.
+   * - ``m_ldr_tag``
+     - out
+     - 5
+     - Tag of the load.
+   * - ``m_ldr_data``
+     - out
+     - 64
+     - Load data. Bytes outside the byte enables are zero.
+   * - ``m_ldr_err``
+     - out
+     - 1
+     - Error response. The data is zero.
+   * - ``s_st_valid``
+     - in
+     - 1
+     - Store request valid.
+   * - ``s_st_ready``
+     - out
+     - 1
+     - Store request accepted when high together with valid.
+   * - ``s_st_addr``, ``s_st_be``, ``s_st_tag``, ``s_st_tx``, ``s_st_uc``
+     - in
+     - 44, 8, 5, 1, 1
+     - As for loads.
+   * - ``s_st_data``
+     - in
+     - 64
+     - Store data. Bytes outside the byte enables are ignored.
+   * - ``m_str_valid``
+     - out
+     - 1
+     - Store response, one cycle, no ready.
+   * - ``m_str_tag``
+     - out
+     - 5
+     - Tag of the store.
+   * - ``m_str_err``
+     - out
+     - 1
+     - Error response.
+   * - ``s_cmd_valid``
+     - in
+     - 1
+     - Command valid.
+   * - ``s_cmd_ready``
+     - out
+     - 1
+     - Command accepted when high together with valid.
+   * - ``s_cmd_op``
+     - in
+     - 2
+     - TBEGIN = 0, TCOMMIT = 1, TABORT = 2, TACK = 3 (``RBH_CMD_*``).
+   * - ``s_cmd_code``
+     - in
+     - 8
+     - Software abort code, used by TABORT only.
+   * - ``irq``
+     - in
+     - 1
+     - Interrupt pending (level).
+   * - ``m_evt_commit``
+     - out
+     - 1
+     - Commit event, a one-cycle pulse in the cycle after the commit point.
+   * - ``m_evt_abort``
+     - out
+     - 1
+     - Abort event, a one-cycle pulse in the cycle after the abort point.
+   * - ``m_evt_cause``
+     - out
+     - 3
+     - Abort cause, valid with ``m_evt_abort``.
+   * - ``m_evt_code``
+     - out
+     - 8
+     - Abort code, valid with ``m_evt_abort``.
+   * - ``m_evt_addr``
+     - out
+     - 38
+     - Conflict line address (byte address bits 43:6), valid with
+       ``m_evt_abort``.
+
+Outside their event pulse, ``m_evt_cause``, ``m_evt_code`` and ``m_evt_addr``
+carry no meaning.
+
+Handshakes
+~~~~~~~~~~
+
+A request is transferred in a cycle in which valid and ready are both high.
+Ready may depend on valid and on the payload of the same cycle (a
+transactional store needs a write-back-buffer reservation, and in the two-hart
+build the harts are arbitrated). Valid must not depend on ready. The core may
+withdraw a request that has not been transferred, and it may change the
+payload while valid is low. It must withdraw every request that follows an
+aborted transaction before it sends TACK, because a transactional request
+presented after TACK is performed as a plain one.
+
+Responses have no ready and last one cycle. There is one load response and one
+store response per hart at most in any cycle. Every accepted load and store
+gets exactly one response, except transactional accesses that an abort
+discards and accesses dropped by the rules of `Transactions`_. Responses of
+one hart can come in any order, identified by their tags. The cache places no
+rule on tag reuse.
+
+Accesses
+~~~~~~~~
+
+An access covers the doubleword ``addr[43:3]`` with its byte enables. Accesses
+of one hart to overlapping bytes take effect in acceptance order, so a load
+returns the bytes of the youngest older store of its hart to those bytes. A
+store and a load of one hart accepted in the same cycle are ordered store
+first. All other accesses may complete out of order.
+
+A store response means that the store has been performed. A plain store is
+then visible to every later access of any hart or cache. A transactional store
+is then visible to later accesses of its own hart, and to everyone else from
+the commit point of its transaction.
+
+A load that hits responds exactly 3 cycles after acceptance unless it is
+replayed. A load is replayed when it loses its data bank or the tag lookup to
+a snoop line read, a refill write, an eviction or clean-copy line read or an
+allocation, when an older store of its hart to overlapping bytes has not yet
+been performed, when it needs an MSHR or an MSHR slot and none is free, and in
+the two-hart build when it hits the other hart's write-set line. A store that
+hits a line held unique responds 3 cycles after acceptance unless an
+allocation took its tag lookup. A miss responds after its refill.
+
+With 100 % hits and no coherence traffic, the cache accepts one load and one
+store per cycle (in total over both harts in the two-hart build), and every
+load responds 3 cycles after acceptance. This holds for stores with full and
+partial byte enables to any banks and for back-to-back byte stores to one
+doubleword, provided no load reads a doubleword that its hart stored in the
+previous four cycles.
+
+Uncacheable accesses
+~~~~~~~~~~~~~~~~~~~~
+
+The cache has no uncacheable path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access (``uc`` = 1)
+     - Outcome
+   * - ``tx`` = 0, any hart state
+     - Error response (``err`` = 1, zero data) 3 cycles after acceptance, no
+       other effect.
+   * - ``tx`` = 1, hart idle
+     - Error response 3 cycles after acceptance, no other effect.
+   * - ``tx`` = 1, hart active
+     - No response. The transaction aborts with cause uncacheable and
+       conflict address ``addr[43:6]``.
+   * - ``tx`` = 1, hart aborted
+     - Dropped, no response, no effect.
+
+Transactions
+------------
+
+States
+~~~~~~
+
+Each hart has a transaction state: idle, active with a nesting depth of 1 to
+15 (nesting is flattened), or aborted. A command or access is handled in the
+state that results from everything accepted before it. Commands change the
+state at the end of their acceptance cycle. The hart is aborted from its abort
+point on (the cycle before ``m_evt_abort``), so a command or transactional
+access accepted in that cycle is handled as in the aborted state. It is idle
+from the cycle after its commit point.
+
+Inside a transaction the core marks every access transactional (``tx`` = 1).
+A non-transactional access to a line of the hart's own live read or write set
+has an undefined outcome. A transactional access while the hart is idle is
+performed as a plain access. A non-transactional access is performed
+normally in every state, subject to the port hold.
+
+Commands
+~~~~~~~~
+
+Every command is accepted in every state, except while the port hold blocks
+the command channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Command
+     - Idle
+     - Active, depth ``d`` < 15
+     - Active, depth 15
+     - Aborted
+   * - TBEGIN
+     - Active, depth 1. If the hart's ``TM_EN`` bit is clear, the hart goes
+       to aborted with cause explicit and code 0 instead.
+     - Depth ``d`` + 1.
+     - Abort, cause nesting overflow.
+     - Dropped.
+   * - TCOMMIT
+     - No effect.
+     - ``d`` > 1: depth ``d`` - 1. ``d`` = 1: outermost commit, see
+       `Commit`_.
+     - Depth 14.
+     - Dropped. Port hold until TACK.
+   * - TABORT
+     - No effect.
+     - Abort, cause explicit, code ``s_cmd_code``.
+     - Abort, cause explicit, code ``s_cmd_code``.
+     - Dropped.
+   * - TACK
+     - No effect.
+     - No effect.
+     - No effect.
+     - Idle. Releases the port hold.
+
+A command is ordered after every access of its hart accepted in the same or an
+earlier cycle and before every later one. A transactional access accepted in
+the cycle of a TBEGIN from idle is therefore a plain access, and one accepted
+with a TABORT belongs to the aborted transaction.
+
+The ``TM_EN`` bit is read when TBEGIN is accepted. In the aborted state every
+TBEGIN, TCOMMIT and TABORT is dropped, and every transactional access is
+accepted and dropped with no response and no effect. The core sends TACK only
+after it has seen the abort event.
+
+Port hold
+~~~~~~~~~
+
+When an outermost TCOMMIT is accepted, or any TCOMMIT in the aborted state,
+the hart's ``s_ld_ready`` and ``s_st_ready`` are low from the next cycle on.
+The hold keeps the plain accesses that follow a transaction from becoming
+visible before the transaction is known to commit. It ends in one of two ways:
+
+- After a commit, ready may be high again from the cycle of ``m_evt_commit``.
+- After an abort, ready stays low until TACK has been accepted, and may be
+  high again from the cycle after.
+
+During the hold ``s_cmd_ready`` is low, except while the hart is aborted,
+so that TACK can be accepted. The core may keep valid asserted during the
+hold.
+
+Commit
+~~~~~~
+
+The core sends TCOMMIT only after every load of the transaction has responded
+and every store has been accepted. An outermost TCOMMIT starts the commit. The
+commit point is the single cycle in which every write-set line of the hart
+becomes an ordinary dirty line, visible to everyone, and the hart's R and W
+bits and signature clear. ``m_evt_commit`` follows in the next cycle.
+
+The commit point is at most 3 cycles after the cycle in which TCOMMIT is
+accepted when no transactional miss of the hart is outstanding, whatever the
+size of the transaction's footprint. This includes a transactional store
+accepted together with the TCOMMIT, snoops and allocations in the same cycles,
+and stores that push a clean copy. A transactional miss is a transactional load
+or store that was taken into an MSHR (a line miss, an upgrade of a shared
+line, or a match on a line with a miss in progress) or that waits for a free
+MSHR or MSHR slot. With misses outstanding, the commit point follows the
+completion of the last one. Every transactional store response of the
+transaction is driven no later than the commit point.
+
+A transactional store is accepted only when a write-back-buffer entry can be
+reserved for the clean copy it may have to push. A store therefore never waits
+for the home to drain the write-back buffer after acceptance, and the commit
+latency never depends on the home.
+
+Aborts
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 40 34
+
+   * - Cause
+     - Code
+     - Raised by
+     - Conflict address (``m_evt_addr``)
+   * - conflict
+     - 1
+     - A conflicting snoop. In the two-hart build also an access of the other
+       hart (see `Two-hart build`_).
+     - The snooped line, or the line of the other hart's access.
+   * - capacity
+     - 2
+     - A miss whose set holds only write-set lines.
+     - The line of that miss.
+   * - uncacheable
+     - 3
+     - A transactional uncacheable access while active.
+     - The line of the access.
+   * - interrupt
+     - 4
+     - ``irq`` high in a cycle in which the hart is active.
+     - 0
+   * - nesting overflow
+     - 5
+     - TBEGIN at depth 15.
+     - 0
+   * - explicit
+     - 6
+     - TABORT while active, or TBEGIN from idle with ``TM_EN`` clear.
+     - 0
+
+The encodings are the ``RBH_CAUSE_*`` values. ``m_evt_code`` is the TABORT
+code for an explicit abort by TABORT and 0 for every other abort.
+
+An abort request arrives at a fixed offset after its port event for the
+following causes: TABORT and TBEGIN in their acceptance cycle, an interrupt in
+the cycle in which ``irq`` is sampled high, and a conflicting snoop two cycles
+after the snoop is accepted. When several requests arrive in one cycle, the
+lowest encoding wins. A request arriving after the first one is ignored. The
+arrival of capacity, uncacheable and two-hart conflict requests depends on
+internal arbitration. When such a request can arrive in the same cycle as
+another one, the order is free and either cause may be reported. Two requests
+of the same cause in one cycle may report either address.
+
+The abort point is the cycle before ``m_evt_abort``. It is at most 5 cycles
+after a conflicting snoop is accepted, after a TABORT or TBEGIN is accepted,
+or after ``irq`` is sampled high, so the abort event follows within 6 cycles.
+By the abort point:
+
+- every write-set line of the hart is invalid and its data is gone. Where the
+  line was dirty before TBEGIN, the pre-transaction data (the clean copy) is in
+  the write-back buffer or in memory.
+- the hart's R and W bits and its signature are clear.
+- every transactional access of the hart that has not responded is discarded
+  without a response, whether it is in a pipe, in the replay queue or hold
+  FIFO, parked in an MSHR, or in the store merge buffer. No transactional
+  response of the hart is driven in the abort-point cycle or later until the
+  hart is idle again.
+- plain accesses of the hart are unaffected and get their responses.
+- coherence transactions that the hart's misses started still complete. Their
+  lines are installed in the granted state without R or W bits, and CompAck is
+  sent as usual. Clean-copy WriteBacks still complete.
+
+Events and snoops
+~~~~~~~~~~~~~~~~~
+
+Let ``E`` be the cycle of ``m_evt_commit`` or ``m_evt_abort``. A snoop
+accepted in cycle ``E`` - 3 or later sees the transaction committed or
+aborted. A snoop accepted in ``E`` - 4 or earlier sees it live. A conflicting
+snoop accepted in ``E`` - 4 or earlier cancels a commit, so the transaction
+aborts instead. An interrupt, or any other abort request, arriving in the
+commit-point cycle (``E`` - 1) or later has no effect on the committed
+transaction.
+
+Coherence port
+--------------
+
+Signals
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 6 8 58
+
+   * - Channel
+     - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - REQ out
+     - ``m_req_valid``
+     - out
+     - 1
+     - Request valid.
+   * -
+     - ``m_req_op``
+     - out
+     - 3
+     - ReadShared = 0, ReadUnique = 1, Upgrade = 2, WriteBackRelease = 3,
+       WriteBackKeep = 4, Evict = 5.
+   * -
+     - ``m_req_addr``
+     - out
+     - 38
+     - Line address.
+   * -
+     - ``m_req_txn``
+     - out
+     - 5
+     - Transaction ID.
+   * -
+     - ``m_req_crd``
+     - in
+     - 1
+     - Credit pulse from the home.
+   * - SNP in
+     - ``s_snp_valid``
+     - in
+     - 1
+     - Snoop valid.
+   * -
+     - ``s_snp_op``
+     - in
+     - 1
+     - SnpShared = 0, SnpInvalidate = 1.
+   * -
+     - ``s_snp_addr``
+     - in
+     - 38
+     - Line address.
+   * -
+     - ``s_snp_id``
+     - in
+     - 6
+     - Snoop ID chosen by the home.
+   * -
+     - ``s_snp_crd``
+     - out
+     - 1
+     - Credit pulse to the home.
+   * - RSP out
+     - ``m_rsp_valid``
+     - out
+     - 1
+     - Response valid.
+   * -
+     - ``m_rsp_op``
+     - out
+     - 1
+     - CompAck = 0, SnpResp = 1.
+   * -
+     - ``m_rsp_id``
+     - out
+     - 6
+     - Snoop ID for SnpResp, transaction ID zero-extended for CompAck.
+   * -
+     - ``m_rsp_state``
+     - out
+     - 2
+     - SnpResp: final state of the line in this cache, I = 0 or S = 1.
+       CompAck: 0.
+   * -
+     - ``m_rsp_data``
+     - out
+     - 1
+     - SnpResp: data follows on DAT out. CompAck: 0.
+   * -
+     - ``m_rsp_crd``
+     - in
+     - 1
+     - Credit pulse from the home.
+   * - RSP in
+     - ``s_rsp_valid``
+     - in
+     - 1
+     - Response valid.
+   * -
+     - ``s_rsp_op``
+     - in
+     - 2
+     - UpgradeGrant = 0, WriteBackAck = 1, EvictAck = 2.
+   * -
+     - ``s_rsp_txn``
+     - in
+     - 5
+     - Transaction ID.
+   * -
+     - ``s_rsp_crd``
+     - out
+     - 1
+     - Credit pulse to the home.
+   * - DAT out
+     - ``m_dat_valid``
+     - out
+     - 1
+     - Data beat valid.
+   * -
+     - ``m_dat_src``
+     - out
+     - 1
+     - WriteBack data = 0, snoop data = 1.
+   * -
+     - ``m_dat_id``
+     - out
+     - 6
+     - Transaction ID zero-extended for WriteBack data, snoop ID for snoop
+       data.
+   * -
+     - ``m_dat_beat``
+     - out
+     - 1
+     - Beat number.
+   * -
+     - ``m_dat_data``
+     - out
+     - 256
+     - Beat 0 holds bytes 0 to 31 of the line, beat 1 bytes 32 to 63.
+   * -
+     - ``m_dat_crd``
+     - in
+     - 1
+     - Credit pulse from the home, one per beat.
+   * - DAT in
+     - ``s_dat_valid``
+     - in
+     - 1
+     - Refill beat valid.
+   * -
+     - ``s_dat_txn``
+     - in
+     - 5
+     - Transaction ID of the read or upgrade.
+   * -
+     - ``s_dat_beat``
+     - in
+     - 1
+     - Beat number.
+   * -
+     - ``s_dat_state``
+     - in
+     - 2
+     - Granted state, S = 1 or E = 2.
+   * -
+     - ``s_dat_data``
+     - in
+     - 256
+     - Beat data, laid out as on DAT out.
+   * -
+     - ``s_dat_crd``
+     - out
+     - 1
+     - Credit pulse to the home, one per beat.
+
+Credits
+~~~~~~~
+
+Every channel is credited. A message (a beat on DAT) is sent only with a
+credit, and each one spends one credit. A receiver grants one credit per
+one-cycle pulse on the ``*_crd`` wire, at most one per cycle. Both sides start
+with zero credits after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Granted by
+     - Credits
+     - Re-granted when
+   * - REQ out
+     - home
+     - chosen by the home, at most 15 unspent
+     -
+   * - RSP out
+     - home
+     - chosen by the home, at most 15 unspent
+     -
+   * - DAT out
+     - home
+     - chosen by the home, at most 15 unspent beats
+     -
+   * - SNP in
+     - cache
+     - 4 (one per snoop response slot)
+     - the slot has sent its SnpResp and its data beats
+   * - RSP in
+     - cache
+     - 4
+     - the response has been processed
+   * - DAT in
+     - cache
+     - 4 beats (the refill buffer)
+     - the beat has been written to the data array
+
+A message dropped as a protocol error returns its credit at once. A message
+sent without a credit has an undefined outcome and is not detected.
+
+Transaction IDs
+~~~~~~~~~~~~~~~
+
+IDs 0 to 15 name the MSHRs. They are used by ReadShared, ReadUnique and
+Upgrade, by their CompAck and by the UpgradeGrant and refill beats that answer
+them. IDs 16 to 23 (bit 4 set) name the write-back-buffer entries. They are
+used by WriteBackRelease, WriteBackKeep and Evict, by the WriteBack data beats
+and by the acknowledgments. An ID is reused only after its transaction has
+ended: a read or upgrade with its CompAck, a WriteBack or Evict with the home's
+acknowledgment.
+
+Snoop IDs are chosen by the home. The home reuses one only after it has
+received the SnpResp and any data beats of the snoop that carried it.
+
+Ordering
+~~~~~~~~
+
+REQ is delivered in order. There is no order between channels. Two beats of
+one message are sent beat 0 first, and beats of different messages may
+interleave on DAT. The cache sends the data beats of a WriteBack no earlier
+than its request and the data beats of a snoop no earlier than its SnpResp.
+Snoop responses may leave in a different order from their snoops.
+
+For one line, the cache has at most one ReadShared, ReadUnique or Upgrade
+outstanding, and never while a WriteBack or Evict of that line is outstanding.
+It may have several WriteBacks of one line outstanding (a clean copy and a
+later eviction), sent in the order in which they were created.
+
+Snoop timing
+~~~~~~~~~~~~
+
+The SnpResp of every snoop is driven within 12 cycles after the snoop is
+accepted, and its second data beat within 14 cycles, when the home keeps at
+least one RSP-out credit and two DAT-out credits available. A credit stall
+delays only the response. Snoop processing never stalls the acceptance of
+further snoops while SNP credits remain.
+
+Home-node contract
+~~~~~~~~~~~~~~~~~~
+
+The cache is correct only with a home node that follows these rules.
+
+#. The home runs one transaction per line at a time. A read or upgrade ends
+   with the requester's CompAck, and a WriteBack or Evict ends with the home's
+   acknowledgment.
+#. Grants are S or E. ReadUnique and Upgrade are granted E, ReadShared S or
+   E. Both beats of a refill carry the same state. The home writes any snooped
+   dirty data to memory before it forwards the line.
+#. ReadShared snoops a recorded owner with SnpShared. ReadUnique, and Upgrade
+   from a current sharer, send SnpInvalidate to every other holder.
+#. An Upgrade from a current sharer is answered with UpgradeGrant and no data.
+   An Upgrade from a cache that is no longer a sharer is answered with data,
+   granted E.
+#. A WriteBack from the recorded owner updates memory and keeps the owner
+   (WriteBackKeep) or removes it (WriteBackRelease). A WriteBack from any
+   other cache is acknowledged, its data is dropped, and the home's record of
+   that cache is unchanged.
+#. A SnpResp without data from a recorded holder means that memory is current.
+   A cache drops a line silently only when memory, or its own write-back
+   buffer, holds the current data.
+#. The home does not snoop a line in a cache between sending that cache data
+   or an UpgradeGrant for the line and receiving its CompAck.
+#. A read from a cache that the home still records as a holder of the line is
+   served from memory without snooping that cache. Such a cache dropped its
+   copy silently, and by rule 6 memory is current.
+#. Requests of one cache for one line are handled in their order of arrival.
+#. The home has at most one snoop outstanding per line and cache.
+#. The home acknowledges a WriteBack only after receiving both its data beats.
+#. A SnpResp with final state I removes the cache from the home's record of
+   the line, and final state S keeps it as a sharer (no longer the owner).
+
+Requester-wins needs no support from the home. Livelock between transactions
+that abort each other is possible and is left to the software fallback path.
+
+Snoop answers
+~~~~~~~~~~~~~
+
+The answer depends on the line's state in the array, its R and W bits and the
+signatures of every hart, the MSHR and the youngest write-back-buffer entry
+for the line. A conflicting snoop is a SnpShared to a write-set line, or a
+SnpInvalidate to a read-set or write-set line or to a line whose address hits
+a signature. It aborts the transaction (of every hart concerned in the
+two-hart build, cause conflict) and is answered as if the transaction had never
+touched the line. Data for a line that is valid and in no write set comes from
+the array, never from the write-back buffer. In the table, "R" means an R bit
+of a live transaction, "sig" a signature hit, and "wbuf data" that the youngest
+write-back-buffer entry of the line holds the line's current data (see
+`Clean copies`_). An Evict entry or a stale clean copy holds no current data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 20 16 16
+
+   * - Line and buffer state
+     - SnpShared answer
+     - SnpInvalidate answer
+     - Line afterwards
+     - Abort
+   * - absent, no wbuf data, no sig
+     - I, no data
+     - I, no data
+     - absent
+     - no
+   * - absent, no wbuf data, sig
+     - S, no data
+     - I, no data
+     - absent
+     - SnpInvalidate only
+   * - absent, wbuf data, no sig
+     - I, data from wbuf
+     - I, data from wbuf
+     - absent
+     - no
+   * - absent, wbuf data, sig
+     - S, data from wbuf
+     - I, data from wbuf
+     - absent
+     - SnpInvalidate only
+   * - S or E, with or without R
+     - S, no data
+     - I, no data
+     - S (R kept) or invalid
+     - SnpInvalidate, if R or sig
+   * - M without W, with or without R
+     - S, data from array
+     - I, data from array
+     - S clean (R kept) or invalid
+     - SnpInvalidate, if R or sig
+   * - M with W, clean copy in wbuf
+     - I, clean copy from wbuf
+     - I, clean copy from wbuf
+     - invalid
+     - yes
+   * - M with W, no clean copy in wbuf (clean at TBEGIN, or clean copy
+       already acknowledged)
+     - I, no data
+     - I, no data
+     - invalid
+     - yes
+
+A write-set line is always M. When the clean copy has been created but not yet
+read into the write-back buffer, the snoop response waits for it, within the
+snoop bound. An answer S for an absent line keeps the home snooping this
+cache for the line, because a transaction has read it.
+
+Clean copies
+~~~~~~~~~~~~
+
+The first transactional store of a hart to a line that is dirty and not yet in
+its write set pushes the line's data, the clean copy, into the write-back
+buffer as a WriteBackKeep. The clean copy holds the line's current data until
+the commit point of its transaction. At an abort it becomes the only copy of
+the current data, and it answers snoops as above. From the commit point on it
+is stale: it is still sent to the home as a WriteBackKeep, but a snoop never
+takes data from it. The home keeps memory correct because a stale clean copy
+reaches it either from the owner while that cache still holds newer dirty data,
+or from a cache that is no longer the owner, whose data it drops.
+
+MSHRs and the answer. A snoop to a line with a ReadShared or ReadUnique
+outstanding and no data received is answered from the line's state as above
+(the line is absent). A snoop to a shared line with an Upgrade pending is
+answered as for S. A SnpInvalidate then takes the copy, and the MSHR expects
+data instead of an UpgradeGrant. This holds whether or not the Upgrade has
+been sent (it may still wait for a write-back of the same line), and the
+Upgrade is still sent as an Upgrade. A snoop to a line whose refill data or
+UpgradeGrant has arrived and whose CompAck has not been sent is a protocol
+error (see `Protocol errors`_).
+
+Incoming responses and data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Message
+     - Expected when
+     - Effect
+   * - UpgradeGrant
+     - MSHR ``txn`` has an Upgrade outstanding and has not lost its shared
+       copy
+     - Line becomes E. Parked stores perform, then CompAck.
+   * - WriteBackAck
+     - Entry ``txn`` is a WriteBackRelease or WriteBackKeep that has sent its
+       request and both data beats
+     - Entry freed.
+   * - EvictAck
+     - Entry ``txn`` is an Evict that has sent its request
+     - Entry freed.
+   * - DAT-in beat
+     - MSHR ``txn`` has a ReadShared or ReadUnique outstanding, or an Upgrade
+       whose shared copy a SnpInvalidate took (before or after it was sent),
+       and has not received both beats
+     - After beat 1 the line is installed in the granted state. The R bit of
+       each hart with a live transaction whose signature hits the line is set.
+       Parked requests wake in order, then CompAck.
+
+Every other combination is unexpected: a grant or data for an MSHR that is
+free, has not sent its request, has already received its grant or data, or
+(for an Upgrade) did or did not lose its copy, an acknowledgment of the wrong
+kind or for an entry still sending, any DAT-in or UpgradeGrant for IDs 16 to
+23, any acknowledgment for IDs 0 to 15, and any ID above 23.
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - ``ERR`` bit
+     - Handling
+   * - Unexpected DAT-in beat
+     - 0
+     - Beat dropped, credit returned.
+   * - Unexpected RSP-in message
+     - 1
+     - Message dropped, credit returned.
+   * - Snoop to a line whose refill data or UpgradeGrant has arrived and
+       whose CompAck has not been sent
+     - 2
+     - Snoop dropped with no SnpResp, credit returned.
+
+The bit is set within 4 cycles after the message is received. Nothing else
+changes. A refill beat sent in the wrong order, with a state other than S or
+E, or with different states on its two beats has an undefined outcome and is
+not detected.
+
+Requests that meet
+------------------
+
+These rules give the outcome wherever two requests meet on one line or
+resource. Where the table says the order is free, either order may be seen,
+and the outcome is that of the chosen order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Snoop and store of the same line
+     - A snoop accepted in or before the cycle in which the store is accepted
+       is ordered first. The store then misses or upgrades (or is discarded by
+       the abort). A snoop accepted in or after the cycle of the store
+       response is ordered after the store, and its data contains the store.
+       In between the order is free.
+   * - Snoop and load of the same line
+     - A snoop accepted before the load's acceptance cycle is ordered first. A
+       snoop accepted in or after the cycle of the load response is ordered
+       after the load. In between the order is free. If the load is
+       transactional and ordered first, its R bit is seen by the snoop.
+   * - Snoop in the commit-point or abort-point cycle
+     - See `Events and snoops`_.
+   * - Snoop and a pending refill of the same line
+     - Before any refill data: answered as absent, and the read continues.
+       After refill data and before CompAck: protocol error.
+   * - Snoop, load or store hit on a line chosen as victim in the same cycle
+     - The eviction is cancelled and retried. The hit is performed and keeps
+       its R or W bit.
+   * - Refill for a miss whose transaction has aborted
+     - The coherence transaction completes, the line is installed without R or
+       W bits, CompAck is sent, and no response goes to the core.
+   * - New miss on a line with a WriteBack or Evict outstanding
+     - The read is sent only after the acknowledgment. It then returns the
+       data that the WriteBack carried.
+   * - First transactional store to a line dirty before TBEGIN, with a snoop
+       before the clean copy reaches the home
+     - The snoop aborts the transaction and is answered with the clean copy.
+   * - Transactional and plain store to one doubleword
+     - They never merge in the store merge buffer. A line read for a snoop,
+       an eviction or a clean copy sees exactly the stores ordered before it.
+   * - Miss on a set whose every way holds a write-set line
+     - Capacity abort of every hart that owns one of those lines, with the
+       missing line as address. A transactional miss of an aborted hart is
+       discarded. Any other miss, including a secondary miss waiting on the
+       set, waits and completes after the abort frees the ways.
+   * - Store accepted with TCOMMIT
+     - Part of the transaction. The commit bound holds.
+   * - Access accepted with TBEGIN, TABORT or TACK
+     - Ordered before the command.
+   * - Abort request and commit
+     - An abort request arriving before the commit-point cycle cancels the
+       commit. One arriving in it or later is ignored.
+   * - Two abort requests in one cycle
+     - Lowest cause encoding wins. See `Aborts`_.
+   * - Credits and messages on one channel in one cycle
+     - A credit pulse and a message in the same cycle are both counted.
+
+Two-hart build
+--------------
+
+The two harts share the arrays, MSHRs, write-back buffer, store merge buffer
+and coherence port. Each hart has its own core port, transaction state, R and
+W bits, signature, TM_EN bit and per-hart registers.
+
+At most one load and one store are accepted per cycle in total. When both
+harts present a load (or a store) that the cache can accept, the hart that did
+not have the most recent transfer on that channel goes first. After reset hart
+0 goes first. Ready of one hart may therefore depend on the valid of the
+other.
+
+Accesses of one hart check the other hart's sets, requester-wins:
+
+- A load (plain or transactional) that hits a write-set line of the other hart
+  aborts the other hart, cause conflict, and replays.
+- A store that hits a read-set or write-set line of the other hart aborts the
+  other hart. When the line was in its write set, the store replays after the
+  abort.
+- A store accepted in the same cycle as a transactional load of the other
+  hart to the same line sees that load's R bit.
+- A store miss whose line hits the other hart's signature aborts the other
+  hart.
+- A refill sets the R bit of each hart with a live transaction whose signature
+  hits the line, so a later store of the other hart to that line aborts it.
+
+The conflict address is the line of the access. Two stores of different harts
+to one line are never accepted in the same cycle, so they are ordered, and the
+second one is the requester that wins.
+
+Requests of both harts can be parked in one MSHR. When a woken request finds
+its line invalid (the other hart's abort invalidated it), the MSHR sends
+CompAck if it has not done so and then sends a new read for the line with the
+same ID, keeping the remaining requests in order. At the port you see a
+CompAck followed by a new ReadShared or ReadUnique for the same line.
+
+Registers
+---------
+
+APB
+~~~
+
+The APB slave follows APB3 with a 12-bit ``s_apb_paddr`` and 32-bit data. It
+has zero wait states, and ``s_apb_pready`` is always high. A write takes effect
+at the end of its access cycle. Read data and ``s_apb_pslverr`` are valid in
+the access cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+   * - ``s_apb_paddr``
+     - in
+     - 12
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+   * - ``s_apb_prdata``
+     - out
+     - 32
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1 each
+   * - ``m_irq``
+     - out
+     - 1
+
+Register map
+~~~~~~~~~~~~
+
+Unlisted bits read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 16 8 32 35
+
+   * - Offset
+     - Register
+     - Access
+     - Fields
+     - Reset value
+   * - 0x000
+     - ID
+     - RO
+     - [31:8] 0x524248, [7:4] version 1, [3:0] ``NUM_HARTS``
+     - 0x52424811 (st), 0x52424812 (smt2)
+   * - 0x004
+     - CTRL
+     - RW
+     - [h] TM_EN of hart h, [8] IRQ_EN
+     - 0x00000001 (st), 0x00000003 (smt2)
+   * - 0x008
+     - STATUS
+     - RO
+     - [h] hart h active, [4+h] hart h aborted (waiting for TACK)
+     - 0
+   * - 0x00C
+     - ERR
+     - RW1C
+     - [0] unexpected DAT-in, [1] unexpected RSP-in, [2] snoop to a line
+       awaiting CompAck
+     - 0
+   * - 0x010
+     - SEED0
+     - RW
+     - [31:0] seed of hash 0
+     - 0x9E3779B9
+   * - 0x014
+     - SEED1
+     - RW
+     - [31:0] seed of hash 1
+     - 0x7F4A7C15
+   * - 0x040 + 0x20h
+     - ABORT_CAUSE
+     - RO
+     - [2:0] cause, [15:8] code of the last abort
+     - 0
+   * - 0x044 + 0x20h
+     - ABORT_ADDR_LO
+     - RO
+     - [31:0] byte address bits 31:0 of the conflict line (line bits 25:0
+       followed by six zeros)
+     - 0
+   * - 0x048 + 0x20h
+     - ABORT_ADDR_HI
+     - RO
+     - [11:0] byte address bits 43:32 of the conflict line
+     - 0
+   * - 0x04C + 0x20h
+     - ABORT_COUNT
+     - RO
+     - [31:0] abort events, wrapping
+     - 0
+   * - 0x050 + 0x20h
+     - COMMIT_COUNT
+     - RO
+     - [31:0] commit events, wrapping
+     - 0
+
+CTRL bits of harts that the build does not have read 0 and ignore writes. A
+hart whose TM_EN is clear aborts every outermost TBEGIN (cause explicit, code
+0). Clearing TM_EN does not affect a live transaction.
+
+STATUS shows the state at the end of the previous cycle. Active includes the
+cycles between an outermost TCOMMIT and its commit point.
+
+ERR bits are sticky. Writing 1 clears a bit, writing 0 leaves it. An error in
+the same cycle as a clear of its bit sets the bit. ``m_irq`` is high in every
+cycle in which IRQ_EN is set and ERR is not zero.
+
+The per-hart registers take the values of an abort or commit event from the
+cycle after its pulse. The address registers hold 0 for causes without an
+address.
+
+``s_apb_pslverr`` is high for an access to an offset outside this map
+(including 0x018 to 0x03C, 0x054 to 0x05C, 0x074 to 0x07C and everything above,
+and hart 1's block 0x060 to 0x07F in the one-hart build), for a write to a
+read-only register (ID, STATUS and the per-hart registers), and for
+``s_apb_paddr[1:0]`` not zero. A failed write has no effect, and a failed read
+returns 0.
+
+Signature hashes
+~~~~~~~~~~~~~~~~
+
+Each hart's signature is a vector of ``SIG_BITS`` = 4,096 bits with two H3
+hashes, hash 0 seeded by SEED0 and hash 1 by SEED1. The index width is
+``IW`` = 12. Row ``i`` (``i`` = 0 to 37, one per line-address bit) of the
+matrix of hash ``k`` is bits ``[IW-1:0]`` of::
+
+   (seed_k XOR ((0x9E3779B9 * (i + 1)) mod 2^32)) >> ((i + 10 * k) mod 20)
+
+The shift differs between the two hashes so that equal or complementary seeds
+still give independent hashes.
+The hash of a line is the XOR of the rows whose line-address bit is 1. Insert
+sets both hashed bits, and a line is a member when both its bits are set.
+
+A read-set line of a live transaction is inserted in its hart's signature when
+it is evicted (a clean one silently, a dirty one through a WriteBackKeep). The
+signature clears at the commit or abort point. The matrices are reloaded from
+SEED0 and SEED1 in every cycle in which the hart has no transaction, so a seed
+write takes effect for a hart at its next outermost TBEGIN, and a signature is
+never queried with matrices other than those of its inserts. Every snoop
+queries the signatures, and so does every refill and every store miss of the
+other hart.
+
+Victim choice is part of the internal design. Your reference model learns of
+dirty and clean non-read-set evictions from WriteBack and Evict requests, and
+must treat any clean read-set line of a live transaction as possibly dropped
+silently into the signature.
+
+Protocol models
+---------------
+
+The coherence protocol is checked by a Rumur model (``model/rbh_msg.m``),
+run by ``make model`` outside CI. You can use it as an executable summary of
+the snoop answers, the incoming-message rules and the home-node contract above.
+
+Message model
+~~~~~~~~~~~~~
+
+The model has three caches, a home node and one line. Each cache holds the
+line in I, S, E or M with one R and one W bit, a transaction state, a
+signature bit, one MSHR and a write-back buffer of two entries. A signature
+query may also report a false hit when another line is a member. Evictions
+happen at any time to any line that is not in the write set and has no MSHR,
+and clean copies are pushed into the write-back buffer by the first
+transactional store to a dirty line. The home follows the home-node contract.
+Channels are unordered, and any message that a state does not expect fails an
+assertion.
+
+Data is tracked by age rather than value: every copy is current, old or
+speculative (written by a live transaction). A committed store makes every
+other copy old. The model checks:
+
+- single writer or multiple readers,
+- every valid line outside a write set holds current data, and every load
+  returns it,
+- a transaction commits only if no line it read was written and committed by
+  another cache in the meantime (serializability at the commit points),
+- memory is current whenever no cache holds the line dirty and no write-back
+  or snoop data is in flight, so no speculative data reaches the home,
+- every state can return to a state with no message in flight and no MSHR or
+  buffer entry busy (deadlock freedom, a Rumur liveness property). Livelock is
+  not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - States
+     - Run time
+     - Result
+   * - 3 caches, 1 line (``make model``)
+     - 2,963,158
+     - 253 s
+     - no error
+   * - 2 caches, 2 lines
+     - more than 13 million explored
+     - stopped at 290 s
+     - no error found before the stop
+
+The run time is that of ``make model`` with four threads on a shared machine.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To stay within five minutes the model is cut down as follows.
+
+- One line. Serializability across two lines and false signature hits need two
+  lines, and that configuration did not finish (see the table).
+- Every access is transactional. Plain data reaches the caches only through
+  committed transactions, and uncacheable accesses are not modeled.
+- One hart per cache, no nesting, and no capacity abort (evictions are
+  spontaneous instead).
+- One MSHR per cache with one parked access, and no secondary misses.
+- A WriteBack and its data, a SnpResp and its data, and the two refill beats
+  are each one message. The refill, the wake-up and the CompAck are one step,
+  because the home never snoops the line in between.
+- The home's acknowledgment of a WriteBack or Evict is received in the same
+  step as the home handles it.
+- Credits are not modeled.
+
+The cycle-by-cycle pipeline model (one set with two ways, the load, store and
+snoop stages, the store merge buffer, allocation, refill and the commit and
+abort points) has not been written yet. The same-cycle rules of this document
+are therefore checked only by simulation so far.
+
+What the model decided
+~~~~~~~~~~~~~~~~~~~~~~
+
+Writing and running the model fixed these rules, which this document states
+in their sections:
+
+- A read from a cache that the home still lists is served from memory without
+  snooping the requester (home rule 8). Read-set lines are dropped silently,
+  so this is the normal case when a transaction reads such a line again.
+- A clean copy stops answering snoops at the commit point of its transaction.
+  The model found the failing case: a committed line with a clean copy still
+  in the buffer is downgraded by a SnpShared, read again by the next
+  transaction and dropped silently, and a SnpInvalidate then took the stale
+  clean copy to memory (test ``model_stale_clean_copy``).
+- An Upgrade that loses its shared copy before it is sent, while it waits for a
+  write-back of the same line, still expects data. The model found the home's
+  data answer flagged as unexpected (test ``model_upgrade_lost_before_send``).
+- The home has at most one snoop per line and cache outstanding, handles the
+  requests of one cache for one line in order, and updates its record from
+  the final state of each SnpResp (home rules 9, 10 and 12).

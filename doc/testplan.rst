@@ -1,0 +1,476 @@
+Test plan
+=========
+
+The top-level testbench connects two Ribadeo-HTM instances and two behavioral
+caching agents to a behavioral home node that follows the home-node contract
+of the interface specification. Each hart is driven by a core model that keeps
+a register checkpoint and restores it on abort. A transaction-level reference
+model, written from the interface specification, predicts every response and
+coherence message, and checks each run against a serial order built from the
+recorded commit points. Committed transactions must match that order, and
+aborted ones must leave no effect on memory or on any load value. The
+testbench also has a cycle watchdog: a run fails when no response, event or
+coherence message has moved for 2,000 cycles while work is outstanding.
+
+Every test runs on ``rbh_top_st`` unless its name starts with ``smt2_``. The
+random tests run on both builds. Test names are stable, because other
+documents and the regression scripts refer to them.
+
+Directed tests
+--------------
+
+Reset, port basics and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``reset_outputs``
+     - Holds ``rst_n`` low for 1, 2 and 10 cycles with random inputs on every
+       port, including credit pulses and valid requests.
+     - Every ready, credit and valid output and ``m_irq`` low while in reset.
+       No input is taken. Registers read their reset values afterwards.
+   * - ``reset_first_cycle``
+     - Presents a load, a store, a TBEGIN and an APB read in the first cycle
+       after reset.
+     - The requests may be accepted and are then handled normally (a miss for
+       the access). SNP, RSP-in and DAT-in credits reach 4 each within 8
+       cycles.
+   * - ``reset_mid_traffic``
+     - Resets the block, the home node and the core models together in the
+       middle of random traffic with misses, snoops and a live transaction.
+     - Quiet outputs in reset, reset values afterwards, and a clean run of
+       new traffic after reset.
+   * - ``load_hit_latency``
+     - Warms lines, then issues loads with every byte-enable pattern class.
+     - Response exactly 3 cycles after acceptance. Bytes outside ``be`` zero.
+   * - ``access_order_same_hart``
+     - Overlapping store then load, load then store, and a store and a load
+       accepted in the same cycle, on hits and misses.
+     - Loads see exactly the older stores of their hart.
+   * - ``uncacheable_access``
+     - Every row of the uncacheable table: ``tx`` 0 and 1 in idle, active and
+       aborted.
+     - Error response 3 cycles after acceptance with zero data, abort with
+       cause uncacheable and the access's line, or silent drop.
+   * - ``store_byte_burst``
+     - Back-to-back byte stores to one doubleword and 4-byte stores at a
+       64-byte stride, all hits.
+     - One store accepted per cycle. Final memory contents.
+   * - ``apb_register_map``
+     - Reads every register after reset, writes every field, writes read-only
+       registers, misaligned and unmapped offsets (both builds).
+     - Reset values, access types, PSLVERR cases, failed reads return 0,
+       failed writes have no effect.
+   * - ``apb_abort_registers``
+     - Aborts of every cause, then commits.
+     - ABORT_CAUSE, ABORT_ADDR_LO and ABORT_ADDR_HI match the last abort
+       event, the counters count events.
+   * - ``apb_err_irq``
+     - Injects each protocol error with IRQ_EN clear and set, then clears ERR
+       bits one at a time, once in the same cycle as a new error.
+     - Sticky bits, RW1C, set wins over clear, ``m_irq`` level.
+   * - ``apb_seed_change``
+     - Writes SEED0 and SEED1 during a transaction with overflowed read-set
+       lines and between transactions.
+     - Signature hits follow the old matrices until the next outermost
+       TBEGIN, and the new ones after.
+
+Coherence
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``miss_refill_basic``
+     - Load and store misses granted S and E, with the two beats separated
+       and interleaved with other refills.
+     - Request opcodes and IDs, refill data, CompAck after the last wake-up,
+       ID reuse only after CompAck.
+   * - ``upgrade_grant``
+     - Store to a shared line, another cache holding it S.
+     - Upgrade sent, UpgradeGrant installs the line unique, store performed,
+       CompAck.
+   * - ``upgrade_lost_copy``
+     - SnpInvalidate to the shared line while the Upgrade is outstanding.
+     - Answer I without data, data accepted for the Upgrade, store performed.
+   * - ``upgrade_wake_order``
+     - A load misses, then a store and a second load to the same doubleword
+       merge, the refill grants S and another cache holds the line S.
+     - Only the first load wakes before the Upgrade. The second load returns
+       the stored value. CompAck for the read and the Upgrade are both sent.
+   * - ``two_misses_one_set``
+     - A load miss and a store miss to one set in adjacent cycles from both
+       pipes, then hits and a snoop on both lines.
+     - Both lines are installed under their own tags and answer correctly.
+   * - ``secondary_miss_overflow``
+     - Eight stores to one missing line, then eight loads.
+     - All complete in order without a watchdog failure.
+   * - ``all_mshrs_busy``
+     - Seventeen misses to different lines with the home holding refills
+       back, then releasing them.
+     - Ready drops, no request is lost, all complete.
+   * - ``eviction_kinds``
+     - Fills a set past eight ways with dirty, clean, read-set and non-read-
+       set lines.
+     - WriteBackRelease for dirty victims, Evict for clean ones, silent drop
+       and signature insert for clean read-set lines, WriteBackKeep for dirty
+       read-set lines.
+   * - ``eviction_cancel_on_hit``
+     - A load, a store and a snoop hit the chosen victim in the cycle of its
+       eviction, each with a transactional access.
+     - The eviction is retried, the hit keeps its R or W bit, and a later
+       conflicting snoop aborts the transaction.
+   * - ``wbuf_same_line_order``
+     - A miss on a line whose WriteBack the home holds back.
+     - The read is sent only after WriteBackAck and returns the written-back
+       data.
+   * - ``snoop_state_matrix``
+     - SnpShared and SnpInvalidate against every row of the snoop answer
+       table, with and without a live transaction and a signature hit.
+     - Response state, data flag, data source and value, final line state,
+       abort and conflict address.
+   * - ``snoop_signature_shared``
+     - A transaction reads X granted E, X is evicted silently, another cache
+       reads X (SnpShared) and then writes it (SnpInvalidate).
+     - The SnpShared is answered S without data, and the SnpInvalidate
+       aborts the transaction.
+   * - ``snoop_absent_wbuf_data``
+     - A dirty read-set line is evicted and its WriteBackKeep is held at the
+       home while SnpShared and SnpInvalidate arrive.
+     - The snoops carry the wbuf data. SnpShared is answered S while the
+       signature hits and I after commit.
+   * - ``snoop_clean_copy_race``
+     - The first transactional store to a line dirty before TBEGIN, with a
+       snoop of each kind before, during and after the clean-copy line read
+       and while the WriteBackKeep is held at the home.
+     - The snoop aborts the transaction and carries the pre-transaction data.
+   * - ``snoop_after_commit_stale_copy``
+     - As above, the transaction commits, then a snoop arrives while the
+       WriteBackKeep is still held.
+     - The snoop carries the committed data from the array, not the clean
+       copy.
+   * - ``snoop_store_same_cycle``
+     - A snoop and a store to one line accepted in the same cycle, for
+       shared, unique and write-set lines.
+     - The snoop is ordered first. The store misses or upgrades afterwards.
+   * - ``snoop_load_same_cycle``
+     - A SnpInvalidate and a transactional load to one valid line accepted in
+       the same cycle.
+     - The snoop sees the load's R bit and aborts the transaction.
+   * - ``snoop_commit_cycle``
+     - Conflicting snoops accepted at every offset from 6 cycles before to 2
+       cycles after the expected commit point.
+     - Accepted at ``E`` - 4 or earlier: abort. Accepted at ``E`` - 3 or
+       later: committed data and no abort.
+   * - ``snoop_abort_cycle``
+     - Snoops to write-set and read-set lines at every offset around an
+       explicit abort.
+     - Accepted at ``E`` - 3 or later: answered as absent or with the clean
+       copy, no second abort.
+   * - ``snoop_refill_race``
+     - A snoop to a line with a read outstanding, before the refill data.
+     - Answered as absent, the read completes.
+   * - ``proto_err_dat_in``
+     - DAT-in beats for a free MSHR, a wbuf ID, an ID above 23, an Upgrade
+       without a lost copy and a third beat.
+     - ERR bit 0, beat dropped, credit returned, no other change.
+   * - ``proto_err_rsp_in``
+     - Acknowledgments of the wrong kind, for an MSHR ID, for a free entry and
+       for an entry still sending, and an UpgradeGrant without an Upgrade.
+     - ERR bit 1, message dropped, credit returned.
+   * - ``proto_err_snoop_compack``
+     - A snoop between refill data and CompAck.
+     - ERR bit 2, no SnpResp, credit returned.
+   * - ``credit_grants``
+     - Counts the cache's credit pulses after reset and while messages come
+       and go, and starves each home credit in turn.
+     - 4 SNP, 4 RSP-in and 4 DAT-in credits outstanding at most, re-granted
+       as specified. Nothing is sent without a credit.
+
+Transactions
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tx_commit_basic``
+     - Transactions of hits and misses that commit.
+     - Commit event, committed data visible to the other cache only after the
+       commit point.
+   * - ``tx_command_matrix``
+     - Every command in idle, active at depth 1, 2 and 15, during the
+       commit, and aborted.
+     - The outcome of the command table, ready as the port hold specifies.
+   * - ``tx_nesting_depth``
+     - Nests to depth 15, commits inward, and repeats with a sixteenth
+       TBEGIN.
+     - Commit only at the outermost TCOMMIT. Abort with cause nesting
+       overflow and address 0.
+   * - ``tx_tm_disabled``
+     - TBEGIN with TM_EN clear, and TM_EN cleared during a transaction.
+     - Abort with cause explicit, code 0. The live transaction is unaffected.
+   * - ``tx_abort_explicit``
+     - TABORT with random codes at several depths.
+     - Cause explicit, code, address 0, event within 6 cycles.
+   * - ``tx_abort_interrupt``
+     - ``irq`` raised in idle, in the TBEGIN cycle, while active, at the
+       commit point and in the aborted state.
+     - Abort only while active and before the commit-point cycle.
+   * - ``tx_abort_priority``
+     - Pairs of abort sources in the same arrival cycle: snoop conflict with
+       TABORT, interrupt with TABORT, interrupt with nesting overflow.
+     - Lowest cause encoding reported.
+   * - ``tx_aborted_state_drop``
+     - Commands and transactional accesses presented in every cycle from the
+       abort event to TACK, then TACK.
+     - All accepted and dropped, no response, plain accesses still served,
+       the next TBEGIN starts at depth 1.
+   * - ``tx_abort_discards_outstanding``
+     - An abort while transactional loads and stores are in the pipes, the
+       replay queue, the hold FIFO, the merge buffer and parked in MSHRs, and
+       plain accesses are outstanding.
+     - No transactional response from the abort point on, every plain access
+       answered, write set invalid, clean copies restored.
+   * - ``tx_refill_after_abort``
+     - Aborts a transaction whose misses wait for their refills.
+     - The refills complete, CompAck is sent, the lines are installed without
+       R or W bits, no response reaches the core.
+   * - ``tx_port_hold_commit``
+     - Plain loads and stores presented in every cycle after an outermost
+       TCOMMIT.
+     - Ready low until the commit event, then the accesses proceed.
+   * - ``tx_port_hold_abort``
+     - As above, with a conflicting snoop that aborts the transaction after
+       the TCOMMIT, and a TCOMMIT in the aborted state.
+     - No plain store after the TCOMMIT becomes visible. Ready stays low until
+       TACK.
+   * - ``tx_capacity_abort``
+     - Fills every way of a set with write-set lines while a secondary miss
+       waits on that set, then misses on the set.
+     - Capacity abort with the missing line as address. The waiting plain miss
+       completes after the abort.
+   * - ``tx_clean_copy_push``
+     - First transactional store to lines that were dirty before TBEGIN, then
+       commit, and again with abort.
+     - WriteBackKeep with the pre-transaction data. After abort a load
+       returns the pre-transaction data.
+   * - ``tx_smb_plain_then_tx``
+     - A plain store and then a transactional store to one doubleword of a
+       dirty line, both still in the store merge buffer when the clean-copy
+       read is scheduled, with later stores behind them.
+     - The clean copy holds the plain store but not the transactional one.
+       After abort the plain store survives. No hang.
+   * - ``tx_wbuf_reservation``
+     - The home holds back WriteBack acknowledgments until the write-back
+       buffer is full, then transactional stores that need clean copies.
+     - Transactional stores wait at the port, never inside. The commit bound
+       holds once they are accepted.
+   * - ``tx_commit_with_store``
+     - A transactional store accepted in the TCOMMIT cycle, with a snoop and
+       an allocation competing for its tag lookup.
+     - Commit point at most 3 cycles after TCOMMIT.
+
+Two-hart build
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``smt2_round_robin``
+     - Both harts present loads and stores in every cycle.
+     - One load and one store accepted per cycle in total, alternating
+       between harts, hart 0 first after reset.
+   * - ``smt2_load_hits_other_w``
+     - Plain and transactional loads of hart 1 to a write-set line of hart 0.
+     - Hart 0 aborts with cause conflict and the line. The load returns the
+       pre-transaction data.
+   * - ``smt2_store_hits_other_set``
+     - Stores of hart 1 to read-set and write-set lines of hart 0.
+     - Hart 0 aborts. The store is performed after the abort.
+   * - ``smt2_same_cycle_load_store``
+     - Hart 1's transactional load and hart 0's transactional and plain store
+       to one line accepted in the same cycle.
+     - Hart 1 aborts.
+   * - ``smt2_signature_store_hit``
+     - Hart 0's read-set line overflows into its signature, hart 1 refills it
+       as E and stores to it.
+     - Hart 0 aborts.
+   * - ``smt2_store_miss_signature``
+     - A store miss of hart 1 to a line in hart 0's signature.
+     - Hart 0 aborts.
+   * - ``smt2_same_line_stores``
+     - Both harts present a store to one line in the same cycle, plain and
+       transactional.
+     - The stores are accepted in different cycles, and the second one's hart
+       wins.
+   * - ``smt2_woken_line_invalid``
+     - Stores of both harts parked in one MSHR, hart 1's woken store aborts
+       hart 0 and replays on the invalidated line.
+     - CompAck, then a new read for the line with the same ID. Both stores
+       complete or are discarded as specified.
+
+Model counterexamples
+~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample found by the protocol models is kept as a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``model_stale_clean_copy``
+     - Cache A commits a transaction that pushed a clean copy of X, and the
+       home holds the WriteBackKeep back. Cache B reads X (SnpShared, A keeps
+       X shared). A's next transaction reads X, X is dropped silently, and B
+       upgrades X (SnpInvalidate).
+     - A aborts and answers without data, because its clean copy is stale.
+       Memory keeps the committed data, and later reads return it.
+   * - ``model_upgrade_lost_before_send``
+     - A store to a shared line X while a write-back of X waits in the buffer,
+       then a SnpInvalidate of X before the Upgrade is sent.
+     - The Upgrade is sent after the write-back, is answered with data
+       granted E, and no protocol error is flagged.
+
+Random tests
+------------
+
+Every random test runs on fixed seeds listed in the regression script, with
+assertions on, from random initial state (``--x-initial unique``), and is
+checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Traffic
+   * - ``random_mixed``
+     - Loads, stores and transactions on a small pool of lines shared with
+       the other instance and the caching agents, seeds 1 to 8.
+   * - ``random_backpressure``
+     - As ``random_mixed`` with the core models withdrawing and delaying
+       requests and the home delaying every message at random.
+   * - ``random_credit_starvation``
+     - The home grants one credit per channel and withholds REQ, RSP-out and
+       DAT-out credits for up to 200 cycles at a time.
+   * - ``random_proto_errors``
+     - Injects the three protocol errors at random into ``random_mixed``. The
+       reference model predicts the ERR bits, and the run must otherwise
+       complete correctly.
+   * - ``random_reset``
+     - Resets the block, the home and the core models together at random
+       cycles, 20 times per run.
+   * - ``random_first_cycle``
+     - After every reset of ``random_reset``, presents requests in the first
+       cycle after reset.
+
+Target measurements
+-------------------
+
+Each measurement prints its result and fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Method
+     - Target
+   * - ``measure_throughput``
+     - 10,000 cycles of loads and stores at a 100 % hit rate to random banks
+       with full and partial byte enables, no load to a doubleword its hart
+       stored in the previous four cycles.
+     - One load and one store accepted every cycle, every load-to-use 3
+   * - ``measure_abort_latency``
+     - Conflicting snoops, TABORT and ``irq`` with write sets of 1, 64, 512
+       and 1,024 lines.
+     - Abort event at most 6 cycles after the snoop, TABORT or ``irq``. Write
+       set invalid and read set clear (checked by snoops from ``E`` - 3).
+       Conflicting snoop answered within 12 cycles
+   * - ``measure_commit_latency``
+     - Footprints of 1, 64, 512 and 1,024 lines with no miss outstanding,
+       each once with a store accepted with TCOMMIT, a concurrent snoop to
+       another line, and a clean-copy push.
+     - Commit point at most 3 cycles after TCOMMIT for every footprint
+   * - ``measure_snoop_bound``
+     - Snoops of every kind against every row of the snoop table, with RSP
+       and DAT credits available.
+     - SnpResp within 12 cycles, last data beat within 14
+   * - ``measure_sig_false_conflicts``
+     - A transaction reads 264 lines of one set, so that 256 of them
+       overflow. Then 10,000 SnpShared to lines never read, drawn with a
+       fixed seed. Every S answer must be predicted by the hash formula.
+     - At most 200 S answers (2 %)
+
+Requirement corner cases
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Tests
+   * - A snoop arrives in the commit cycle
+     - ``snoop_commit_cycle``
+   * - A refill arrives for a miss whose transaction has already aborted
+     - ``tx_refill_after_abort``
+   * - A first transactional store hits a pre-transaction dirty line while
+       its clean copy is still in the write-back buffer and a snoop hits it
+     - ``snoop_clean_copy_race``
+   * - Every way of a set holds a write-set line while a secondary miss waits
+       on that set
+     - ``tx_capacity_abort``
+   * - In the two-hart build, both harts store to one line in the same cycle
+     - ``smt2_same_line_stores``
+
+Cover points
+------------
+
+The testbench collects these cover points, and the coverage target requires
+each to be hit.
+
+- Every command in every transaction state, including during the port hold.
+- Every abort cause, and every pair of causes arriving in one cycle.
+- Nesting depth 15 reached, and the sixteenth TBEGIN.
+- Every row of the snoop answer table for both snoop kinds.
+- Snoops accepted at every offset from ``E`` - 6 to ``E`` + 2 of commit and
+  abort events.
+- Eviction of each kind, and an eviction cancelled by a load, a store and a
+  snoop hit.
+- Clean-copy push with the write-back buffer free, reserved and full.
+- Store merge buffer holding a plain and a transactional entry for one
+  doubleword.
+- An MSHR with five parked requests, and every MSHR busy.
+- An Upgrade that loses its copy.
+- A refill for a transaction that has aborted.
+- Each protocol error.
+- Each credit counter at zero with a message waiting.
+- A request accepted in the first cycle after reset.
+- In the two-hart build: each cross-hart abort rule, two stores to one line
+  presented together, and a woken request finding its line invalid.
+
+Protocol models
+---------------
+
+``make model`` runs the two Rumur models. It is not part of CI. Its results
+are given in the Protocol models section of the interface specification.

@@ -1,0 +1,50 @@
+# Ribadeo-HTM protocol models
+
+BUILD   ?= ../build/model
+MODELS  := rbh_msg
+THREADS ?= 4
+LIMIT   := 300
+
+RUMUR_FLAGS := --threads $(THREADS)
+CFLAGS      := -std=c11 -O2 -mcx16
+
+.PHONY: all install clean FORCE
+
+all: $(MODELS:%=$(BUILD)/%.pass)
+
+# Install rumur when it is missing
+install:
+	@if ! command -v rumur >/dev/null; then \
+		echo "model: installing rumur"; \
+		if [ "$$(id -u)" = 0 ]; then apt-get install -y rumur; \
+		else sudo apt-get install -y rumur; fi; \
+	fi
+
+$(BUILD)/%.c: %.m | install
+	@mkdir -p $(BUILD)
+	@echo "model: generating $@"
+	rumur $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	@echo "model: compiling $@"
+	cc $(CFLAGS) -o $@ $< -lpthread
+
+# Run each checker under the time limit and keep its log
+$(BUILD)/%.pass: $(BUILD)/% FORCE
+	@echo "model: checking $* (limit $(LIMIT) s)"
+	@start=$$(date +%s); \
+	timeout $(LIMIT) stdbuf -oL $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	grep -A3 "State Space Explored" $(BUILD)/$*.log | sed -n '3p'; \
+	echo "model: $* took $$((end - start)) s"; \
+	if [ $$rc = 124 ]; then echo "model: $* ran past $(LIMIT) s"; exit 1; fi; \
+	if [ $$rc != 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
+		grep -v "states explored in" $(BUILD)/$*.log | tail -40; \
+		echo "model: $* FAILED"; exit 1; \
+	fi; \
+	echo "model: $* passed"; touch $@
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

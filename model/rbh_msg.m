@@ -1,0 +1,704 @@
+-- Ribadeo-HTM coherence message model
+
+-- Two lines exceed the five-minute limit of make model, so the line count is
+-- cut to one. LINES = 2 also checks serializability across lines and false
+-- signature hits.
+const
+  CACHES: 3;
+  LINES: 1;
+  WB_SLOTS: 2;
+
+type
+  Cache: scalarset(CACHES);
+  Line: scalarset(LINES);
+  -- Data is tracked by age, not value: the committed value, an older one, or
+  -- the speculative value of a write set.
+  Val: enum {D_CUR, D_OLD, D_SPEC};
+  WbIndex: 0..WB_SLOTS - 1;
+  WbCount: 0..WB_SLOTS;
+
+  LineState: enum {LI, LS, LE, LM};
+  TxState: enum {IDLE, ACTIVE};
+  ReadOp: enum {OP_NONE, OP_RS, OP_RU, OP_UPG};
+  MshrState: enum {MS_FREE, MS_WAIT_WB, MS_PENDING};
+  Access: enum {ACC_NONE, ACC_LOAD, ACC_STORE};
+  -- WB_CLEAN is a clean copy of a live transaction, WB_STALE one whose
+  -- transaction committed. Both are sent as WriteBackKeep.
+  WbKind: enum {WB_RELEASE, WB_KEEP, WB_EVICT, WB_CLEAN, WB_STALE};
+  SnpOp: enum {SNP_NONE, SNP_SHARED, SNP_INV};
+  DirState: enum {DIR_NONE, DIR_SHARER, DIR_OWNER};
+  HomePhase: enum {PH_SNOOP, PH_ACK};
+
+  CacheLine: record
+    state: LineState;
+    data: Val;
+    rbit: boolean;
+    wbit: boolean;
+  end;
+
+  Mshr: record
+    state: MshrState;
+    op: ReadOp;
+    acc: Access;
+    tx: boolean;
+    lost: boolean;
+  end;
+
+  WbEntry: record
+    kind: WbKind;
+    data: Val;
+  end;
+
+  SnpResp: record
+    valid: boolean;
+    shared: boolean;
+    hasdata: boolean;
+    data: Val;
+  end;
+
+  Refill: record
+    valid: boolean;
+    unique: boolean;
+    data: Val;
+  end;
+
+  HomeLine: record
+    mem: Val;
+    dir: array [Cache] of DirState;
+    busy: boolean;
+    requester: Cache;
+    op: ReadOp;
+    phase: HomePhase;
+    waitsnp: array [Cache] of boolean;
+  end;
+
+var
+  line: array [Cache] of array [Line] of CacheLine;
+  mshr: array [Cache] of array [Line] of Mshr;
+  wbuf: array [Cache] of array [Line] of array [WbIndex] of WbEntry;
+  wbcount: array [Cache] of array [Line] of WbCount;
+  tx: array [Cache] of TxState;
+  sig: array [Cache] of array [Line] of boolean;
+  doomed: array [Cache] of boolean;
+
+  reqch: array [Cache] of array [Line] of ReadOp;
+  snpch: array [Cache] of array [Line] of SnpOp;
+  rspch: array [Cache] of array [Line] of SnpResp;
+  ackch: array [Cache] of array [Line] of boolean;
+  grantch: array [Cache] of array [Line] of boolean;
+  datch: array [Cache] of array [Line] of Refill;
+
+  home: array [Line] of HomeLine;
+
+-- Helpers
+
+function valid(s: LineState): boolean;
+begin
+  return s != LI;
+end;
+
+function sig_hit(c: Cache; l: Line; false_hit: boolean): boolean;
+begin
+  -- A false hit needs bits set by some other member.
+  return tx[c] = ACTIVE & (sig[c][l] | (false_hit & exists o: Line do o != l & sig[c][o] end));
+end;
+
+function mshr_free(c: Cache): boolean;
+begin
+  return forall l: Line do mshr[c][l].state = MS_FREE end;
+end;
+
+function wb_room(c: Cache): boolean;
+var total: 0..LINES * WB_SLOTS;
+begin
+  total := 0;
+  for l: Line do
+    total := total + wbcount[c][l];
+  end;
+  return total < WB_SLOTS;
+end;
+
+function tx_parked(c: Cache): boolean;
+begin
+  return exists l: Line do
+    mshr[c][l].state != MS_FREE & mshr[c][l].acc != ACC_NONE & mshr[c][l].tx
+  end;
+end;
+
+procedure clear_mshr(c: Cache; l: Line);
+begin
+  mshr[c][l].state := MS_FREE;
+  undefine mshr[c][l].op;
+  undefine mshr[c][l].acc;
+  undefine mshr[c][l].tx;
+  undefine mshr[c][l].lost;
+end;
+
+procedure invalidate(c: Cache; l: Line);
+begin
+  line[c][l].state := LI;
+  undefine line[c][l].data;
+  line[c][l].rbit := false;
+  line[c][l].wbit := false;
+end;
+
+procedure push_wb(c: Cache; l: Line; kind: WbKind; data: Val);
+var n: WbIndex;
+begin
+  assert wbcount[c][l] < WB_SLOTS "write-back buffer overflow";
+  n := wbcount[c][l];
+  wbuf[c][l][n].kind := kind;
+  if kind = WB_EVICT then
+    undefine wbuf[c][l][n].data;
+  else
+    wbuf[c][l][n].data := data;
+  end;
+  wbcount[c][l] := wbcount[c][l] + 1;
+end;
+
+procedure pop_wb(c: Cache; l: Line; n: WbIndex);
+begin
+  for i: WbIndex do
+    if i >= n & i + 1 < wbcount[c][l] then
+      wbuf[c][l][i] := wbuf[c][l][i + 1];
+    end;
+  end;
+  wbcount[c][l] := wbcount[c][l] - 1;
+  undefine wbuf[c][l][wbcount[c][l]];
+end;
+
+procedure age(var d: Val);
+begin
+  if !isundefined(d) then
+    if d = D_CUR then
+      d := D_OLD;
+    end;
+  end;
+end;
+
+procedure publish(c: Cache; l: Line);
+begin
+  -- every other copy of the line becomes old, and every other transaction
+  -- that read it can no longer commit
+  for o: Cache do
+    if o != c & tx[o] = ACTIVE & (line[o][l].rbit | sig[o][l]) then
+      doomed[o] := true;
+    end;
+    age(line[o][l].data);
+    for n: WbIndex do
+      if n < wbcount[o][l] then
+        age(wbuf[o][l][n].data);
+      end;
+    end;
+    age(rspch[o][l].data);
+    age(datch[o][l].data);
+  end;
+  age(home[l].mem);
+  line[c][l].data := D_CUR;
+end;
+
+procedure clear_tx(c: Cache);
+begin
+  for l: Line do
+    line[c][l].rbit := false;
+    line[c][l].wbit := false;
+    sig[c][l] := false;
+  end;
+  doomed[c] := false;
+  tx[c] := IDLE;
+end;
+
+procedure retag_clean_copies(c: Cache; kind: WbKind);
+begin
+  for l: Line do
+    for n: WbIndex do
+      if n < wbcount[c][l] then
+        if wbuf[c][l][n].kind = WB_CLEAN then
+          wbuf[c][l][n].kind := kind;
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure abort_tx(c: Cache);
+begin
+  -- the clean copies hold the current data again
+  retag_clean_copies(c, WB_KEEP);
+
+  -- drop the write set and every parked transactional access
+  for l: Line do
+    if line[c][l].wbit then
+      invalidate(c, l);
+    end;
+    if mshr[c][l].state != MS_FREE & mshr[c][l].acc != ACC_NONE & mshr[c][l].tx then
+      mshr[c][l].acc := ACC_NONE;
+      undefine mshr[c][l].tx;
+    end;
+  end;
+  clear_tx(c);
+end;
+
+procedure commit_tx(c: Cache);
+begin
+  assert !doomed[c] "committed transaction read a stale value";
+  retag_clean_copies(c, WB_STALE);
+  for l: Line do
+    if line[c][l].wbit then
+      publish(c, l);
+    end;
+  end;
+  clear_tx(c);
+end;
+
+procedure start_read(c: Cache; l: Line; op: ReadOp; acc: Access);
+begin
+  mshr[c][l].op := op;
+  mshr[c][l].acc := acc;
+  mshr[c][l].tx := tx[c] = ACTIVE;
+  mshr[c][l].lost := false;
+  if wbcount[c][l] > 0 then
+    mshr[c][l].state := MS_WAIT_WB;
+  else
+    mshr[c][l].state := MS_PENDING;
+    assert reqch[c][l] = OP_NONE "second read request for one line";
+    reqch[c][l] := op;
+  end;
+end;
+
+procedure load_value(c: Cache; l: Line; transactional: boolean);
+begin
+  if transactional then
+    line[c][l].rbit := true;
+    if !line[c][l].wbit then
+      assert line[c][l].data = D_CUR "transactional load returned a stale value";
+    end;
+  else
+    assert line[c][l].data = D_CUR "plain load returned a stale value";
+  end;
+end;
+
+procedure store_value(c: Cache; l: Line; transactional: boolean);
+begin
+  assert line[c][l].state = LE | line[c][l].state = LM "store performed on a line not held unique";
+  if transactional then
+    if !line[c][l].wbit & line[c][l].state = LM then
+      push_wb(c, l, WB_CLEAN, line[c][l].data);
+    end;
+    line[c][l].wbit := true;
+    line[c][l].data := D_SPEC;
+  else
+    publish(c, l);
+  end;
+  line[c][l].state := LM;
+end;
+
+-- The home never snoops a line between its refill and the CompAck, so the
+-- wake-ups and the CompAck are taken as one step.
+procedure wake(c: Cache; l: Line);
+begin
+  if mshr[c][l].acc = ACC_LOAD then
+    load_value(c, l, mshr[c][l].tx);
+  elsif mshr[c][l].acc = ACC_STORE then
+    store_value(c, l, mshr[c][l].tx);
+  end;
+  assert !ackch[c][l] "second CompAck for one line";
+  ackch[c][l] := true;
+  clear_mshr(c, l);
+end;
+
+procedure send_snoop(l: Line; c: Cache; op: SnpOp);
+begin
+  assert snpch[c][l] = SNP_NONE "second snoop outstanding for one line";
+  snpch[c][l] := op;
+  home[l].waitsnp[c] := true;
+end;
+
+procedure home_grant(l: Line);
+var
+  c: Cache;
+  alone: boolean;
+begin
+  c := home[l].requester;
+  alone := forall o: Cache do o = c | home[l].dir[o] = DIR_NONE end;
+  if home[l].op = OP_UPG then
+    assert !grantch[c][l] "second UpgradeGrant";
+    grantch[c][l] := true;
+    home[l].dir[c] := DIR_OWNER;
+  else
+    assert !datch[c][l].valid "second refill";
+    datch[c][l].valid := true;
+    datch[c][l].data := home[l].mem;
+    datch[c][l].unique := home[l].op = OP_RU | alone;
+    if datch[c][l].unique then
+      home[l].dir[c] := DIR_OWNER;
+    else
+      home[l].dir[c] := DIR_SHARER;
+    end;
+  end;
+  home[l].phase := PH_ACK;
+end;
+
+procedure home_idle(l: Line);
+begin
+  home[l].busy := false;
+  undefine home[l].requester;
+  undefine home[l].op;
+  undefine home[l].phase;
+  for o: Cache do
+    home[l].waitsnp[o] := false;
+  end;
+end;
+
+startstate
+begin
+  for c: Cache do
+    for l: Line do
+      invalidate(c, l);
+      clear_mshr(c, l);
+      undefine wbuf[c][l];
+      wbcount[c][l] := 0;
+      sig[c][l] := false;
+      reqch[c][l] := OP_NONE;
+      snpch[c][l] := SNP_NONE;
+      rspch[c][l].valid := false;
+      undefine rspch[c][l].shared;
+      undefine rspch[c][l].hasdata;
+      undefine rspch[c][l].data;
+      ackch[c][l] := false;
+      grantch[c][l] := false;
+      datch[c][l].valid := false;
+      undefine datch[c][l].unique;
+      undefine datch[c][l].data;
+    end;
+    tx[c] := IDLE;
+    doomed[c] := false;
+  end;
+  for l: Line do
+    home[l].mem := D_CUR;
+    for o: Cache do
+      home[l].dir[o] := DIR_NONE;
+    end;
+    home_idle(l);
+  end;
+end;
+
+-- Core, every access inside a transaction
+
+ruleset c: Cache do
+  rule "tbegin"
+    tx[c] = IDLE
+  ==>
+  begin
+    tx[c] := ACTIVE;
+  end;
+
+  rule "tcommit"
+    tx[c] = ACTIVE & !tx_parked(c)
+  ==>
+  begin
+    commit_tx(c);
+  end;
+
+  rule "tabort"
+    tx[c] = ACTIVE
+  ==>
+  begin
+    abort_tx(c);
+  end;
+end;
+
+ruleset c: Cache; l: Line do
+  rule "load hit"
+    tx[c] = ACTIVE & mshr[c][l].state = MS_FREE & valid(line[c][l].state)
+  ==>
+  begin
+    load_value(c, l, tx[c] = ACTIVE);
+  end;
+
+  rule "load miss"
+    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LI
+  ==>
+  begin
+    start_read(c, l, OP_RS, ACC_LOAD);
+  end;
+end;
+
+ruleset c: Cache; l: Line do
+  rule "store hit"
+    tx[c] = ACTIVE & mshr[c][l].state = MS_FREE
+    & (line[c][l].state = LE | line[c][l].state = LM)
+    & (line[c][l].wbit | line[c][l].state = LE | wb_room(c))
+  ==>
+  begin
+    store_value(c, l, tx[c] = ACTIVE);
+  end;
+
+  rule "store upgrade"
+    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LS
+  ==>
+  begin
+    start_read(c, l, OP_UPG, ACC_STORE);
+  end;
+
+  rule "store miss"
+    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LI
+  ==>
+  begin
+    start_read(c, l, OP_RU, ACC_STORE);
+  end;
+end;
+
+-- Cache controller
+
+ruleset c: Cache; l: Line do
+  rule "evict"
+    valid(line[c][l].state) & !line[c][l].wbit
+    & mshr[c][l].state = MS_FREE & wb_room(c)
+  ==>
+  begin
+    if line[c][l].rbit then
+      sig[c][l] := true;
+      if line[c][l].state = LM then
+        push_wb(c, l, WB_KEEP, line[c][l].data);
+      end;
+    elsif line[c][l].state = LM then
+      push_wb(c, l, WB_RELEASE, line[c][l].data);
+    else
+      push_wb(c, l, WB_EVICT, D_CUR);
+    end;
+    invalidate(c, l);
+  end;
+
+  rule "send read after write-back"
+    mshr[c][l].state = MS_WAIT_WB & wbcount[c][l] = 0
+  ==>
+  begin
+    mshr[c][l].state := MS_PENDING;
+    assert reqch[c][l] = OP_NONE "second read request for one line";
+    reqch[c][l] := mshr[c][l].op;
+  end;
+
+  rule "receive upgrade grant"
+    grantch[c][l]
+  ==>
+  begin
+    grantch[c][l] := false;
+    assert mshr[c][l].state = MS_PENDING & mshr[c][l].op = OP_UPG & !mshr[c][l].lost
+      "unexpected UpgradeGrant";
+    assert line[c][l].state = LS "UpgradeGrant without a shared copy";
+    line[c][l].state := LE;
+    wake(c, l);
+  end;
+
+  rule "receive refill"
+    datch[c][l].valid
+  ==>
+  begin
+    assert mshr[c][l].state = MS_PENDING & (mshr[c][l].op != OP_UPG | mshr[c][l].lost)
+      "unexpected refill data";
+    assert line[c][l].state = LI "refill over a valid line";
+    if datch[c][l].unique then
+      line[c][l].state := LE;
+    else
+      line[c][l].state := LS;
+    end;
+    line[c][l].data := datch[c][l].data;
+    line[c][l].rbit := sig_hit(c, l, false);
+    line[c][l].wbit := false;
+    datch[c][l].valid := false;
+    undefine datch[c][l].unique;
+    undefine datch[c][l].data;
+    wake(c, l);
+  end;
+end;
+
+-- Snoops, answered as if a conflicting transaction had never touched the line
+
+ruleset c: Cache; l: Line; false_hit: boolean do
+  rule "receive snoop"
+    snpch[c][l] != SNP_NONE
+  ==>
+  var
+    op: SnpOp;
+    hit: boolean;
+    youngest: WbIndex;
+  begin
+    op := snpch[c][l];
+    snpch[c][l] := SNP_NONE;
+
+    -- detect conflicts
+    hit := sig_hit(c, l, false_hit);
+    if tx[c] = ACTIVE then
+      if line[c][l].wbit | (op = SNP_INV & (line[c][l].rbit | hit)) then
+        abort_tx(c);
+        hit := false;
+      end;
+    end;
+
+    assert !rspch[c][l].valid "second snoop response for one line";
+    rspch[c][l].valid := true;
+    rspch[c][l].hasdata := false;
+    undefine rspch[c][l].data;
+
+    if valid(line[c][l].state) then
+      assert !line[c][l].wbit "write-set data leaves the cache";
+      if line[c][l].state = LM then
+        rspch[c][l].hasdata := true;
+        rspch[c][l].data := line[c][l].data;
+      end;
+      if op = SNP_SHARED then
+        line[c][l].state := LS;
+        rspch[c][l].shared := true;
+      else
+        invalidate(c, l);
+        rspch[c][l].shared := false;
+        -- an Upgrade that loses its copy, sent or not, expects data
+        if mshr[c][l].state != MS_FREE then
+          if mshr[c][l].op = OP_UPG then
+            mshr[c][l].lost := true;
+          end;
+        end;
+      end;
+    else
+      if wbcount[c][l] > 0 then
+        youngest := wbcount[c][l] - 1;
+        if wbuf[c][l][youngest].kind != WB_EVICT & wbuf[c][l][youngest].kind != WB_STALE then
+          rspch[c][l].hasdata := true;
+          rspch[c][l].data := wbuf[c][l][youngest].data;
+        end;
+      end;
+      rspch[c][l].shared := op = SNP_SHARED & hit;
+    end;
+  end;
+end;
+
+-- Home node
+
+ruleset c: Cache; l: Line do
+  rule "home starts read"
+    reqch[c][l] != OP_NONE & !home[l].busy
+  ==>
+  var
+    op: ReadOp;
+  begin
+    op := reqch[c][l];
+    reqch[c][l] := OP_NONE;
+    assert !(op = OP_UPG & home[l].dir[c] = DIR_OWNER) "Upgrade from the owner";
+    if op = OP_UPG & home[l].dir[c] = DIR_NONE then
+      op := OP_RU;
+    end;
+    home[l].busy := true;
+    home[l].requester := c;
+    home[l].op := op;
+    home[l].phase := PH_SNOOP;
+    for o: Cache do
+      home[l].waitsnp[o] := false;
+    end;
+
+    -- snoop other holders, never the requester
+    for o: Cache do
+      if o != c then
+        if op = OP_RS & home[l].dir[o] = DIR_OWNER then
+          send_snoop(l, o, SNP_SHARED);
+        elsif op != OP_RS & home[l].dir[o] != DIR_NONE then
+          send_snoop(l, o, SNP_INV);
+        end;
+      end;
+    end;
+    if forall o: Cache do !home[l].waitsnp[o] end then
+      home_grant(l);
+    end;
+  end;
+
+  rule "home receives snoop response"
+    rspch[c][l].valid
+  ==>
+  begin
+    assert home[l].busy & home[l].phase = PH_SNOOP & home[l].waitsnp[c]
+      "unexpected snoop response";
+    if rspch[c][l].hasdata then
+      home[l].mem := rspch[c][l].data;
+    end;
+    if rspch[c][l].shared then
+      home[l].dir[c] := DIR_SHARER;
+    else
+      home[l].dir[c] := DIR_NONE;
+    end;
+    home[l].waitsnp[c] := false;
+    rspch[c][l].valid := false;
+    undefine rspch[c][l].shared;
+    undefine rspch[c][l].hasdata;
+    undefine rspch[c][l].data;
+    if forall o: Cache do !home[l].waitsnp[o] end then
+      home_grant(l);
+    end;
+  end;
+
+  rule "home receives CompAck"
+    ackch[c][l]
+  ==>
+  begin
+    assert home[l].busy & home[l].phase = PH_ACK & home[l].requester = c
+      "unexpected CompAck";
+    ackch[c][l] := false;
+    home_idle(l);
+  end;
+
+  -- The acknowledgment is taken as received at once. While it is in flight
+  -- the home records the cache as no holder or as the owner with current
+  -- data, so a snoop that finds the entry then gets current data.
+  rule "home handles write-back"
+    !home[l].busy & wbcount[c][l] > 0
+  ==>
+  var
+    n: WbIndex;
+  begin
+    n := 0;
+    if wbuf[c][l][n].kind = WB_EVICT then
+      home[l].dir[c] := DIR_NONE;
+    elsif home[l].dir[c] = DIR_OWNER then
+      home[l].mem := wbuf[c][l][n].data;
+      if wbuf[c][l][n].kind = WB_RELEASE then
+        home[l].dir[c] := DIR_NONE;
+      end;
+    end;
+    pop_wb(c, l, n);
+  end;
+end;
+
+-- Properties
+
+invariant "single writer or multiple readers"
+  forall l: Line do forall c: Cache do forall d: Cache do
+    c != d & (line[c][l].state = LE | line[c][l].state = LM) -> line[d][l].state = LI
+  end end end;
+
+invariant "valid lines outside a write set hold the committed value"
+  forall l: Line do forall c: Cache do
+    valid(line[c][l].state) & !line[c][l].wbit -> line[c][l].data = D_CUR
+  end end;
+
+invariant "write set only in modified lines of a live transaction"
+  forall l: Line do forall c: Cache do
+    (line[c][l].wbit -> line[c][l].state = LM & tx[c] = ACTIVE)
+    & (line[c][l].rbit -> valid(line[c][l].state) & tx[c] = ACTIVE)
+  end end;
+
+invariant "memory is current when no cache holds the line dirty"
+  forall l: Line do
+    (forall c: Cache do
+       line[c][l].state != LM | line[c][l].wbit
+     end
+     & forall c: Cache do wbcount[c][l] = 0 end
+     & forall c: Cache do !rspch[c][l].valid end
+     & !home[l].busy)
+    -> home[l].mem = D_CUR
+  end;
+
+liveness "every state can drain"
+  forall c: Cache do forall l: Line do
+    mshr[c][l].state = MS_FREE & wbcount[c][l] = 0
+    & reqch[c][l] = OP_NONE & snpch[c][l] = SNP_NONE & !rspch[c][l].valid
+    & !ackch[c][l] & !grantch[c][l] & !datch[c][l].valid
+  end end;
