@@ -166,6 +166,11 @@ wbuf for eviction and clean-copy reads on the capture strobe
 (``wbe_cap_*``, ``cc_cap_*``) that the MSHR or the store pipe asserts in that
 cycle.
 
+A snoop that invalidates a dirty line reads it after the end of P2. Until that
+read is granted, the snoop pipe reports the way in ``snp_lock_mask`` for the
+victim set, and the MSHRs treat it like a way locked by a clean-copy read, so
+no refill overwrites the data before the snoop has taken it.
+
 A line read is requested only when the store merge buffer holds no entry for
 that set and way that must be written first. The requester drives
 ``*_drain_*`` with the line, the buffer raises the priority of those entries,
@@ -183,6 +188,11 @@ discarded at its abort point. A clean-copy push drains only the entries of its
 line that are older than the push. Entries created after the push carry the
 hold flag until the clean-copy read is done. Entries for one doubleword write
 in creation order.
+
+A clean-copy entry records its hart. From the commit point of that hart the
+entry no longer answers snoops (it is still sent to the home), because the
+array then holds the committed data and a later silent drop of the line must
+not expose the pre-transaction data.
 
 Wbuf reservations
 -----------------
@@ -208,9 +218,20 @@ the replay queue. Stores do the same at S2 through ``stm_*``, where
 ``stm_way``. A store that is not parked goes to the hold FIFO. A load and a
 store that both miss on one line in one cycle share one new entry.
 
+A store at the port is also checked against older loads of its hart
+(``stchk``). The load pipe compares the presented store with its loads in L1,
+L2 and the replay queue, and the store pipe holds that hart's store ready low
+while an overlapping one exists. Every load in those places was accepted
+before the store, so a replayed load never sees a younger store's bytes.
+
 A new entry is visible to the CAM from the cycle after allocation. Victim
 choice, eviction and tag writes are done by the entry later, one allocation
 per cycle for the whole MSHR file.
+
+MSHR requests are staged round robin among the entries that are ready to send,
+starting after the entry staged last. A staged request that ``wbq_hit``
+cancels is staged again only after the other ready entries, so every entry
+waiting to send is staged within ``MSHRS`` picks.
 
 Wake-ups are offered one per cycle per pipe, in slot order. The load pipe
 accepts every wake-up (``wkl_valid``) ahead of the replay queue and the port.

@@ -256,6 +256,8 @@ module rbh_cache #(
     wire [NUM_HARTS-1:0]                vic_capacity_harts;
 
     // load and store pipe cross checks
+    wire [NUM_HARTS-1:0]                stchk_hit;
+    wire [NUM_HARTS-1:0]                stp_ready;
     wire                                ldchk_valid;
     wire [`RBH_HART_W-1:0]              ldchk_hart;
     wire [`RBH_DWA_W-1:0]               ldchk_dwa;
@@ -297,6 +299,7 @@ module rbh_cache #(
     wire                                wb_rsv_rel;
     wire                                cc_alloc_valid;
     wire [`RBH_LINE_W-1:0]              cc_alloc_line;
+    wire [`RBH_HART_W-1:0]              cc_alloc_hart;
     wire [WBUF_W-1:0]                   cc_alloc_id;
     wire                                cc_cap_valid;
     wire [WBUF_W-1:0]                   cc_cap_id;
@@ -634,8 +637,14 @@ module rbh_cache #(
         .wkf_valid    (wklf_valid),
         .wkf_id       (wklf_id),
         .wkf_slot     (wklf_slot),
-        .wkf_ok       (wklf_ok)
+        .wkf_ok       (wklf_ok),
+        .stchk_addr   (s_st_addr),
+        .stchk_be     (s_st_be),
+        .stchk_hit    (stchk_hit)
     );
+
+    // Hold a store at the port while an older load of its hart overlaps it
+    assign s_st_ready = stp_ready & ~stchk_hit;
 
     // store pipe and store merge buffer
     rbh_stpipe #(
@@ -648,8 +657,8 @@ module rbh_cache #(
     ) u_stpipe (
         .clk               (clk),
         .rst_n             (rst_n),
-        .s_st_valid        (s_st_valid),
-        .s_st_ready        (s_st_ready),
+        .s_st_valid        (s_st_valid & ~stchk_hit),
+        .s_st_ready        (stp_ready),
         .s_st_addr         (s_st_addr),
         .s_st_be           (s_st_be),
         .s_st_tag          (s_st_tag),
@@ -732,6 +741,7 @@ module rbh_cache #(
         .wb_rsv_rel        (wb_rsv_rel),
         .cc_alloc_valid    (cc_alloc_valid),
         .cc_alloc_line     (cc_alloc_line),
+        .cc_alloc_hart     (cc_alloc_hart),
         .cc_alloc_id       (cc_alloc_id),
         .cc_cap_valid      (cc_cap_valid),
         .cc_cap_id         (cc_cap_id),
@@ -757,6 +767,15 @@ module rbh_cache #(
         .stq_line          (stq_line),
         .stq_hit           (stq_hit)
     );
+
+    // S2 hits that cancel an eviction, performed or parked for an Upgrade
+    wire             s2_hit_valid;
+    wire [SET_W-1:0] s2_hit_set;
+    wire [WAY_W-1:0] s2_hit_way;
+
+    assign s2_hit_valid = st_upd_valid | (stm_valid & stm_shared);
+    assign s2_hit_set   = st_upd_valid ? st_upd_set : stm_line[SET_W-1:0];
+    assign s2_hit_way   = st_upd_valid ? st_upd_way : stm_way;
 
     // miss handling
     rbh_mshr #(
@@ -786,9 +805,9 @@ module rbh_cache #(
         .l2_hit_valid      (l2_hit_valid),
         .l2_hit_set        (l2_hit_set),
         .l2_hit_way        (l2_hit_way),
-        .s2_hit_valid      (st_upd_valid),
-        .s2_hit_set        (st_upd_set),
-        .s2_hit_way        (st_upd_way),
+        .s2_hit_valid      (s2_hit_valid),
+        .s2_hit_set        (s2_hit_set),
+        .s2_hit_way        (s2_hit_way),
         .p2_hit_valid      (p2_hit_valid),
         .p2_hit_set        (p2_hit_set),
         .p2_hit_way        (p2_hit_way),
@@ -902,10 +921,13 @@ module rbh_cache #(
 
     // write-back buffer
     rbh_wbuf #(
-        .WBUF(WBUF)
+        .NUM_HARTS(NUM_HARTS),
+        .WBUF     (WBUF)
     ) u_wbuf (
         .clk           (clk),
         .rst_n         (rst_n),
+        .cc_alloc_hart (cc_alloc_hart),
+        .commit_point  (commit_point),
         .wb_rsv_req    (wb_rsv_req),
         .wb_rsv_ok     (wb_rsv_ok),
         .wb_rsv_rel    (wb_rsv_rel),

@@ -60,7 +60,6 @@ module rbh_csr #(
   reg     [                 ERR_W-1:0] err_reg;
   reg     [                DATA_W-1:0] seed0_reg;
   reg     [                DATA_W-1:0] seed1_reg;
-  reg                                  irq_reg;
   reg     [                DATA_W-1:0] rdata_reg;
   reg                                  slverr_reg;
 
@@ -212,10 +211,8 @@ module rbh_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       err_reg <= {ERR_W{1'b0}};
-      irq_reg <= 1'b0;
     end else begin
       err_reg <= (err_reg & ~err_clear) | proto_err;
-      irq_reg <= irq_en_reg & (|err_reg);
     end
   end
 
@@ -254,6 +251,6 @@ module rbh_csr #(
   assign tm_en = tm_en_reg;
   assign seed0 = seed0_reg;
   assign seed1 = seed1_reg;
-  assign m_irq = irq_reg;
+  assign m_irq = rst_n & irq_en_reg & (|err_reg);
 
 endmodule

@@ -5,6 +5,7 @@ module rbh_ld_replayq #(
     parameter NUM_HARTS = 1,
     parameter DEPTH     = 4,
     parameter DATA_W    = 56,
+    parameter KEY_W     = 49,
     parameter PTR_W     = $clog2(DEPTH),
     parameter COUNT_W   = $clog2(DEPTH + 1)
 ) (
@@ -28,7 +29,11 @@ module rbh_ld_replayq #(
     // abort discard
     input wire [NUM_HARTS-1:0] abort_point,
 
-    output wire [COUNT_W-1:0] free_count
+    output wire [COUNT_W-1:0] free_count,
+
+    // probe of the low KEY_W data bits, split as {doubleword, byte enables}
+    input  wire [NUM_HARTS*KEY_W-1:0] probe_key,
+    output wire [      NUM_HARTS-1:0] probe_hit
 );
 
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
@@ -62,6 +67,30 @@ module rbh_ld_replayq #(
       assign killed[g] = tx_reg[g] & (|(hart_mem[g] & abort_point));
     end
   endgenerate
+
+  // Match live entries against each hart's probe
+  localparam BE_W = `RBH_BE_W;
+  localparam DWA_W = KEY_W - BE_W;
+
+  reg [NUM_HARTS-1:0] probe_match;
+
+  always @* begin : b_probe
+    integer i;
+    integer h;
+
+    probe_match = {NUM_HARTS{1'b0}};
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (live_reg[i] && hart_mem[i][h] &&
+            data_mem[i][BE_W+:DWA_W] == probe_key[h*KEY_W+BE_W+:DWA_W] &&
+            |(data_mem[i][BE_W-1:0] & probe_key[h*KEY_W+:BE_W])) begin
+          probe_match[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign probe_hit = probe_match;
 
   // Advance the pointers and the count
   // The pointers wrap without a compare, so DEPTH must be a power of two.

@@ -105,7 +105,15 @@ module rbh_ldpipe #(
     output wire              wkf_valid,
     output wire [MSHR_W-1:0] wkf_id,
     output wire [       2:0] wkf_slot,
-    output wire              wkf_ok
+    output wire              wkf_ok,
+
+    // older same-hart loads overlapping a store at the port (comb)
+    // Byte offset bits of the address are unused, the enables carry them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [NUM_HARTS*`RBH_PA_W-1:0] stchk_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [NUM_HARTS*`RBH_BE_W-1:0] stchk_be,
+    output wire [          NUM_HARTS-1:0] stchk_hit
 );
 
   localparam PA_W = `RBH_PA_W;
@@ -186,6 +194,34 @@ module rbh_ldpipe #(
 
   reg  [        HART_W-1:0] priority_hart_reg;
 
+  // Check port stores against older loads in L1, L2 and the replay queue
+  // A store accepted now is younger than every load already in the pipe, and
+  // must not perform before an overlapping one of them reads its bytes.
+  wire [NUM_HARTS*(DWA_W+BE_W)-1:0] stchk_key;
+  wire [             NUM_HARTS-1:0] stchk_queue_hit;
+  reg  [             NUM_HARTS-1:0] stchk_pipe_hit;
+
+  genvar probe;
+  generate
+    for (probe = 0; probe < NUM_HARTS; probe = probe + 1) begin : g_stchk
+      assign stchk_key[probe*(DWA_W+BE_W)+:DWA_W+BE_W] = {
+        stchk_addr[probe*PA_W+DWA_LSB+:DWA_W], stchk_be[probe*BE_W+:BE_W]
+      };
+
+      always @* begin
+        stchk_pipe_hit[probe] =
+            (l1_valid_reg && l1_hart_oh_reg[probe] &&
+             l1_dwa_reg == stchk_addr[probe*PA_W+DWA_LSB+:DWA_W] &&
+             |(l1_be_reg & stchk_be[probe*BE_W+:BE_W])) ||
+            (l2_valid_reg && l2_hart_oh_reg[probe] &&
+             l2_dwa_reg == stchk_addr[probe*PA_W+DWA_LSB+:DWA_W] &&
+             |(l2_be_reg & stchk_be[probe*BE_W+:BE_W]));
+      end
+    end
+  endgenerate
+
+  assign stchk_hit = stchk_pipe_hit | stchk_queue_hit;
+
   // Queue loads that must replay
   wire                      queue_push;
   wire                      queue_head_valid;
@@ -200,7 +236,8 @@ module rbh_ldpipe #(
   rbh_ld_replayq #(
       .NUM_HARTS(NUM_HARTS),
       .DEPTH    (REPLAY_DEPTH),
-      .DATA_W   (REPLAY_W)
+      .DATA_W   (REPLAY_W),
+      .KEY_W    (DWA_W + BE_W)
   ) u_replayq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -215,7 +252,9 @@ module rbh_ldpipe #(
       .head_tx     (queue_head_tx),
       .head_data   (queue_head_data),
       .abort_point (abort_point),
-      .free_count  (queue_free)
+      .free_count  (queue_free),
+      .probe_key   (stchk_key),
+      .probe_hit   (stchk_queue_hit)
   );
 
   // Pick the L0 source, wake-up first

@@ -399,8 +399,17 @@ module rbh_snoop #(
   reg  [WBUF_W-1:0] wb_pick_id;
   wire              wb_take;
 
+  // Read the wbuf in P2 when its data is there
+  // A sent entry can be acknowledged and freed right after P2, so its data is
+  // taken at once. An entry whose data is still missing has not been sent yet
+  // and cannot be freed, so a slot may wait for it.
+  wire p2_wb_now;
+  wire p2_wb_ready;
+
+  assign p2_wb_now = p2_valid_reg & answer_wbuf;
+  assign p2_wb_ready = p2_wb_now & wsr_ready;
   assign wb_pick = oldest(wb_wait_reg);
-  assign wb_take = (|wb_wait_reg) & wsr_ready;
+  assign wb_take = ~p2_wb_now & (|wb_wait_reg) & wsr_ready;
 
   always @* begin : b_wb_pick
     integer i;
@@ -413,7 +422,7 @@ module rbh_snoop #(
     end
   end
 
-  assign wsr_id = wb_pick_id;
+  assign wsr_id = p2_wb_now ? wsq_id : wb_pick_id;
 
   // Response out, oldest first
   wire [SLOTS-1:0] rsp_pick;
@@ -544,10 +553,10 @@ module rbh_snoop #(
         if (p2_onehot[i]) begin
           rsp_reg[i]     <= ~dropped;
           dat_reg[i]     <= answer_array | answer_wbuf;
-          ready_reg[i]   <= 1'b0;
+          ready_reg[i]   <= p2_wb_ready;
           beat_reg[i]    <= 1'b0;
           lr_wait_reg[i] <= answer_array & ~lr_from_p2;
-          wb_wait_reg[i] <= answer_wbuf;
+          wb_wait_reg[i] <= answer_wbuf & ~p2_wb_ready;
         end
 
         // Retire the response
@@ -593,6 +602,8 @@ module rbh_snoop #(
       end
       if (cap_valid_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
         slot_data_reg[i] <= line_rdata;
+      end else if (p2_onehot[i] && p2_wb_ready) begin
+        slot_data_reg[i] <= wsr_data;
       end else if (wb_pick[i] && wb_take) begin
         slot_data_reg[i] <= wsr_data;
       end

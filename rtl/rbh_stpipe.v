@@ -14,150 +14,805 @@ module rbh_stpipe #(
     parameter MSHR_W      = $clog2(MSHRS),
     parameter WBUF_W      = $clog2(WBUF)
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // core store channel, per hart
-    input  wire [NUM_HARTS-1:0]                s_st_valid,
-    output wire [NUM_HARTS-1:0]                s_st_ready,
-    input  wire [NUM_HARTS*`RBH_PA_W-1:0]      s_st_addr,
-    input  wire [NUM_HARTS*`RBH_BE_W-1:0]      s_st_be,
-    input  wire [NUM_HARTS*`RBH_CTAG_W-1:0]    s_st_tag,
-    input  wire [NUM_HARTS*`RBH_DATA_W-1:0]    s_st_data,
-    input  wire [NUM_HARTS-1:0]                s_st_tx,
-    input  wire [NUM_HARTS-1:0]                s_st_uc,
+    input  wire [            NUM_HARTS-1:0] s_st_valid,
+    output wire [            NUM_HARTS-1:0] s_st_ready,
+    input  wire [  NUM_HARTS*`RBH_PA_W-1:0] s_st_addr,
+    input  wire [  NUM_HARTS*`RBH_BE_W-1:0] s_st_be,
+    input  wire [NUM_HARTS*`RBH_CTAG_W-1:0] s_st_tag,
+    input  wire [NUM_HARTS*`RBH_DATA_W-1:0] s_st_data,
+    input  wire [            NUM_HARTS-1:0] s_st_tx,
+    input  wire [            NUM_HARTS-1:0] s_st_uc,
 
     // core store response, per hart
-    output wire [NUM_HARTS-1:0]                m_str_valid,
-    output wire [NUM_HARTS*`RBH_CTAG_W-1:0]    m_str_tag,
-    output wire [NUM_HARTS-1:0]                m_str_err,
+    output wire [            NUM_HARTS-1:0] m_str_valid,
+    output wire [NUM_HARTS*`RBH_CTAG_W-1:0] m_str_tag,
+    output wire [            NUM_HARTS-1:0] m_str_err,
 
     // transaction state
-    input  wire [NUM_HARTS-1:0]                tx_active,
-    input  wire [NUM_HARTS-1:0]                tx_aborted,
-    input  wire [NUM_HARTS-1:0]                port_hold,
-    input  wire [NUM_HARTS-1:0]                commit_pending,
-    input  wire [NUM_HARTS-1:0]                commit_point,
-    input  wire [NUM_HARTS-1:0]                abort_point,
-    output wire [NUM_HARTS-1:0]                st_tx_busy,
+    input  wire [NUM_HARTS-1:0] tx_active,
+    input  wire [NUM_HARTS-1:0] tx_aborted,
+    input  wire [NUM_HARTS-1:0] port_hold,
+    input  wire [NUM_HARTS-1:0] commit_pending,
+    input  wire [NUM_HARTS-1:0] commit_point,
+    input  wire [NUM_HARTS-1:0] abort_point,
+    output wire [NUM_HARTS-1:0] st_tx_busy,
 
     // abort detections (comb, registered in rbh_txctl)
-    output wire [NUM_HARTS-1:0]                uc_det,
-    output wire [`RBH_LINE_W-1:0]              uc_line,
-    output wire [NUM_HARTS-1:0]                xhart_det,
-    output wire [`RBH_LINE_W-1:0]              xhart_line,
+    output wire [  NUM_HARTS-1:0] uc_det,
+    output wire [`RBH_LINE_W-1:0] uc_line,
+    output wire [  NUM_HARTS-1:0] xhart_det,
+    output wire [`RBH_LINE_W-1:0] xhart_line,
 
     // tag copy B
-    output wire                                st_tag_req,
-    output wire                                st_tag_commit_prio,
-    output wire [SET_W-1:0]                    st_tag_set,
-    input  wire                                st_tag_gnt,
-    input  wire [WAYS*TAG_W-1:0]               st_tag_rdata,
+    output wire                  st_tag_req,
+    output wire                  st_tag_commit_prio,
+    output wire [     SET_W-1:0] st_tag_set,
+    input  wire                  st_tag_gnt,
+    input  wire [WAYS*TAG_W-1:0] st_tag_rdata,
 
     // line state read and store update
-    output wire [SET_W-1:0]                    st_st_set,
-    input  wire [WAYS-1:0]                     st_st_valid,
-    input  wire [WAYS-1:0]                     st_st_unique,
-    input  wire [WAYS-1:0]                     st_st_dirty,
-    input  wire [NUM_HARTS*WAYS-1:0]           st_st_r,
-    input  wire [NUM_HARTS*WAYS-1:0]           st_st_w,
-    output wire                                st_upd_valid,
-    output wire [SET_W-1:0]                    st_upd_set,
-    output wire [WAY_W-1:0]                    st_upd_way,
-    output wire [NUM_HARTS-1:0]                st_upd_wset,
+    output wire [         SET_W-1:0] st_st_set,
+    input  wire [          WAYS-1:0] st_st_valid,
+    input  wire [          WAYS-1:0] st_st_unique,
+    input  wire [          WAYS-1:0] st_st_dirty,
+    input  wire [NUM_HARTS*WAYS-1:0] st_st_r,
+    input  wire [NUM_HARTS*WAYS-1:0] st_st_w,
+    output wire                      st_upd_valid,
+    output wire [         SET_W-1:0] st_upd_set,
+    output wire [         WAY_W-1:0] st_upd_way,
+    output wire [     NUM_HARTS-1:0] st_upd_wset,
 
     // store merge buffer bank operations
-    output wire [`RBH_BANKS-1:0]               smb_req,
-    output wire [`RBH_BANKS-1:0]               smb_aged,
-    output wire [`RBH_BANKS-1:0]               smb_we,
-    output wire [`RBH_BANKS*SET_W-1:0]         smb_set,
-    output wire [`RBH_BANKS*WAY_W-1:0]         smb_way,
-    output wire [`RBH_BANKS*`RBH_DATA_W-1:0]   smb_wdata,
-    input  wire [`RBH_BANKS-1:0]               smb_gnt,
-    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0]   smb_rdata,
+    output wire [            `RBH_BANKS-1:0] smb_req,
+    output wire [            `RBH_BANKS-1:0] smb_aged,
+    output wire [            `RBH_BANKS-1:0] smb_we,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    input  wire [            `RBH_BANKS-1:0] smb_gnt,
+    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
 
     // clean-copy line read
-    output wire                                cc_lr_req,
-    output wire [SET_W-1:0]                    cc_lr_set,
-    output wire [WAY_W-1:0]                    cc_lr_way,
-    input  wire                                cc_lr_gnt,
+    output wire             cc_lr_req,
+    output wire [SET_W-1:0] cc_lr_set,
+    output wire [WAY_W-1:0] cc_lr_way,
+    input  wire             cc_lr_gnt,
 
     // load pipe checks
-    input  wire                                ldchk_valid,
-    input  wire [`RBH_HART_W-1:0]              ldchk_hart,
-    input  wire [`RBH_DWA_W-1:0]               ldchk_dwa,
-    input  wire [`RBH_BE_W-1:0]                ldchk_be,
-    output wire                                ldchk_hit,
-    input  wire                                fwd_valid,
-    input  wire [SET_W-1:0]                    fwd_set,
-    input  wire [`RBH_DW_IDX_W-1:0]            fwd_dw,
-    input  wire [WAYS-1:0]                     fwd_way_oh,
-    output wire [`RBH_BE_W-1:0]                fwd_mask,
-    output wire [`RBH_DATA_W-1:0]              fwd_data,
-    input  wire                                l2_hit_valid,
-    input  wire [SET_W-1:0]                    l2_hit_set,
-    input  wire [WAY_W-1:0]                    l2_hit_way,
-    input  wire                                l2_hit_tx,
-    input  wire [`RBH_HART_W-1:0]              l2_hit_hart,
+    input  wire                     ldchk_valid,
+    input  wire [  `RBH_HART_W-1:0] ldchk_hart,
+    input  wire [   `RBH_DWA_W-1:0] ldchk_dwa,
+    input  wire [    `RBH_BE_W-1:0] ldchk_be,
+    output wire                     ldchk_hit,
+    input  wire                     fwd_valid,
+    input  wire [        SET_W-1:0] fwd_set,
+    input  wire [`RBH_DW_IDX_W-1:0] fwd_dw,
+    input  wire [         WAYS-1:0] fwd_way_oh,
+    output wire [    `RBH_BE_W-1:0] fwd_mask,
+    output wire [  `RBH_DATA_W-1:0] fwd_data,
+    input  wire                     l2_hit_valid,
+    input  wire [        SET_W-1:0] l2_hit_set,
+    input  wire [        WAY_W-1:0] l2_hit_way,
+    input  wire                     l2_hit_tx,
+    input  wire [  `RBH_HART_W-1:0] l2_hit_hart,
 
     // snoop in P2, ordered ahead of a same-line store in S2
-    input  wire                                snp_p2_hit,
-    input  wire                                snp_p2_inv,
-    input  wire [SET_W-1:0]                    snp_p2_set,
-    input  wire [WAY_W-1:0]                    snp_p2_way,
+    input wire             snp_p2_hit,
+    input wire             snp_p2_inv,
+    input wire [SET_W-1:0] snp_p2_set,
+    input wire [WAY_W-1:0] snp_p2_way,
 
     // line drains ahead of snoop and eviction line reads (comb)
-    input  wire                                snp_drain_valid,
-    input  wire [SET_W-1:0]                    snp_drain_set,
-    input  wire [WAY_W-1:0]                    snp_drain_way,
-    output wire                                snp_drain_busy,
-    input  wire                                ev_drain_valid,
-    input  wire [SET_W-1:0]                    ev_drain_set,
-    input  wire [WAY_W-1:0]                    ev_drain_way,
-    output wire                                ev_drain_busy,
+    input  wire             snp_drain_valid,
+    input  wire [SET_W-1:0] snp_drain_set,
+    input  wire [WAY_W-1:0] snp_drain_way,
+    output wire             snp_drain_busy,
+    input  wire             ev_drain_valid,
+    input  wire [SET_W-1:0] ev_drain_set,
+    input  wire [WAY_W-1:0] ev_drain_way,
+    output wire             ev_drain_busy,
 
     // ways locked by pending clean-copy reads (comb)
-    input  wire [SET_W-1:0]                    vic_set,
-    output wire [WAYS-1:0]                     cc_lock_mask,
+    input  wire [SET_W-1:0] vic_set,
+    output wire [ WAYS-1:0] cc_lock_mask,
 
     // write-back buffer reservation and clean-copy entries
-    output wire                                wb_rsv_req,
-    input  wire                                wb_rsv_ok,
-    output wire                                wb_rsv_rel,
-    output wire                                cc_alloc_valid,
-    output wire [`RBH_LINE_W-1:0]              cc_alloc_line,
-    input  wire [WBUF_W-1:0]                   cc_alloc_id,
-    output wire                                cc_cap_valid,
-    output wire [WBUF_W-1:0]                   cc_cap_id,
+    output wire                   wb_rsv_req,
+    input  wire                   wb_rsv_ok,
+    output wire                   wb_rsv_rel,
+    output wire                   cc_alloc_valid,
+    output wire [`RBH_LINE_W-1:0] cc_alloc_line,
+    output wire [`RBH_HART_W-1:0] cc_alloc_hart,
+    input  wire [     WBUF_W-1:0] cc_alloc_id,
+    output wire                   cc_cap_valid,
+    output wire [     WBUF_W-1:0] cc_cap_id,
 
     // S2 miss, upgrade or MSHR match, park request (comb ack)
-    output wire                                stm_valid,
-    output wire                                stm_miss,
-    output wire                                stm_shared,
-    output wire [WAY_W-1:0]                    stm_way,
-    output wire [`RBH_LINE_W-1:0]              stm_line,
-    output wire [`RBH_ACC_W-1:0]               stm_acc,
-    input  wire                                stm_match,
-    input  wire                                stm_park,
+    output wire                   stm_valid,
+    output wire                   stm_miss,
+    output wire                   stm_shared,
+    output wire [      WAY_W-1:0] stm_way,
+    output wire [`RBH_LINE_W-1:0] stm_line,
+    output wire [ `RBH_ACC_W-1:0] stm_acc,
+    input  wire                   stm_match,
+    input  wire                   stm_park,
 
     // MSHR wake-up
-    input  wire                                wk_valid,
-    output wire                                wk_ready,
-    input  wire [`RBH_LINE_W-1:0]              wk_line,
-    input  wire [`RBH_ACC_W-1:0]               wk_acc,
-    input  wire [MSHR_W-1:0]                   wk_id,
-    input  wire [2:0]                          wk_slot,
+    input  wire                   wk_valid,
+    output wire                   wk_ready,
+    input  wire [`RBH_LINE_W-1:0] wk_line,
+    input  wire [ `RBH_ACC_W-1:0] wk_acc,
+    input  wire [     MSHR_W-1:0] wk_id,
+    input  wire [            2:0] wk_slot,
 
     // wake-up outcome
-    output wire                                wkf_valid,
-    output wire [MSHR_W-1:0]                   wkf_id,
-    output wire [2:0]                          wkf_slot,
-    output wire                                wkf_ok,
+    output wire              wkf_valid,
+    output wire [MSHR_W-1:0] wkf_id,
+    output wire [       2:0] wkf_slot,
+    output wire              wkf_ok,
 
     // other-hart signature query on a store miss (hit next cycle)
-    output wire                                stq_valid,
-    output wire [`RBH_LINE_W-1:0]              stq_line,
-    input  wire [NUM_HARTS-1:0]                stq_hit
+    output wire                   stq_valid,
+    output wire [`RBH_LINE_W-1:0] stq_line,
+    input  wire [  NUM_HARTS-1:0] stq_hit
 );
+
+  localparam HART_W = `RBH_HART_W;
+  localparam CTAG_W = `RBH_CTAG_W;
+  localparam DWA_W = `RBH_DWA_W;
+  localparam LINE_W = `RBH_LINE_W;
+  localparam DW_W = `RBH_DW_IDX_W;
+  localparam BE_W = `RBH_BE_W;
+  localparam DATA_W = `RBH_DATA_W;
+  localparam LINE_LSB = `RBH_LINE_OFF_W - DW_W;
+  localparam SET_LSB = LINE_LSB;
+  localparam TAG_LSB = LINE_LSB + SET_W;
+  localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
+  localparam HOLD_ENTRIES = 4;
+  localparam HOLD_CNT_W = $clog2(HOLD_ENTRIES + 1);
+  localparam RETRY_GAP = 4;
+  localparam GAP_W = 3;
+  localparam CC_ENTRIES = 4;
+  localparam CC_PTR_W = $clog2(CC_ENTRIES);
+  localparam CC_CNT_W = $clog2(CC_ENTRIES + 1);
+  localparam SMB_AGE_LIMIT = 6;
+
+  // Pick one hart's bit of a per-hart vector
+  function sel_hart;
+    input [NUM_HARTS-1:0] vec;
+    input [HART_W-1:0] hart;
+    integer n;
+    begin
+      sel_hart = 1'b0;
+      for (n = 0; n < NUM_HARTS; n = n + 1) begin
+        if (hart == n[HART_W-1:0]) sel_hart = vec[n];
+      end
+    end
+  endfunction
+
+  function [NUM_HARTS-1:0] hart_oh;
+    input [HART_W-1:0] hart;
+    integer n;
+    begin
+      hart_oh = {NUM_HARTS{1'b0}};
+      for (n = 0; n < NUM_HARTS; n = n + 1) begin
+        if (hart == n[HART_W-1:0]) hart_oh[n] = 1'b1;
+      end
+    end
+  endfunction
+
+  function [WAYS-1:0] hart_ways;
+    input [NUM_HARTS*WAYS-1:0] vec;
+    input [HART_W-1:0] hart;
+    integer n;
+    begin
+      hart_ways = {WAYS{1'b0}};
+      for (n = 0; n < NUM_HARTS; n = n + 1) begin
+        if (hart == n[HART_W-1:0]) hart_ways = vec[n*WAYS+:WAYS];
+      end
+    end
+  endfunction
+
+  function [WAY_W-1:0] encode_way;
+    input [WAYS-1:0] oh;
+    integer n;
+    begin
+      encode_way = {WAY_W{1'b0}};
+      for (n = 0; n < WAYS; n = n + 1) begin
+        if (oh[n]) encode_way = encode_way | n[WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  // Stage registers
+  reg                   s1_valid_reg;
+  reg                   s1_retry_reg;
+  reg                   s1_wake_reg;
+  reg                   s1_tx_reg;
+  reg                   s1_uc_reg;
+  reg                   s1_kill_reg;
+  reg                   s1_rsv_reg;
+  reg  [    HART_W-1:0] s1_hart_reg;
+  reg  [    CTAG_W-1:0] s1_ctag_reg;
+  reg  [     DWA_W-1:0] s1_dwa_reg;
+  reg  [      BE_W-1:0] s1_be_reg;
+  reg  [    DATA_W-1:0] s1_data_reg;
+  reg  [    MSHR_W-1:0] s1_wk_id_reg;
+  reg  [           2:0] s1_wk_slot_reg;
+
+  reg                   s2_valid_reg;
+  reg                   s2_retry_reg;
+  reg                   s2_wake_reg;
+  reg                   s2_tx_reg;
+  reg                   s2_uc_reg;
+  reg                   s2_kill_reg;
+  reg                   s2_rsv_reg;
+  reg                   s2_tag_ok_reg;
+  reg  [    HART_W-1:0] s2_hart_reg;
+  reg  [    CTAG_W-1:0] s2_ctag_reg;
+  reg  [     DWA_W-1:0] s2_dwa_reg;
+  reg  [      BE_W-1:0] s2_be_reg;
+  reg  [    DATA_W-1:0] s2_data_reg;
+  reg  [    MSHR_W-1:0] s2_wk_id_reg;
+  reg  [           2:0] s2_wk_slot_reg;
+
+  reg                   s3_resp_reg;
+  reg                   s3_err_reg;
+  reg                   s3_tx_reg;
+  reg                   s3_wake_reg;
+  reg                   s3_wk_ok_reg;
+  reg                   s3_stq_reg;
+  reg  [    HART_W-1:0] s3_hart_reg;
+  reg  [    CTAG_W-1:0] s3_ctag_reg;
+  reg  [    LINE_W-1:0] s3_line_reg;
+  reg  [    MSHR_W-1:0] s3_wk_id_reg;
+  reg  [           2:0] s3_wk_slot_reg;
+
+  reg  [ NUM_HARTS-1:0] rr_reg;
+  reg                   inflight_reg;
+  reg  [     GAP_W-1:0] backoff_reg;
+  reg  [    HART_W-1:0] fwd_hart_reg;
+
+  // Clean-copy queue
+  reg  [CC_ENTRIES-1:0] cc_valid_reg;
+  reg  [     SET_W-1:0] cc_set_reg      [0:CC_ENTRIES-1];
+  reg  [     WAY_W-1:0] cc_way_reg      [0:CC_ENTRIES-1];
+  reg  [    WBUF_W-1:0] cc_id_reg       [0:CC_ENTRIES-1];
+  reg  [  CC_PTR_W-1:0] cc_rd_ptr_reg;
+  reg  [  CC_PTR_W-1:0] cc_wr_ptr_reg;
+  reg  [  CC_CNT_W-1:0] cc_count_reg;
+  reg                   cap_valid_reg;
+  reg  [    WBUF_W-1:0] cap_id_reg;
+  reg  [     SET_W-1:0] cap_set_reg;
+  reg  [     WAY_W-1:0] cap_way_reg;
+
+  // Submodule outputs
+  wire [ SMB_CNT_W-1:0] smb_used;
+  wire                  smb_cc_busy;
+  wire                  hold_head_valid;
+  wire                  hold_head_dead;
+  wire [    HART_W-1:0] hold_head_hart;
+  wire                  hold_head_tx;
+  wire [    CTAG_W-1:0] hold_head_ctag;
+  wire [     DWA_W-1:0] hold_head_dwa;
+  wire [      BE_W-1:0] hold_head_be;
+  wire [    DATA_W-1:0] hold_head_data;
+  wire [HOLD_CNT_W-1:0] hold_count;
+  wire                  hold_line_hit;
+  wire                  hold_chk_hit;
+  wire [ NUM_HARTS-1:0] hold_tx_busy;
+
+  genvar h;
+
+  // Reservation room
+  wire [SMB_CNT_W:0] smb_claimed = {1'b0, smb_used} + {{SMB_CNT_W{1'b0}}, s1_valid_reg} +
+      {{SMB_CNT_W{1'b0}}, s2_valid_reg};
+  wire smb_room = smb_claimed < SMB_ENTRIES;
+
+  wire [HOLD_CNT_W:0] hold_need = {{HOLD_CNT_W{1'b0}}, 1'b1} +
+      {{HOLD_CNT_W{1'b0}}, s1_valid_reg && !s1_retry_reg && !s1_wake_reg} +
+      {{HOLD_CNT_W{1'b0}}, s2_valid_reg && !s2_retry_reg && !s2_wake_reg};
+  wire [HOLD_CNT_W:0] hold_free = HOLD_ENTRIES[HOLD_CNT_W:0] - {1'b0, hold_count};
+  wire hold_room = hold_free >= hold_need;
+
+  // Wake-up acceptance
+  wire [HART_W-1:0] wk_hart = wk_acc[`RBH_ACC_HART];
+  wire wk_tx_raw = wk_acc[`RBH_ACC_TX];
+  wire wk_tx = wk_tx_raw && sel_hart(tx_active, wk_hart);
+  wire wk_drop = wk_tx_raw && !sel_hart(tx_active, wk_hart) && sel_hart(tx_aborted, wk_hart);
+  assign wk_ready = rst_n && smb_room && (!wk_tx || wb_rsv_ok);
+  wire wake_take = wk_valid && wk_ready;
+  // The store flag is always set on this channel
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_wk_store = wk_acc[`RBH_ACC_STORE];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold FIFO head retry
+  wire head_live = hold_head_valid && !hold_head_dead;
+  wire retry_go = rst_n && head_live && !inflight_reg && (backoff_reg == {GAP_W{1'b0}}) &&
+      !wake_take && smb_room && (!hold_head_tx || wb_rsv_ok);
+  wire pop_dead = hold_head_valid && hold_head_dead && !inflight_reg;
+
+  // Port arbitration
+  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
+  wire [NUM_HARTS-1:0] port_ok;
+  wire [NUM_HARTS-1:0] port_elig;
+  wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
+  wire port_take = |port_take_vec;
+
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_port
+      assign port_ok[h] = rst_n && !port_hold[h] && !wake_take && !retry_go && smb_room &&
+          hold_room && (!need_rsv[h] || wb_rsv_ok);
+      assign port_elig[h] = s_st_valid[h] && port_ok[h];
+      // Only another hart that is eligible and holds the turn can take the slot
+      assign s_st_ready[h] = port_ok[h] && !(|(port_elig & rr_reg & ~hart_oh(h)));
+    end
+  endgenerate
+
+  // Hand the turn to the hart after the one just taken
+  reg [NUM_HARTS-1:0] rr_next;
+  integer rn;
+  always @(*) begin
+    rr_next = rr_reg;
+    for (rn = 0; rn < NUM_HARTS; rn = rn + 1) begin
+      if (port_take_vec[rn])
+        rr_next = hart_oh((rn == NUM_HARTS - 1) ? {HART_W{1'b0}} : rn[HART_W-1:0] + 1'b1);
+    end
+  end
+
+  reg [HART_W-1:0] port_hart;
+  integer ph;
+  always @(*) begin
+    port_hart = {HART_W{1'b0}};
+    for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
+      if (port_take_vec[ph]) port_hart = ph[HART_W-1:0];
+    end
+  end
+
+  // S0 selection
+  reg              s0_valid;
+  reg              s0_retry;
+  reg              s0_wake;
+  reg              s0_tx;
+  reg              s0_drop;
+  reg              s0_uc;
+  reg              s0_rsv;
+  reg [HART_W-1:0] s0_hart;
+  reg [CTAG_W-1:0] s0_ctag;
+  reg [ DWA_W-1:0] s0_dwa;
+  reg [  BE_W-1:0] s0_be;
+  reg [DATA_W-1:0] s0_data;
+
+  always @(*) begin
+    s0_valid = wake_take || retry_go || port_take;
+    s0_retry = !wake_take && retry_go;
+    s0_wake  = wake_take;
+    if (wake_take) begin
+      s0_hart = wk_hart;
+      s0_tx   = wk_tx;
+      s0_drop = wk_drop;
+      s0_uc   = 1'b0;
+      s0_rsv  = wk_tx;
+      s0_ctag = wk_acc[`RBH_ACC_TAG];
+      s0_dwa  = {wk_line, wk_acc[`RBH_ACC_DW]};
+      s0_be   = wk_acc[`RBH_ACC_BE];
+      s0_data = wk_acc[`RBH_ACC_DATA];
+    end else if (retry_go) begin
+      s0_hart = hold_head_hart;
+      s0_tx   = hold_head_tx;
+      s0_drop = 1'b0;
+      s0_uc   = 1'b0;
+      s0_rsv  = hold_head_tx;
+      s0_ctag = hold_head_ctag;
+      s0_dwa  = hold_head_dwa;
+      s0_be   = hold_head_be;
+      s0_data = hold_head_data;
+    end else begin
+      s0_hart = port_hart;
+      s0_tx   = sel_hart(s_st_tx & tx_active, port_hart);
+      s0_drop = sel_hart(s_st_tx & ~tx_active & tx_aborted, port_hart);
+      s0_uc   = sel_hart(s_st_uc, port_hart);
+      s0_rsv  = sel_hart(need_rsv, port_hart);
+      s0_ctag = s_st_tag[port_hart*CTAG_W+:CTAG_W];
+      s0_dwa  = s_st_addr[port_hart*`RBH_PA_W+DW_W+:DWA_W];
+      s0_be   = s_st_be[port_hart*BE_W+:BE_W];
+      s0_data = s_st_data[port_hart*DATA_W+:DATA_W];
+    end
+  end
+
+  wire s0_kill = s0_drop || (s0_tx && sel_hart(abort_point, s0_hart));
+
+  assign wb_rsv_req = s0_valid && s0_rsv;
+
+  // S1 tag copy B request
+  wire s1_kill_now = s1_kill_reg || (s1_tx_reg && sel_hart(abort_point, s1_hart_reg));
+  wire s1_uc_drop = s1_valid_reg && !s1_kill_now && s1_uc_reg && s1_tx_reg;
+
+  assign st_tag_req = s1_valid_reg && !s1_kill_now && !s1_uc_reg;
+  assign st_tag_set = s1_dwa_reg[SET_LSB+:SET_W];
+  assign st_tag_commit_prio = s1_tx_reg && sel_hart(commit_pending, s1_hart_reg);
+
+  assign uc_det = s1_uc_drop ? hart_oh(s1_hart_reg) : {NUM_HARTS{1'b0}};
+  assign uc_line = s1_dwa_reg[DWA_W-1:LINE_LSB];
+
+  // S2 address fields
+  wire [ SET_W-1:0] s2_set = s2_dwa_reg[SET_LSB+:SET_W];
+  wire [ TAG_W-1:0] s2_tag = s2_dwa_reg[TAG_LSB+:TAG_W];
+  wire [LINE_W-1:0] s2_line = s2_dwa_reg[DWA_W-1:LINE_LSB];
+  wire [  DW_W-1:0] s2_dw = s2_dwa_reg[DW_W-1:0];
+  wire [HART_W-1:0] s2_other = ~s2_hart_reg;
+
+  // S2 tag compare with the snoop applied first
+  wire [  WAYS-1:0] tag_eq;
+  wire [  WAYS-1:0] p2_same;
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      assign tag_eq[w]  = (st_tag_rdata[w*TAG_W+:TAG_W] == s2_tag);
+      assign p2_same[w] = snp_p2_hit && (snp_p2_set == s2_set) && (snp_p2_way == w);
+    end
+  endgenerate
+
+  wire [WAYS-1:0] hit_oh = st_st_valid & tag_eq & ~(p2_same &{WAYS{snp_p2_inv}});
+  wire s2_hit = |hit_oh;
+  wire s2_unique = |(hit_oh & st_st_unique & ~p2_same);
+  wire s2_dirty = |(hit_oh & st_st_dirty);
+  wire s2_w_own = |(hit_oh & hart_ways(st_st_w, s2_hart_reg));
+  wire [WAY_W-1:0] s2_way = encode_way(hit_oh);
+
+  // S2 other-hart conflicts
+  wire s2_xw;
+  wire s2_xdet;
+  wire stq_det;
+  wire [HART_W-1:0] s3_other = ~s3_hart_reg;
+  generate
+    if (NUM_HARTS > 1) begin : g_xhart
+      wire l2_other = l2_hit_valid && l2_hit_tx && (l2_hit_hart == s2_other) &&
+          (l2_hit_set == s2_set) && hit_oh[l2_hit_way];
+      wire s2_xr = |(hit_oh & hart_ways(st_st_r, s2_other)) || l2_other;
+      assign s2_xw = |(hit_oh & hart_ways(st_st_w, s2_other));
+      assign s2_xdet = (s2_xr || s2_xw) && sel_hart(
+          tx_active, s2_other
+      ) && !sel_hart(
+          abort_point, s2_other
+      ) && !sel_hart(
+          commit_point, s2_other
+      );
+      assign stq_det = s3_stq_reg && sel_hart(stq_hit & tx_active & ~abort_point, s3_other);
+    end else begin : g_one_hart
+      // Other-hart inputs have no reader in a one-hart build
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_other = &{1'b0, st_st_r, l2_hit_valid, l2_hit_set, l2_hit_way, l2_hit_tx,
+                            l2_hit_hart, stq_hit, s3_stq_reg};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign s2_xw   = 1'b0;
+      assign s2_xdet = 1'b0;
+      assign stq_det = 1'b0;
+    end
+  endgenerate
+
+  // S2 clean-copy need
+  wire [CC_ENTRIES-1:0] cc_line_vec;
+  genvar c;
+  generate
+    for (c = 0; c < CC_ENTRIES; c = c + 1) begin : g_cc_line
+      assign cc_line_vec[c] = cc_valid_reg[c] && (cc_set_reg[c] == s2_set) && hit_oh[cc_way_reg[c]];
+    end
+  endgenerate
+  wire cc_line_pend = |cc_line_vec;
+  wire cc_full = (cc_count_reg == CC_ENTRIES[CC_CNT_W-1:0]);
+
+  // S2 decision
+  wire s2_kill_now = s2_kill_reg || (s2_tx_reg && sel_hart(abort_point, s2_hart_reg));
+  wire s2_live = s2_valid_reg && !s2_kill_now && !s2_uc_reg;
+  wire s2_eval = s2_live && s2_tag_ok_reg;
+  wire fifo_block = !s2_retry_reg && !s2_wake_reg && hold_line_hit;
+  wire collide = s2_xdet && stq_det;
+  wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
+  wire cc_block = cc_need && (cc_full || cc_line_pend);
+  wire present = s2_eval && !s2_wake_reg && !fifo_block && !s2_xw;
+  wire can_perform = s2_eval && s2_hit && s2_unique && !s2_xw && !cc_block && !collide;
+  wire perform = can_perform && (s2_wake_reg || (!fifo_block && !stm_match));
+  wire park = present && stm_park;
+  wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
+  wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
+
+  // S2 outputs to arrays, MSHRs, wbuf and signatures
+  assign st_st_set = s2_set;
+  assign st_upd_valid = perform;
+  assign st_upd_set = s2_set;
+  assign st_upd_way = s2_way;
+  assign st_upd_wset = s2_tx_reg ? hart_oh(s2_hart_reg) : {NUM_HARTS{1'b0}};
+
+  assign stm_valid = present;
+  assign stm_miss = !s2_hit;
+  assign stm_shared = s2_hit && !s2_unique;
+  assign stm_way = s2_way;
+  assign stm_line = s2_line;
+  assign stm_acc = {1'b1, s2_hart_reg, s2_ctag_reg, s2_tx_reg, s2_dw, s2_be_reg, s2_data_reg};
+
+  assign stq_valid = (NUM_HARTS > 1) && present && !s2_hit;
+  assign stq_line = s2_line;
+
+  assign cc_alloc_valid = perform && cc_need;
+  assign cc_alloc_line = s2_line;
+  assign cc_alloc_hart = s2_hart_reg;
+  assign wb_rsv_rel = s2_valid_reg && s2_rsv_reg && !cc_alloc_valid;
+
+  assign xhart_det = stq_det ? hart_oh(
+      s3_other
+  ) : (s2_xdet ? hart_oh(
+      s2_other
+  ) : {NUM_HARTS{1'b0}});
+  assign xhart_line = stq_det ? s3_line_reg : s2_line;
+
+  // Stage advance
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_resp_reg  <= 1'b0;
+      s3_wake_reg  <= 1'b0;
+      s3_stq_reg   <= 1'b0;
+      s1_kill_reg  <= 1'b0;
+      s2_kill_reg  <= 1'b0;
+      s1_rsv_reg   <= 1'b0;
+      s2_rsv_reg   <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_valid;
+      s1_kill_reg  <= s0_kill;
+      s1_rsv_reg   <= s0_valid && s0_rsv;
+      s2_valid_reg <= s1_valid_reg;
+      s2_kill_reg  <= s1_kill_now || s1_uc_drop;
+      s2_rsv_reg   <= s1_valid_reg && s1_rsv_reg;
+      s3_resp_reg  <= perform || err_resp;
+      s3_wake_reg  <= s2_valid_reg && s2_wake_reg;
+      s3_stq_reg   <= stq_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_retry_reg   <= s0_retry;
+    s1_wake_reg    <= s0_wake;
+    s1_tx_reg      <= s0_tx;
+    s1_uc_reg      <= s0_uc;
+    s1_hart_reg    <= s0_hart;
+    s1_ctag_reg    <= s0_ctag;
+    s1_dwa_reg     <= s0_dwa;
+    s1_be_reg      <= s0_be;
+    s1_data_reg    <= s0_data;
+    s1_wk_id_reg   <= wk_id;
+    s1_wk_slot_reg <= wk_slot;
+
+    s2_retry_reg   <= s1_retry_reg;
+    s2_wake_reg    <= s1_wake_reg;
+    s2_tx_reg      <= s1_tx_reg;
+    s2_uc_reg      <= s1_uc_reg && !s1_tx_reg;
+    s2_tag_ok_reg  <= st_tag_gnt;
+    s2_hart_reg    <= s1_hart_reg;
+    s2_ctag_reg    <= s1_ctag_reg;
+    s2_dwa_reg     <= s1_dwa_reg;
+    s2_be_reg      <= s1_be_reg;
+    s2_data_reg    <= s1_data_reg;
+    s2_wk_id_reg   <= s1_wk_id_reg;
+    s2_wk_slot_reg <= s1_wk_slot_reg;
+
+    s3_err_reg     <= err_resp;
+    s3_tx_reg      <= s2_tx_reg;
+    s3_wk_ok_reg   <= perform || !s2_live;
+    s3_hart_reg    <= s2_hart_reg;
+    s3_ctag_reg    <= s2_ctag_reg;
+    s3_line_reg    <= s2_line;
+    s3_wk_id_reg   <= s2_wk_id_reg;
+    s3_wk_slot_reg <= s2_wk_slot_reg;
+  end
+
+  // S3 response and wake-up outcome
+  wire s3_cut = s3_tx_reg && sel_hart(abort_point, s3_hart_reg);
+
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_resp
+      assign m_str_valid[h] = rst_n && s3_resp_reg && (s3_hart_reg == h) && !s3_cut;
+      assign m_str_tag[h*CTAG_W+:CTAG_W] = s3_ctag_reg;
+      assign m_str_err[h] = s3_err_reg;
+    end
+  endgenerate
+
+  assign wkf_valid = s3_wake_reg;
+  assign wkf_id = s3_wk_id_reg;
+  assign wkf_slot = s3_wk_slot_reg;
+  assign wkf_ok = s3_wk_ok_reg || s3_cut;
+
+  // Round robin, retry slot and backoff
+  wire retry_done = s2_valid_reg && s2_retry_reg;
+  wire hold_pop = pop_dead || (retry_done && !hold_out);
+  wire hold_push = hold_out && !s2_retry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_reg       <= {{(NUM_HARTS - 1) {1'b0}}, 1'b1};
+      inflight_reg <= 1'b0;
+      backoff_reg  <= {GAP_W{1'b0}};
+    end else begin
+      if (port_take) rr_reg <= rr_next;
+      if (retry_go) inflight_reg <= 1'b1;
+      else if (retry_done) inflight_reg <= 1'b0;
+      if (retry_done && hold_out) backoff_reg <= RETRY_GAP[GAP_W-1:0];
+      else if (backoff_reg != {GAP_W{1'b0}}) backoff_reg <= backoff_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) fwd_hart_reg <= ldchk_hart;
+
+  // Transactional stores not yet performed
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
+      wire accept_tx = port_take_vec[h] && s_st_tx[h];
+      wire wake_tx = wake_take && wk_tx_raw && (wk_hart == h);
+      wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_now && (s1_hart_reg == h);
+      wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_now && !perform && (s2_hart_reg == h);
+      assign st_tx_busy[h] = accept_tx || wake_tx || s1_tx || s2_tx || hold_tx_busy[h];
+    end
+  endgenerate
+
+  // Same-hart overlap check for the load in L1
+  wire s1_chk = s1_valid_reg && !s1_kill_reg && !s1_uc_reg && (s1_hart_reg == ldchk_hart) &&
+      (s1_dwa_reg == ldchk_dwa) && |(s1_be_reg & ldchk_be);
+  wire s2_chk = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && (s2_hart_reg == ldchk_hart) &&
+      (s2_dwa_reg == ldchk_dwa) && |(s2_be_reg & ldchk_be);
+  assign ldchk_hit = ldchk_valid && (s1_chk || s2_chk || hold_chk_hit);
+
+  // Clean-copy queue
+  wire cc_head_valid = cc_valid_reg[cc_rd_ptr_reg];
+  wire [SET_W-1:0] cc_head_set = cc_set_reg[cc_rd_ptr_reg];
+  wire [WAY_W-1:0] cc_head_way = cc_way_reg[cc_rd_ptr_reg];
+  wire cc_pop = cc_head_valid && cc_lr_gnt;
+
+  assign cc_lr_req = cc_head_valid && !smb_cc_busy;
+  assign cc_lr_set = cc_head_set;
+  assign cc_lr_way = cc_head_way;
+  assign cc_cap_valid = cap_valid_reg;
+  assign cc_cap_id = cap_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cc_valid_reg  <= {CC_ENTRIES{1'b0}};
+      cc_rd_ptr_reg <= {CC_PTR_W{1'b0}};
+      cc_wr_ptr_reg <= {CC_PTR_W{1'b0}};
+      cc_count_reg  <= {CC_CNT_W{1'b0}};
+      cap_valid_reg <= 1'b0;
+    end else begin
+      if (cc_alloc_valid) begin
+        cc_valid_reg[cc_wr_ptr_reg] <= 1'b1;
+        cc_wr_ptr_reg <= cc_wr_ptr_reg + 1'b1;
+      end
+      if (cc_pop) begin
+        cc_valid_reg[cc_rd_ptr_reg] <= 1'b0;
+        cc_rd_ptr_reg <= cc_rd_ptr_reg + 1'b1;
+      end
+      cc_count_reg  <= cc_count_reg + {{(CC_CNT_W - 1) {1'b0}}, cc_alloc_valid} -
+                       {{(CC_CNT_W - 1) {1'b0}}, cc_pop};
+      cap_valid_reg <= cc_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cc_alloc_valid) begin
+      cc_set_reg[cc_wr_ptr_reg] <= s2_set;
+      cc_way_reg[cc_wr_ptr_reg] <= s2_way;
+      cc_id_reg[cc_wr_ptr_reg]  <= cc_alloc_id;
+    end
+    if (cc_pop) begin
+      cap_id_reg  <= cc_id_reg[cc_rd_ptr_reg];
+      cap_set_reg <= cc_head_set;
+      cap_way_reg <= cc_head_way;
+    end
+  end
+
+  // Lock ways with a pending or capturing clean-copy read
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_lock
+      wire [CC_ENTRIES-1:0] pend;
+      for (c = 0; c < CC_ENTRIES; c = c + 1) begin : g_ent
+        assign pend[c] = cc_valid_reg[c] && (cc_set_reg[c] == vic_set) && (cc_way_reg[c] == w);
+      end
+      assign cc_lock_mask[w] = |pend ||
+          (cap_valid_reg && (cap_set_reg == vic_set) && (cap_way_reg == w));
+    end
+  endgenerate
+
+  // Store merge buffer
+  rbh_st_smb #(
+      .NUM_HARTS(NUM_HARTS),
+      .WAYS     (WAYS),
+      .SET_W    (SET_W),
+      .WAY_W    (WAY_W),
+      .ENTRIES  (SMB_ENTRIES),
+      .AGE_LIMIT(SMB_AGE_LIMIT)
+  ) u_smb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_valid     (perform),
+      .fill_set       (s2_set),
+      .fill_way       (s2_way),
+      .fill_dw        (s2_dw),
+      .fill_be        (s2_be_reg),
+      .fill_data      (s2_data_reg),
+      .fill_hart      (s2_hart_reg),
+      .fill_tx        (s2_tx_reg),
+      .fill_hold      (cc_need || cc_line_pend),
+      .used_count     (smb_used),
+      .smb_req        (smb_req),
+      .smb_aged       (smb_aged),
+      .smb_we         (smb_we),
+      .smb_set        (smb_set),
+      .smb_way        (smb_way),
+      .smb_wdata      (smb_wdata),
+      .smb_gnt        (smb_gnt),
+      .smb_rdata      (smb_rdata),
+      .fwd_valid      (fwd_valid),
+      .fwd_set        (fwd_set),
+      .fwd_dw         (fwd_dw),
+      .fwd_way_oh     (fwd_way_oh),
+      .fwd_hart       (fwd_hart_reg),
+      .fwd_mask       (fwd_mask),
+      .fwd_data       (fwd_data),
+      .snp_drain_valid(snp_drain_valid),
+      .snp_drain_set  (snp_drain_set),
+      .snp_drain_way  (snp_drain_way),
+      .snp_drain_busy (snp_drain_busy),
+      .ev_drain_valid (ev_drain_valid),
+      .ev_drain_set   (ev_drain_set),
+      .ev_drain_way   (ev_drain_way),
+      .ev_drain_busy  (ev_drain_busy),
+      .cc_set         (cc_head_set),
+      .cc_way         (cc_head_way),
+      .cc_busy        (smb_cc_busy),
+      .hold_clr_valid (cc_pop),
+      .hold_clr_set   (cc_head_set),
+      .hold_clr_way   (cc_head_way),
+      .commit_point   (commit_point),
+      .abort_point    (abort_point)
+  );
+
+  // Hold FIFO
+  rbh_st_hold #(
+      .NUM_HARTS(NUM_HARTS),
+      .DEPTH    (HOLD_ENTRIES)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (hold_push),
+      .push_hart  (s2_hart_reg),
+      .push_tx    (s2_tx_reg),
+      .push_tag   (s2_ctag_reg),
+      .push_dwa   (s2_dwa_reg),
+      .push_be    (s2_be_reg),
+      .push_data  (s2_data_reg),
+      .pop        (hold_pop),
+      .head_valid (hold_head_valid),
+      .head_dead  (hold_head_dead),
+      .head_hart  (hold_head_hart),
+      .head_tx    (hold_head_tx),
+      .head_tag   (hold_head_ctag),
+      .head_dwa   (hold_head_dwa),
+      .head_be    (hold_head_be),
+      .head_data  (hold_head_data),
+      .count      (hold_count),
+      .abort_point(abort_point),
+      .line_q     (s2_line),
+      .line_hit   (hold_line_hit),
+      .chk_valid  (ldchk_valid),
+      .chk_hart   (ldchk_hart),
+      .chk_dwa    (ldchk_dwa),
+      .chk_be     (ldchk_be),
+      .chk_hit    (hold_chk_hit),
+      .tx_busy    (hold_tx_busy)
+  );
 
 endmodule

@@ -2,8 +2,9 @@
 `include "rbh_defs.vh"
 
 module rbh_wbuf #(
-    parameter WBUF   = `RBH_WBUF_DEF,
-    parameter WBUF_W = $clog2(WBUF)
+    parameter NUM_HARTS = 1,
+    parameter WBUF      = `RBH_WBUF_DEF,
+    parameter WBUF_W    = $clog2(WBUF)
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,6 +15,8 @@ module rbh_wbuf #(
     input  wire                   wb_rsv_rel,
     input  wire                   cc_alloc_valid,
     input  wire [`RBH_LINE_W-1:0] cc_alloc_line,
+    input  wire [`RBH_HART_W-1:0] cc_alloc_hart,
+    input  wire [  NUM_HARTS-1:0] commit_point,
     output wire [     WBUF_W-1:0] cc_alloc_id,
     input  wire                   cc_cap_valid,
     input  wire [     WBUF_W-1:0] cc_cap_id,
@@ -74,6 +77,8 @@ module rbh_wbuf #(
   reg     [   WBUF*LINE_W-1:0] line_reg;
   reg     [WBUF*`RBH_VK_W-1:0] kind_reg;
   reg     [          WBUF-1:0] clean_reg;
+  reg     [          WBUF-1:0] stale_reg;
+  reg     [          WBUF-1:0] cc_hart_reg;
   reg     [          WBUF-1:0] data_valid_reg;
   reg     [          WBUF-1:0] sent_reg;
   reg     [        WBUF*2-1:0] beats_reg;
@@ -106,7 +111,7 @@ module rbh_wbuf #(
     for (i = 0; i < WBUF; i = i + 1) begin
       is_wb[i]     = kind_reg[i*`RBH_VK_W+:`RBH_VK_W] != `RBH_VK_EVICT;
       line_hit[i]  = valid_reg[i] && line_reg[i*LINE_W+:LINE_W] == wbq_line;
-      snoop_hit[i] = valid_reg[i] && line_reg[i*LINE_W+:LINE_W] == wsq_line;
+      snoop_hit[i] = valid_reg[i] && !stale_reg[i] && line_reg[i*LINE_W+:LINE_W] == wsq_line;
       cc_match[i]  = valid_reg[i] && line_reg[i*LINE_W+:LINE_W] == cc_alloc_line;
       ev_match[i]  = valid_reg[i] && line_reg[i*LINE_W+:LINE_W] == wbe_line;
       free_count   = free_count + {{(CNT_W - 1) {1'b0}}, !valid_reg[i]};
@@ -198,6 +203,7 @@ module rbh_wbuf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       clean_reg      <= {WBUF{1'b0}};
+      stale_reg      <= {WBUF{1'b0}};
       data_valid_reg <= {WBUF{1'b0}};
       sent_reg       <= {WBUF{1'b0}};
       beats_reg      <= {(WBUF * 2) {1'b0}};
@@ -224,8 +230,18 @@ module rbh_wbuf #(
           end
         end
 
+        // Retire a clean copy from snoop answers once its transaction commits
+        // The line then holds the committed data, and a later silent drop
+        // must not let the pre-transaction data reach a snooper.
+        for (j = 0; j < NUM_HARTS; j = j + 1) begin
+          if (commit_point[j] && clean_reg[i] && cc_hart_reg[i] == j[0]) begin
+            stale_reg[i] <= 1'b1;
+          end
+        end
+
         if (cc_take && free_low == i[WBUF_W-1:0]) begin
           clean_reg[i]            <= 1'b1;
+          stale_reg[i]            <= 1'b0;
           data_valid_reg[i]       <= 1'b0;
           sent_reg[i]             <= 1'b0;
           beats_reg[i*2+:2]       <= 2'd0;
@@ -234,6 +250,7 @@ module rbh_wbuf #(
         end
         if (ev_take && free_high == i[WBUF_W-1:0]) begin
           clean_reg[i]            <= 1'b0;
+          stale_reg[i]            <= 1'b0;
           data_valid_reg[i]       <= wbe_kind == `RBH_VK_EVICT;
           sent_reg[i]             <= 1'b0;
           beats_reg[i*2+:2]       <= 2'd0;
@@ -252,6 +269,7 @@ module rbh_wbuf #(
         data_reg[i*BITS+:BITS] <= line_rdata;
       end
       if (cc_take && free_low == i[WBUF_W-1:0]) begin
+        cc_hart_reg[i]                   <= cc_alloc_hart;
         line_reg[i*LINE_W+:LINE_W]       <= cc_alloc_line;
         kind_reg[i*`RBH_VK_W+:`RBH_VK_W] <= `RBH_VK_WB_KEEP;
       end

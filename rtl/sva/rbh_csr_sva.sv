@@ -41,11 +41,7 @@ module rbh_csr_sva #(
 
   // Interrupt follows enable and error bits
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> m_irq == $past(
-      irq_en_reg && err_reg != 3'd0
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) m_irq == (irq_en_reg && err_reg != 3'd0));
 
   a_irq_reset :
   assert property (@(posedge clk) !rst_n |=> !m_irq);

@@ -19,6 +19,10 @@ module rbh_mshr_sva #(
     input wire                           mreq_ready,
     input wire [             MSHR_W-1:0] mreq_id,
     input wire                           wbq_hit,
+    input wire [              MSHRS-1:0] req_want,
+    input wire                           req_any,
+    input wire [             MSHR_W-1:0] req_pick,
+    input wire                           req_staged,
     input wire                           mack_valid,
     input wire                           mack_ready,
     input wire [             MSHR_W-1:0] mack_id,
@@ -52,8 +56,11 @@ module rbh_mshr_sva #(
   reg     [MSHRS-1:0] ack_owed_reg;
   reg                 duplicate;
   reg                 count_bad;
+  reg     [ MSHR_W:0] skip_reg     [MSHRS];
+  reg                 starved;
   integer             i;
   integer             j;
+  integer             k;
 
   // Find two live entries for one line
   always @* begin
@@ -82,6 +89,32 @@ module rbh_mshr_sva #(
       end
       if (mack_valid && mack_ready) begin
         ack_owed_reg[mack_id] <= 1'b0;
+      end
+    end
+  end
+
+  // Count picks that pass over each waiting entry
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < MSHRS; k = k + 1) begin
+        skip_reg[k] <= '0;
+      end
+    end else begin
+      for (k = 0; k < MSHRS; k = k + 1) begin
+        if (!req_want[k] || (!req_staged && req_any && req_pick == k[MSHR_W-1:0])) begin
+          skip_reg[k] <= '0;
+        end else if (!req_staged && req_any) begin
+          skip_reg[k] <= skip_reg[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    starved = 1'b0;
+    for (k = 0; k < MSHRS; k = k + 1) begin
+      if (skip_reg[k] >= MSHRS) begin
+        starved = 1'b1;
       end
     end
   end
@@ -133,6 +166,9 @@ module rbh_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         mreq_valid |-> !ack_owed_reg[mreq_id] && !wbq_hit);
 
+  a_request_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) !starved);
+
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rfd_valid |-> exp_data[rfd_id]);
 
@@ -176,6 +212,10 @@ bind rbh_mshr rbh_mshr_sva #(
     .mreq_ready      (mreq_ready),
     .mreq_id         (mreq_id),
     .wbq_hit         (wbq_hit),
+    .req_want        (req_want),
+    .req_any         (req_any),
+    .req_pick        (req_pick),
+    .req_staged      (req_stage_valid_reg),
     .mack_valid      (mack_valid),
     .mack_ready      (mack_ready),
     .mack_id         (mack_id),

@@ -131,35 +131,32 @@ module rbh_snoop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snp_upd_valid |-> p2_valid_reg);
 
   // Response bound
-  // A response leaves in P3 unless srsp_ready was low. The check skips slots
-  // allocated within 8 cycles of such a stall, by which time any backlog of
-  // older responses has drained.
-  logic [5:0] quiet;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || (srsp_valid && !srsp_ready)) begin
-      quiet <= 6'd0;
-    end else if (quiet != 6'd63) begin
-      quiet <= quiet + 6'd1;
-    end
-  end
-
+  // A slot whose lifetime saw no refused response must answer within the
+  // specification's 12 cycles of acceptance. A refused response marks every
+  // busy slot, because a stall on the shared RSP channel delays all of them.
   genvar s;
   generate
     for (s = 0; s < SNP_CREDITS; s++) begin : g_slot
       logic [5:0] age;
+      logic       stalled;
 
       always_ff @(posedge clk) begin
         if (!rst_n || alloc_onehot[s]) begin
-          age <= {5'd0, alloc_onehot[s]};
-        end else if (busy_reg[s] && age != 6'd63) begin
-          age <= age + 6'd1;
+          age     <= {5'd0, alloc_onehot[s]};
+          stalled <= 1'b0;
+        end else if (busy_reg[s]) begin
+          if (age != 6'd63) begin
+            age <= age + 6'd1;
+          end
+          if (srsp_valid && !srsp_ready) begin
+            stalled <= 1'b1;
+          end
         end
       end
 
       a_rsp_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rsp_reg[s] && (quiet >= age + 6'd8) |-> age <= 6'd3);
+          rsp_reg[s] && !stalled && !(srsp_valid && !srsp_ready) |-> age <= 6'd12);
     end
   endgenerate
 

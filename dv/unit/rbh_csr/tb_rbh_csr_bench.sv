@@ -127,7 +127,6 @@ module tb_rbh_csr_bench #(
   bit [LINE_W-1:0] m_line[NUM_HARTS];
   bit [31:0] m_aborts[NUM_HARTS];
   bit [31:0] m_commits[NUM_HARTS];
-  bit m_irq_q;
   bit exp_err_q;
   bit [31:0] exp_rdata_q;
   int model_checks;
@@ -145,7 +144,6 @@ module tb_rbh_csr_bench #(
       m_aborts[h] = 0;
       m_commits[h] = 0;
     end
-    m_irq_q = 0;
     exp_err_q = 0;
     exp_rdata_q = 0;
   endtask
@@ -219,7 +217,7 @@ module tb_rbh_csr_bench #(
     check(pready === 1'b1, "pready low");
     check(tm_en === m_tm_en, $sformatf("tm_en %b, model %b", tm_en, m_tm_en));
     check(seed0 === m_seed0 && seed1 === m_seed1, "seed outputs");
-    check(m_irq === m_irq_q, $sformatf("m_irq %b, model %b", m_irq, m_irq_q));
+    check(m_irq === (m_irq_en && m_err != 0), $sformatf("m_irq %b, model %b", m_irq, m_irq_en && m_err != 0));
     if (psel && penable) begin
       model_checks++;
       check(pslverr === exp_err_q, $sformatf(
@@ -240,7 +238,6 @@ module tb_rbh_csr_bench #(
     end
 
     // Updates at the end of this cycle
-    m_irq_q = m_irq_en && m_err != 0;
     clear   = 0;
     if (psel && penable && pwrite && !spec_error(paddr, 1)) begin
       wdata = pwdata;

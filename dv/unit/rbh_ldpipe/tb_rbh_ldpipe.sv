@@ -183,7 +183,10 @@ module tb_rbh_ldpipe;
       .wkf_valid    (wkf_valid),
       .wkf_id       (wkf_id),
       .wkf_slot     (wkf_slot),
-      .wkf_ok       (wkf_ok)
+      .wkf_ok       (wkf_ok),
+      .stchk_addr   ('0),
+      .stchk_be     ('0),
+      .stchk_hit    ()
   );
 
   initial clk = 1'b0;

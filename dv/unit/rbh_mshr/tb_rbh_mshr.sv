@@ -110,6 +110,8 @@ module tb_rbh_mshr;
         .wb_rsv_rel    (1'b0),
         .cc_alloc_valid(1'b0),
         .cc_alloc_line ('0),
+        .cc_alloc_hart ('0),
+        .commit_point  ('0),
         .cc_alloc_id   (cc_alloc_id),
         .cc_cap_valid  (1'b0),
         .cc_cap_id     ('0),
@@ -1034,6 +1036,99 @@ module tb_rbh_mshr;
         run_until_idle($sformatf("random seed %0d", seed), 4000);
     endtask
 
+    // Round robin past a request the wbuf keeps cancelling
+    task automatic test_request_fairness();
+        bit [LINE_W-1:0] held = mkline(40, 900);
+        bit [LINE_W-1:0] first = mkline(40, 1000);
+        bit [LINE_W-1:0] waiting[MSHRS-1];
+        int wait_cycles[MSHRS-1];
+        int bound = 2 * MSHRS;
+        int release_cycle;
+        int worst = 0;
+        int unsent = 0;
+        int n = 0;
+        bit in_wbuf = 0;
+        $display("request_fairness: %0d misses wait beside a request the wbuf cancels", MSHRS - 1);
+        reset_model();
+        do_reset();
+        p_vt = 100;
+        p_tw = 100;
+        p_lr = 100;
+        p_hit = 0;
+        p_mreq = 100;
+        hold_wb_ack = 1;
+
+        // Evict the dirty held line and keep its WriteBack in the wbuf
+        for (int w = 0; w < WAYS; w++) preload(40, 900 + w, 1, 0, 1);
+        void'(new_req(0, 0, first, 0, 8'hff));
+        while (!all_done() && n < 400) begin
+            step();
+            n++;
+        end
+        for (int k = 0; k < 8; k++) step();
+        for (int i = 0; i < WBUF; i++) if (wbx[i].busy && wbx[i].line == held) in_wbuf = 1;
+        check(all_done() && in_wbuf, "request_fairness: held line evicted into the wbuf");
+        $display("request_fairness: held line %h in the wbuf after %0d cycles", held, n);
+
+        // Park the held line first, so it takes entry 0
+        starve = 1;
+        void'(new_req(0, 0, held, 0, 8'hff));
+        n = 0;
+        while (!(lines.exists(held) && lines[held].active) && n < 100) begin
+            step();
+            n++;
+        end
+        check(lines.exists(held) && lines[held].active, "request_fairness: held line parked");
+
+        // Fill every other entry with a miss to a free set
+        for (int k = 0; k < MSHRS - 1; k++) begin
+            waiting[k] = mkline(41 + k, 1100 + k);
+            wait_cycles[k] = -1;
+            void'(new_req(0, 0, waiting[k], 0, 8'hff));
+        end
+        n = 0;
+        while (ldq.size() > 0 && n < 400) begin
+            step();
+            n++;
+        end
+        check(ldq.size() == 0, "request_fairness: every miss parked");
+
+        // Give victim choice and tag writes time to finish
+        for (int k = 0; k < 200; k++) step();
+        $display("request_fairness: %0d entries waiting, releasing the request channel", MSHRS);
+
+        // Open the request channel and time every waiting miss
+        // The held request is cancelled on every pick, so each pick lasts two cycles
+        // and MSHRS picks after the release reach every other entry.
+        starve = 0;
+        release_cycle = cycle + 1;
+        for (int k = 0; k < 2 * bound; k++) begin
+            step();
+            for (int m = 0; m < MSHRS - 1; m++) begin
+                if (wait_cycles[m] < 0 && lines[waiting[m]].sent) wait_cycles[m] = cycle - release_cycle;
+            end
+        end
+
+        // Check the bound
+        for (int m = 0; m < MSHRS - 1; m++) begin
+            check(wait_cycles[m] >= 0 && wait_cycles[m] <= bound,
+                  $sformatf("request_fairness: line %h sent within %0d cycles of the release (waited %0d)",
+                            waiting[m], bound, wait_cycles[m]));
+            if (wait_cycles[m] < 0) unsent++;
+            else if (wait_cycles[m] > worst) worst = wait_cycles[m];
+        end
+        $display("request_fairness: longest wait %0d cycles, bound %0d, %0d never sent", worst, bound, unsent);
+
+        // Drain the wbuf so the held line can go
+        hold_wb_ack = 0;
+        run_until_idle("request_fairness", 1000);
+        p_vt = 80;
+        p_tw = 70;
+        p_lr = 70;
+        p_hit = 5;
+        p_mreq = 70;
+    endtask
+
     initial begin
         reset_model();
         do_reset();
@@ -1045,6 +1140,7 @@ module tb_rbh_mshr;
         test_random(1, 300);
         test_random(2, 300);
         test_random(3, 300);
+        test_request_fairness();
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "rbh_mshr unit test failed");
         $finish;

@@ -268,6 +268,12 @@ module tb_rbh_snoop #(
 
   snoop_t sn[64];
   int cycle = 0;
+
+  // Answer wbuf data reads in the same cycle, since wsr_id may follow wsq_id
+  always_comb begin
+    wsr_ready = wb[wsr_id].valid && wb[wsr_id].has_data && cycle >= wb[wsr_id].ready_at;
+    wsr_data = wsr_ready ? wb[wsr_id].data : '0;
+  end
   int credits = 0;
   int seq = 0;
   int snoops_sent = 0;
@@ -412,8 +418,6 @@ module tb_rbh_snoop #(
     wsq_id = (e >= 0) ? WBUF_W'(e) : WBUF_W'($urandom);
     wsq_has_data = (e >= 0) && wb[e].has_data;
     wsq_clean_copy = (e >= 0) && wb[e].clean;
-    wsr_ready = wb[wsr_id].valid && wb[wsr_id].has_data && cycle >= wb[wsr_id].ready_at;
-    wsr_data = wsr_ready ? wb[wsr_id].data : random_line_data();
 
     // Line read data and drain
     line_rdata = lr_data_valid ? lr_data_nxt : random_line_data();
@@ -1020,8 +1024,6 @@ module tb_rbh_snoop #(
     wsq_id = '0;
     wsq_has_data = 0;
     wsq_clean_copy = 0;
-    wsr_ready = 0;
-    wsr_data = '0;
     tx_active = '0;
     commit_point = '0;
     abort_point = '0;

@@ -1,0 +1,171 @@
+#!/bin/sh
+# Mutant runner
+set -u
+
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+enabled=${MUTANT_ENABLED:-dv/mutants/enabled.lst}
+build=${MUTANT_BUILD:-build/mutants}
+parallel=${MUTANT_PARALLEL:-4}
+limit=${MUTANT_TIMEOUT:-1200}
+
+# Compile the testbench C++ without optimization, which halves the build
+# and leaves the Verilator flags and the test as they are.
+cflags=${MUTANT_MAKEFLAGS-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+root=$(pwd)
+
+# Print one field of a table row
+field() {
+  awk -F '\t' -v id="$1" -v n="$2" '$1 == id { print $n; exit }' "$table"
+}
+
+# Apply one row to a fresh copy of the tree
+apply_row() {
+  id=$1
+  dir=$build/$id
+  file=$(field "$id" 3)
+  line=$(field "$id" 4)
+  rm -rf "$dir"
+  mkdir -p "$dir/tree"
+  cp -R rtl dv "$dir/tree/"
+
+  # Match the old text at its line, or at the nearest line holding it
+  awk -F '\t' -v id="$id" '$1 == id { print $7; print $8 }' "$table" > "$dir/text"
+  awk -v line="$line" -v textfile="$dir/text" '
+    function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
+    BEGIN {
+      getline old < textfile
+      getline new < textfile
+      old = trim(old)
+    }
+    {
+      body[NR] = $0
+      distance = NR > line ? NR - line : line - NR
+      if (trim($0) == old && (!at || distance < best)) { at = NR; best = distance }
+    }
+    END {
+      if (!at) exit 3
+      for (i = 1; i <= NR; i++) {
+        if (i == at) {
+          match(body[i], /^[ \t]*/)
+          print substr(body[i], 1, RLENGTH) new
+        } else {
+          print body[i]
+        }
+      }
+    }
+  ' "$file" > "$dir/mutated" || return 1
+  cp "$dir/mutated" "$dir/tree/$file"
+  ! cmp -s "$file" "$dir/tree/$file"
+}
+
+# Build and run one row in its copy and print its verdict
+run_row() {
+  id=$1
+  dir=$build/$id
+  test=$(field "$id" 9)
+  file=$(field "$id" 3)
+  start=$(date +%s)
+
+  if ! apply_row "$id"; then
+    verdict=GONE
+  else
+    (cd "$dir/tree" && timeout "$limit" env JOBS=1 MAKEFLAGS="$cflags" \
+      sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
+    status=$?
+    if [ $status -eq 124 ]; then
+      verdict=TIMEOUT
+    elif grep -q "^unit: $test build FAILED" "$dir/run.log"; then
+      verdict=NOBUILD
+    elif grep -Eq "^unit: $test (FAIL|XFAIL) " "$dir/run.log"; then
+      verdict=KILLED
+    elif grep -Eq "^unit: $test (PASS|XPASS) " "$dir/run.log"; then
+      verdict=SURVIVED
+      [ "$(field "$id" 10)" = WAIVED ] && verdict=WAIVED
+    else
+      verdict=KILLED
+    fi
+  fi
+
+  seconds=$(($(date +%s) - start))
+
+  # Drop the copy of a killed row to save space
+  if [ "$verdict" = KILLED ] && [ -z "${MUTANT_KEEP:-}" ]; then
+    rm -rf "$dir/tree" "$dir/obj"
+  fi
+  printf '%s\t%s\t%s\t%s\t%ds\n' "$id" "$verdict" "$test" "$file" "$seconds" > "$dir/verdict"
+  echo "mutant: $id $verdict $test $file ${seconds}s"
+}
+
+# Serve the parallel workers
+if [ "${1:-}" = "--row" ]; then
+  run_row "$2"
+  exit 0
+fi
+
+# Show each applied row without building
+dry=0
+if [ "${1:-}" = "-n" ]; then
+  dry=1
+  shift
+fi
+
+# Pick the rows
+if [ $# -eq 0 ]; then
+  rows=$(awk -F '\t' -v list="$enabled" '
+    BEGIN { while ((getline name < list) > 0) if (name != "" && name !~ /^#/) on[name] = 1 }
+    $1 ~ /^m[0-9]+$/ && ($9 in on) { print $1 }' "$table")
+elif [ "$1" = "all" ]; then
+  rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
+else
+  rows=$*
+fi
+if [ -z "$rows" ]; then
+  echo "mutant: no rows selected"
+  exit 1
+fi
+
+if [ $dry -eq 1 ]; then
+  for id in $rows; do
+    if apply_row "$id"; then
+      file=$(field "$id" 3)
+      echo "mutant: $id $file"
+      diff "$file" "$build/$id/tree/$file" | sed -n 's/^[<>]/  &/p'
+    else
+      echo "mutant: $id GONE"
+    fi
+    rm -rf "${build:?}/$id/tree"
+  done
+  exit 0
+fi
+
+# Run the rows in parallel
+count=$(echo "$rows" | wc -w)
+echo "mutant: running $count rows, $parallel at a time"
+begin=$(date +%s)
+echo "$rows" | tr ' ' '\n' | xargs -P "$parallel" -n 1 sh "$root/dv/mutants/run.sh" --row
+
+# Sum up
+for id in $rows; do
+  cat "$build/$id/verdict" 2>/dev/null || printf '%s\tLOST\n' "$id"
+done > "$build/results.tsv"
+killed=$(awk -F '\t' '$2 == "KILLED"' "$build/results.tsv" | wc -l)
+survived=$(awk -F '\t' '$2 == "SURVIVED" || $2 == "TIMEOUT"' "$build/results.tsv" | wc -l)
+broken=$(awk -F '\t' '$2 == "NOBUILD" || $2 == "GONE" || $2 == "LOST"' "$build/results.tsv" | wc -l)
+echo "mutant: $(($(date +%s) - begin))s wall clock"
+awk -F '\t' '$2 != "KILLED" { print "mutant: not killed " $1 " " $2 }' "$build/results.tsv"
+
+# Report waived survivors without failing
+waived=$(awk -F '\t' '$2 == "WAIVED"' "$build/results.tsv" | wc -l)
+if [ "$waived" -gt 0 ]; then
+  echo "mutant: $waived survivors waived"
+fi
+
+# Flag rows that must leave the table
+if [ "$broken" -gt 0 ]; then
+  echo "mutant: $broken rows not built or gone, redraw them"
+fi
+echo "$killed killed, $survived survived"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -1,0 +1,334 @@
+// Store merge buffer
+`include "rbh_defs.vh"
+
+module rbh_st_smb #(
+    parameter NUM_HARTS = 1,
+    parameter WAYS      = `RBH_WAYS_DEF,
+    parameter SET_W     = 7,
+    parameter WAY_W     = 3,
+    parameter ENTRIES   = `RBH_SMB_DEF,
+    parameter AGE_LIMIT = 6,
+    parameter AGE_W     = 3,
+    parameter CNT_W     = $clog2(ENTRIES + 1)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // fill from S2
+    input wire                     fill_valid,
+    input wire [        SET_W-1:0] fill_set,
+    input wire [        WAY_W-1:0] fill_way,
+    input wire [`RBH_DW_IDX_W-1:0] fill_dw,
+    input wire [    `RBH_BE_W-1:0] fill_be,
+    input wire [  `RBH_DATA_W-1:0] fill_data,
+    input wire [  `RBH_HART_W-1:0] fill_hart,
+    input wire                     fill_tx,
+    input wire                     fill_hold,
+
+    output wire [CNT_W-1:0] used_count,
+
+    // bank operations
+    output wire [            `RBH_BANKS-1:0] smb_req,
+    output wire [            `RBH_BANKS-1:0] smb_aged,
+    output wire [            `RBH_BANKS-1:0] smb_we,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    input  wire [            `RBH_BANKS-1:0] smb_gnt,
+    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
+
+    // load forwarding
+    input  wire                     fwd_valid,
+    input  wire [        SET_W-1:0] fwd_set,
+    input  wire [`RBH_DW_IDX_W-1:0] fwd_dw,
+    input  wire [         WAYS-1:0] fwd_way_oh,
+    input  wire [  `RBH_HART_W-1:0] fwd_hart,
+    output wire [    `RBH_BE_W-1:0] fwd_mask,
+    output wire [  `RBH_DATA_W-1:0] fwd_data,
+
+    // line drains
+    input  wire             snp_drain_valid,
+    input  wire [SET_W-1:0] snp_drain_set,
+    input  wire [WAY_W-1:0] snp_drain_way,
+    output wire             snp_drain_busy,
+    input  wire             ev_drain_valid,
+    input  wire [SET_W-1:0] ev_drain_set,
+    input  wire [WAY_W-1:0] ev_drain_way,
+    output wire             ev_drain_busy,
+
+    // clean-copy drain and hold release
+    input  wire [SET_W-1:0] cc_set,
+    input  wire [WAY_W-1:0] cc_way,
+    output wire             cc_busy,
+    input  wire             hold_clr_valid,
+    input  wire [SET_W-1:0] hold_clr_set,
+    input  wire [WAY_W-1:0] hold_clr_way,
+
+    input wire [NUM_HARTS-1:0] commit_point,
+    input wire [NUM_HARTS-1:0] abort_point
+);
+
+  localparam BANKS = `RBH_BANKS;
+  localparam DW_W = `RBH_DW_IDX_W;
+  localparam BE_W = `RBH_BE_W;
+  localparam DATA_W = `RBH_DATA_W;
+  localparam HART_W = `RBH_HART_W;
+  localparam [BE_W-1:0] FULL_MASK = {BE_W{1'b1}};
+
+  // Entry state
+  reg  [      ENTRIES-1:0] valid_reg;
+  reg  [        SET_W-1:0] set_reg      [0:ENTRIES-1];
+  reg  [        WAY_W-1:0] way_reg      [0:ENTRIES-1];
+  reg  [         DW_W-1:0] dw_reg       [0:ENTRIES-1];
+  reg  [         BE_W-1:0] mask_reg     [0:ENTRIES-1];
+  reg  [       DATA_W-1:0] data_reg     [0:ENTRIES-1];
+  reg  [       HART_W-1:0] hart_reg     [0:ENTRIES-1];
+  reg  [      ENTRIES-1:0] tx_reg;
+  reg  [      ENTRIES-1:0] hold_reg;
+  reg  [      ENTRIES-1:0] tail_reg;
+  reg  [      ENTRIES-1:0] rdp_reg;
+  reg  [        AGE_W-1:0] age_reg      [0:ENTRIES-1];
+  // older_reg[i][j]: entry j was created before entry i
+  reg  [      ENTRIES-1:0] older_reg    [0:ENTRIES-1];
+  // dep_reg[i][j]: entry j holds the same doubleword and must write first
+  reg  [      ENTRIES-1:0] dep_reg      [0:ENTRIES-1];
+
+  // Per-entry decode
+  wire [      ENTRIES-1:0] blocked;
+  wire [      ENTRIES-1:0] urgent;
+  wire [      ENTRIES-1:0] aged;
+  wire [      ENTRIES-1:0] cand;
+  wire [      ENTRIES-1:0] fill_same_dw;
+  wire [      ENTRIES-1:0] fill_match;
+  wire [      ENTRIES-1:0] fwd_hit;
+  wire [      ENTRIES-1:0] snp_hit;
+  wire [      ENTRIES-1:0] ev_hit;
+  wire [      ENTRIES-1:0] cc_hit;
+  wire [      ENTRIES-1:0] clr_hit;
+  wire [      ENTRIES-1:0] discard;
+  wire [      ENTRIES-1:0] make_plain;
+  wire [      ENTRIES-1:0] wr_done;
+  wire [      ENTRIES-1:0] rd_start;
+  wire [ENTRIES*BANKS-1:0] bank_sel;
+
+  genvar i, b, k;
+
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_decode
+      wire [WAYS-1:0] way_oh = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[i];
+      wire hart_ok = (NUM_HARTS == 1) || !tx_reg[i] || (hart_reg[i] == fwd_hart);
+
+      assign blocked[i] = |(dep_reg[i] & valid_reg);
+      assign aged[i] = (age_reg[i] == AGE_LIMIT[AGE_W-1:0]);
+      assign snp_hit[i] = valid_reg[i] && snp_drain_valid &&
+          (set_reg[i] == snp_drain_set) && (way_reg[i] == snp_drain_way);
+      assign ev_hit[i] = valid_reg[i] && ev_drain_valid &&
+          (set_reg[i] == ev_drain_set) && (way_reg[i] == ev_drain_way);
+      assign urgent[i] = snp_hit[i] || ev_hit[i];
+      assign cc_hit[i] = valid_reg[i] && !hold_reg[i] &&
+          (set_reg[i] == cc_set) && (way_reg[i] == cc_way);
+      assign clr_hit[i] = hold_clr_valid &&
+          (set_reg[i] == hold_clr_set) && (way_reg[i] == hold_clr_way);
+      assign cand[i] = valid_reg[i] && !hold_reg[i] && !rdp_reg[i] && !blocked[i];
+
+      assign fill_same_dw[i] = valid_reg[i] && (set_reg[i] == fill_set) &&
+          (way_reg[i] == fill_way) && (dw_reg[i] == fill_dw);
+      assign fill_match[i] = fill_same_dw[i] && tail_reg[i] &&
+          (tx_reg[i] == fill_tx) && (hold_reg[i] == fill_hold) &&
+          (!fill_tx || (hart_reg[i] == fill_hart));
+
+      assign fwd_hit[i] = fwd_valid && valid_reg[i] && hart_ok &&
+          (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw) && |(way_oh & fwd_way_oh);
+
+      assign discard[i] = valid_reg[i] && tx_reg[i] && abort_point[hart_reg[i]];
+      assign make_plain[i] = tx_reg[i] && commit_point[hart_reg[i]];
+    end
+  endgenerate
+
+  // Pick the oldest ready entry per bank
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire    [ENTRIES-1:0] bank_cand;
+      wire    [ENTRIES-1:0] pick;
+      reg     [  SET_W-1:0] set_mux;
+      reg     [  WAY_W-1:0] way_mux;
+      reg     [ DATA_W-1:0] data_mux;
+      reg                   full_mux;
+      integer               n;
+
+      localparam [DW_W-1:0] BANK_IDX = b;
+
+      for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
+        assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
+        assign pick[i] = bank_cand[i] && !(|(bank_cand & older_reg[i]));
+        assign bank_sel[i*BANKS+b] = pick[i];
+      end
+
+      always @(*) begin
+        set_mux  = {SET_W{1'b0}};
+        way_mux  = {WAY_W{1'b0}};
+        data_mux = {DATA_W{1'b0}};
+        full_mux = 1'b0;
+        for (n = 0; n < ENTRIES; n = n + 1) begin
+          if (pick[n]) begin
+            set_mux  = set_mux | set_reg[n];
+            way_mux  = way_mux | way_reg[n];
+            data_mux = data_mux | data_reg[n];
+            full_mux = full_mux | (mask_reg[n] == FULL_MASK);
+          end
+        end
+      end
+
+      assign smb_req[b] = |bank_cand;
+      assign smb_aged[b] = |(bank_cand & (aged | urgent));
+      assign smb_we[b] = full_mux;
+      assign smb_set[b*SET_W+:SET_W] = set_mux;
+      assign smb_way[b*WAY_W+:WAY_W] = way_mux;
+      assign smb_wdata[b*DATA_W+:DATA_W] = data_mux;
+    end
+  endgenerate
+
+  // Granted operations
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_grant
+      wire [BANKS-1:0] sel = bank_sel[i*BANKS+:BANKS];
+      assign wr_done[i]  = |(sel & smb_gnt & smb_we);
+      assign rd_start[i] = |(sel & smb_gnt & ~smb_we);
+    end
+  endgenerate
+
+  // Fill slot choice
+  reg [ENTRIES-1:0] free_oh;
+  integer f;
+  always @(*) begin
+    free_oh = {ENTRIES{1'b0}};
+    for (f = ENTRIES - 1; f >= 0; f = f - 1) begin
+      if (!valid_reg[f]) free_oh = {{(ENTRIES - 1) {1'b0}}, 1'b1} << f;
+    end
+  end
+
+  wire fill_merge = fill_valid && |fill_match;
+  wire [ENTRIES-1:0] fill_new = (fill_valid && !fill_merge) ? free_oh : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fill_into = fill_valid ? (fill_merge ? fill_match : fill_new) :
+      {ENTRIES{1'b0}};
+
+  // Entry updates
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+      wire [DATA_W-1:0] rd_word = smb_rdata[dw_reg[i]*DATA_W+:DATA_W];
+      reg [DATA_W-1:0] data_next;
+      reg [BE_W-1:0] mask_next;
+      integer m;
+
+      // Merge captured read data, then the filling store
+      always @(*) begin
+        data_next = data_reg[i];
+        mask_next = mask_reg[i];
+        if (rdp_reg[i]) begin
+          for (m = 0; m < BE_W; m = m + 1) begin
+            if (!mask_reg[i][m]) data_next[m*8+:8] = rd_word[m*8+:8];
+          end
+          mask_next = FULL_MASK;
+        end
+        if (fill_into[i]) begin
+          // A same-cycle write took the old bytes, so only the new ones remain.
+          if (fill_new[i] || wr_done[i]) mask_next = {BE_W{1'b0}};
+          for (m = 0; m < BE_W; m = m + 1) begin
+            if (fill_be[m]) data_next[m*8+:8] = fill_data[m*8+:8];
+          end
+          mask_next = mask_next | fill_be;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[i] <= 1'b0;
+          tx_reg[i]    <= 1'b0;
+          hold_reg[i]  <= 1'b0;
+          tail_reg[i]  <= 1'b0;
+          rdp_reg[i]   <= 1'b0;
+          age_reg[i]   <= {AGE_W{1'b0}};
+          older_reg[i] <= {ENTRIES{1'b0}};
+          dep_reg[i]   <= {ENTRIES{1'b0}};
+        end else if (fill_new[i]) begin
+          valid_reg[i] <= 1'b1;
+          tx_reg[i] <= fill_tx;
+          hold_reg[i]  <= fill_hold && !(hold_clr_valid && (hold_clr_set == fill_set) &&
+                                         (hold_clr_way == fill_way));
+          tail_reg[i] <= 1'b1;
+          rdp_reg[i] <= 1'b0;
+          age_reg[i] <= {AGE_W{1'b0}};
+          older_reg[i] <= valid_reg & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << i);
+          dep_reg[i] <= fill_same_dw;
+        end else begin
+          if (discard[i] || (wr_done[i] && !fill_into[i])) valid_reg[i] <= 1'b0;
+          if (make_plain[i]) tx_reg[i] <= 1'b0;
+          if (clr_hit[i]) hold_reg[i] <= 1'b0;
+          if (|fill_new && fill_same_dw[i]) tail_reg[i] <= 1'b0;
+          rdp_reg[i] <= rd_start[i];
+          if (valid_reg[i] && !aged[i]) age_reg[i] <= age_reg[i] + 1'b1;
+          older_reg[i] <= older_reg[i] & ~fill_new;
+          dep_reg[i]   <= dep_reg[i] & ~fill_new;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fill_new[i]) begin
+          set_reg[i]  <= fill_set;
+          way_reg[i]  <= fill_way;
+          dw_reg[i]   <= fill_dw;
+          hart_reg[i] <= fill_hart;
+        end
+        if (fill_into[i] || rdp_reg[i]) begin
+          data_reg[i] <= data_next;
+          mask_reg[i] <= mask_next;
+        end
+      end
+    end
+  endgenerate
+
+  // Forward the youngest bytes
+  generate
+    for (k = 0; k < BE_W; k = k + 1) begin : g_fwd
+      wire    [ENTRIES-1:0] has_byte;
+      wire    [ENTRIES-1:0] youngest;
+      reg     [        7:0] byte_mux;
+      integer               n;
+
+      for (i = 0; i < ENTRIES; i = i + 1) begin : g_has
+        assign has_byte[i] = fwd_hit[i] && mask_reg[i][k];
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin : g_young
+        wire [ENTRIES-1:0] younger;
+        for (b = 0; b < ENTRIES; b = b + 1) begin : g_col
+          assign younger[b] = older_reg[b][i];
+        end
+        assign youngest[i] = has_byte[i] && !(|(has_byte & younger));
+      end
+
+      always @(*) begin
+        byte_mux = 8'd0;
+        for (n = 0; n < ENTRIES; n = n + 1) begin
+          if (youngest[n]) byte_mux = byte_mux | data_reg[n][k*8+:8];
+        end
+      end
+
+      assign fwd_mask[k] = |has_byte;
+      assign fwd_data[k*8+:8] = byte_mux;
+    end
+  endgenerate
+
+  // Occupancy and drains
+  reg [CNT_W-1:0] count;
+  integer c;
+  always @(*) begin
+    count = {CNT_W{1'b0}};
+    for (c = 0; c < ENTRIES; c = c + 1) count = count + {{(CNT_W - 1) {1'b0}}, valid_reg[c]};
+  end
+
+  assign used_count = count;
+  assign snp_drain_busy = |snp_hit;
+  assign ev_drain_busy = |ev_hit;
+  assign cc_busy = |cc_hit;
+
+endmodule

@@ -1,0 +1,59 @@
+// Store merge buffer checkers
+`include "rbh_defs.vh"
+
+module rbh_st_smb_sva #(
+    parameter ENTRIES = 8
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [ENTRIES-1:0] valid_reg,
+    input wire [ENTRIES-1:0] tx_reg,
+    input wire [ENTRIES-1:0] hold_reg,
+    input wire [ENTRIES-1:0] fill_into,
+    input wire [ENTRIES-1:0] fill_new,
+    input wire [ENTRIES-1:0] wr_done,
+    input wire [ENTRIES-1:0] rd_start,
+    input wire [ENTRIES-1:0] blocked,
+    input wire               fill_valid,
+    input wire               fill_tx
+);
+
+  genvar i;
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+      // No merge across transactional and plain bytes
+      a_same_kind :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (fill_into[i] && !fill_new[i]) |-> (valid_reg[i] && (tx_reg[i] == fill_tx)));
+
+      // Held entries and younger same-doubleword entries stay off the banks
+      a_hold_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wr_done[i] || rd_start[i]) |-> (valid_reg[i] && !hold_reg[i] && !blocked[i]));
+    end
+  endgenerate
+
+  // A fill lands in exactly one entry, and a new one only in a free slot
+  a_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> $onehot(fill_into));
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_new & valid_reg) == '0);
+
+endmodule
+
+bind rbh_st_smb rbh_st_smb_sva #(
+    .ENTRIES(ENTRIES)
+) u_smb_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid_reg (valid_reg),
+    .tx_reg    (tx_reg),
+    .hold_reg  (hold_reg),
+    .fill_into (fill_into),
+    .fill_new  (fill_new),
+    .wr_done   (wr_done),
+    .rd_start  (rd_start),
+    .blocked   (blocked),
+    .fill_valid(fill_valid),
+    .fill_tx   (fill_tx)
+);

@@ -1,0 +1,141 @@
+// Store pipe checkers
+`include "rbh_defs.vh"
+
+module rbh_stpipe_sva #(
+    parameter NUM_HARTS    = 1,
+    parameter SMB_ENTRIES  = 8,
+    parameter HOLD_ENTRIES = 4,
+    parameter SMB_CNT_W    = 4,
+    parameter HOLD_CNT_W   = 3
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  wake_take,
+    input wire                  retry_go,
+    input wire [ NUM_HARTS-1:0] port_take_vec,
+    input wire [   SMB_CNT_W:0] smb_claimed,
+    input wire [HOLD_CNT_W-1:0] hold_count,
+    input wire                  hold_push,
+    input wire                  hold_pop,
+    input wire                  perform,
+    input wire                  park,
+    input wire                  err_resp,
+    input wire                  s3_resp_reg,
+    input wire [ NUM_HARTS-1:0] m_str_valid,
+    input wire                  s2_valid_reg,
+    input wire                  s2_rsv_reg,
+    input wire                  wb_rsv_req,
+    input wire                  wb_rsv_ok,
+    input wire                  wb_rsv_rel,
+    input wire                  cc_alloc_valid,
+    input wire                  cc_lr_req,
+    input wire                  smb_cc_busy,
+    input wire                  cc_lr_gnt,
+    input wire                  cc_cap_valid,
+    input wire                  stm_valid,
+    input wire                  stm_park,
+    input wire                  wk_valid,
+    input wire                  wk_ready,
+    input wire                  wkf_valid,
+    input wire                  s3_wake_reg
+);
+
+  // One store enters S0 per cycle
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wake_take, retry_go, port_take_vec}
+  ));
+
+  // Merge buffer never promised beyond its size
+  a_smb_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) smb_claimed <= SMB_ENTRIES);
+
+  // Hold FIFO bounds
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_count <= HOLD_ENTRIES);
+  a_hold_push :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> (hold_count < HOLD_ENTRIES));
+  a_hold_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_pop |-> (hold_count != 0));
+
+  // Exactly one response per performed store
+  a_resp_after_perform :
+  assert property (@(posedge clk) disable iff (!rst_n) (perform || err_resp) |=> s3_resp_reg);
+  a_resp_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_resp_reg |-> $past(perform || err_resp));
+  a_one_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_str_valid));
+  a_perform_not_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(perform && park));
+
+  // Wbuf reservations are taken when offered and end exactly once at S2
+  a_rsv_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_rsv_req |-> wb_rsv_ok);
+  a_rsv_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s2_valid_reg && s2_rsv_reg) |-> (wb_rsv_rel != cc_alloc_valid));
+  a_rsv_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_alloc_valid |-> s2_rsv_reg);
+  a_rsv_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_rsv_rel |-> s2_rsv_reg);
+
+  // Clean-copy read only after older entries of its line drained
+  a_cc_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_lr_req |-> !smb_cc_busy);
+  a_cc_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) (cc_lr_req && cc_lr_gnt) |=> cc_cap_valid);
+  a_cc_cap_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_cap_valid |-> $past(
+      cc_lr_req && cc_lr_gnt
+  ));
+
+  // Woken stores report once, three cycles after wake-up
+  a_wake_report :
+  assert property (@(posedge clk) disable iff (!rst_n) (wk_valid && wk_ready) |=> ##2 wkf_valid);
+  a_wake_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) wkf_valid |-> s3_wake_reg);
+
+  // Park only what was presented
+  a_park_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) (stm_park && park) |-> stm_valid);
+
+endmodule
+
+bind rbh_stpipe rbh_stpipe_sva #(
+    .NUM_HARTS   (NUM_HARTS),
+    .SMB_ENTRIES (SMB_ENTRIES),
+    .HOLD_ENTRIES(HOLD_ENTRIES),
+    .SMB_CNT_W   (SMB_CNT_W),
+    .HOLD_CNT_W  (HOLD_CNT_W)
+) u_stpipe_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wake_take     (wake_take),
+    .retry_go      (retry_go),
+    .port_take_vec (port_take_vec),
+    .smb_claimed   (smb_claimed),
+    .hold_count    (hold_count),
+    .hold_push     (hold_push),
+    .hold_pop      (hold_pop),
+    .perform       (perform),
+    .park          (park),
+    .err_resp      (err_resp),
+    .s3_resp_reg   (s3_resp_reg),
+    .m_str_valid   (m_str_valid),
+    .s2_valid_reg  (s2_valid_reg),
+    .s2_rsv_reg    (s2_rsv_reg),
+    .wb_rsv_req    (wb_rsv_req),
+    .wb_rsv_ok     (wb_rsv_ok),
+    .wb_rsv_rel    (wb_rsv_rel),
+    .cc_alloc_valid(cc_alloc_valid),
+    .cc_lr_req     (cc_lr_req),
+    .smb_cc_busy   (smb_cc_busy),
+    .cc_lr_gnt     (cc_lr_gnt),
+    .cc_cap_valid  (cc_cap_valid),
+    .stm_valid     (stm_valid),
+    .stm_park      (stm_park),
+    .wk_valid      (wk_valid),
+    .wk_ready      (wk_ready),
+    .wkf_valid     (wkf_valid),
+    .s3_wake_reg   (s3_wake_reg)
+);
