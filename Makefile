@@ -12,7 +12,7 @@ SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
               --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab unit top model synth pnr clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants unit top model synth pnr clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -50,6 +50,10 @@ elab:
 	  TOP=$$top $(YOSYS) -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl || exit 1; \
 	done
 	@echo "elab: clean"
+
+# Run the planted test bugs of the enabled units against their unit tests
+mutants:
+	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 # Protocol models (outside CI)
 model:

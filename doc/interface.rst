@@ -890,16 +890,18 @@ Incoming responses and data
      - Entry ``txn`` is an Evict that has sent its request
      - Entry freed.
    * - DAT-in beat
-     - MSHR ``txn`` has a ReadShared or ReadUnique outstanding, or an Upgrade
-       whose shared copy a SnpInvalidate took (before or after it was sent),
-       and has not received both beats
+     - MSHR ``txn`` has a ReadShared, ReadUnique or Upgrade outstanding and has
+       not received both beats. An Upgrade is answered with data when the home
+       no longer lists this cache as a sharer, which is normally the case after
+       a SnpInvalidate took the shared copy, before or after the Upgrade was
+       sent.
      - After beat 1 the line is installed in the granted state. The R bit of
        each hart with a live transaction whose signature hits the line is set.
        Parked requests wake in order, then CompAck.
 
 Every other combination is unexpected: a grant or data for an MSHR that is
 free, has not sent its request, has already received its grant or data, or
-(for an Upgrade) did or did not lose its copy, an acknowledgment of the wrong
+(for an UpgradeGrant) has lost its shared copy, an acknowledgment of the wrong
 kind or for an entry still sending, any DAT-in or UpgradeGrant for IDs 16 to
 23, any acknowledgment for IDs 0 to 15, and any ID above 23.
 
@@ -1188,9 +1190,12 @@ silently into the signature.
 Protocol models
 ---------------
 
-The coherence protocol is checked by a Rumur model (``model/rbh_msg.m``),
-run by ``make model`` outside CI. You can use it as an executable summary of
-the snoop answers, the incoming-message rules and the home-node contract above.
+The protocol is checked by two Rumur models, run by ``make model`` outside CI.
+The message model (``model/rbh_msg.m``) covers the coherence messages between
+caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
+pipes of one cache cycle by cycle. You can use them as an executable summary of
+the snoop answers, the incoming-message rules, the home-node contract above and
+the ordering rules of the core port.
 
 Message model
 ~~~~~~~~~~~~~
@@ -1257,11 +1262,6 @@ To stay within five minutes the model is cut down as follows.
   step as the home handles it.
 - Credits are not modeled.
 
-The cycle-by-cycle pipeline model (one set with two ways, the load, store and
-snoop stages, the store merge buffer, allocation, refill and the commit and
-abort points) has not been written yet. The same-cycle rules of this document
-are therefore checked only by simulation so far.
-
 What the model decided
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1282,3 +1282,149 @@ in their sections:
 - The home has at most one snoop per line and cache outstanding, handles the
   requests of one cache for one line in order, and updates its record from
   the final state of each SnpResp (home rules 9, 10 and 12).
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model follows one set of two ways and one hart, cycle by cycle.
+A single rule advances every stage at once, and the inputs of a cycle (a new
+load, a new store, a snoop, a command and a step of the home) are parameters
+of that rule. The model contains:
+
+- the load pipe (tag and bank read in L1, compare, R set and response in L2)
+  with a replay queue of one entry,
+- the store pipe (tag read in S1, perform in S2) with a hold FIFO of one
+  entry and the write-back reservation of transactional stores,
+- the store merge buffer with two entries, each with a transactional and a
+  hold flag,
+- the snoop pipe (check and state change in P2, abort point and line read in
+  P3) with one response slot,
+- victim choice, eviction into a write-back buffer of one entry and the
+  clean-copy push,
+- one MSHR, the two-beat refill, the fill in the cycle after the last beat
+  and the wake-ups,
+- the commit point, decided at the end of the previous cycle, and the abort
+  point.
+
+RAM ports are granted in the priority order of the microarchitecture, and the
+same-cycle rules are those it states: snoop before store, load R bits seen by
+the snoop in P2, eviction cancelled by a hit on the victim in the same cycle,
+and the commit and abort masks for the snoop in P2.
+
+The home is abstract. It keeps a memory value and a directory state for each
+line, answers requests after any delay, and sends a snoop of either kind to
+any line at any time, except between its data and the CompAck. Because it
+runs one transaction per line, it neither answers this cache's request nor
+acknowledges its write-back for a line while its own snoop of that line to
+this cache is outstanding.
+
+Data is one bit per line. Every store writes the inverse of the value that the
+core expects for its line, so that a store performed out of order, lost or
+leaked always changes a value that is checked. The model checks that:
+
+- every load returns the value of the youngest store of the hart to its line
+  accepted before it, or the memory value,
+- every valid line, with the merge buffer applied, holds the latest performed
+  value, and a line outside the write set holds the committed value,
+- every snoop response and every evicted line carries the committed value,
+  and no snoop reads a write-set line,
+- a clean copy is read before any transactional store of its line reaches the
+  array, and a held merge-buffer entry always has its clean-copy read pending,
+- memory holds the committed value whenever the cache holds no newer copy,
+- an aborted transaction leaves no value visible to loads or snoops,
+- a SnpInvalidate that touches the live read or write set, and a SnpShared
+  that touches the live write set, raise a conflict,
+- a line is never valid in two ways, and a write-set line is never a victim,
+- every state can return to a state with no request in flight (a Rumur
+  liveness property, which covers every accepted request completing or being
+  discarded).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - States
+     - Run time
+     - Result
+   * - 2 ways, 3 lines, one MSHR slot, stores, snoops and transactions on
+       one line (``make model``)
+     - more than 9 million explored
+     - stopped at 300 s
+     - no error found before the stop
+   * - two MSHR slots, transactional loads on two lines
+     - more than 7.2 million explored
+     - stopped at 295 s
+     - no error found before the stop
+
+The run time is that of ``make model`` with four threads on a shared machine.
+The pipeline model does not yet finish within the five-minute limit, so
+``make model`` reports it as failed. It needs a further cut before its result
+counts as a pass.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To stay within five minutes the model is cut down as follows.
+
+- Stores, snoops and transactional loads go to one line. The two other lines
+  are loaded only outside transactions, which is enough to force evictions.
+  The read and write sets therefore hold at most one line, capacity aborts are
+  not reached, and a victim is chosen beside a write-set line only for a load
+  accepted before TBEGIN.
+- A line is one doubleword in one bank, and every store writes all of its
+  bytes. Byte masks, partial merges and the merge buffer's read of the old
+  doubleword are not modeled. The second refill beat takes its cycle but holds
+  no checked data.
+- Queue depths are the smallest that still collide: one replay entry, one hold
+  entry, one write-back entry, one snoop slot and one MSHR with one slot. The
+  wake-up order fault below was found with two slots, which do not finish
+  within five minutes.
+- A snoop enters P2 in the cycle after it arrives. P1 only delays a snoop that
+  arrives at any time, and the signature is read in P2, which gives the same
+  answer as a query issued in P1.
+- The three tag copies are one copy, compared in L2 and S2 with the valid
+  flops of that cycle. An allocation waits while a store is in S1, without the
+  four-cycle age limit.
+- Every merge-buffer write wins the bank over a load, so the aged priority is
+  not modeled. The victim is the lowest eligible way instead of the PLRU way.
+- The load result is checked in L2. L3, S3 and response timing are not
+  modeled, and a woken request reports its outcome in L2 or S2 rather than
+  in cycle 3.
+- Credits, channel timing and the refill buffer beyond one beat are not
+  modeled.
+- One hart, so none of the two-hart rules. Nesting, interrupts, uncacheable
+  accesses and false signature hits are not modeled.
+- No other cache writes memory. Serializability against other caches is left
+  to the message model.
+
+What the pipeline model decided
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing and running the model fixed these rules. Each counterexample is kept as
+a directed test.
+
+- A store is not accepted while a load of its hart to overlapping bytes is in
+  L1, L2 or the replay queue. The model found a load that replayed and was
+  then passed by a younger store to its line, so it returned the younger
+  store's value (test ``model_store_passes_replayed_load``). Note that this
+  ready rule can cost a cycle of store throughput when a store follows a load
+  of the same doubleword within two cycles.
+- An MSHR wakes a slot only when no older slot of the entry is in flight,
+  except that a load can follow older loads in flight. The model found a woken
+  store performed ahead of an older woken load that had lost its bank and gone
+  back to its slot (test ``model_woken_store_passes_load``).
+- At the abort point a clean copy becomes an ordinary WriteBackKeep. Its data
+  is then the current line, so it answers snoops, and a later commit does not
+  mark it stale. The model found the clean copy of an aborted transaction
+  marked stale at the next commit, so a SnpShared was answered without data
+  and memory lost the line (test ``model_clean_copy_after_abort``).
+- The home answers no request and acknowledges no write-back of this cache for
+  a line while its own snoop of that line to this cache is outstanding, and it
+  does not snoop a line in the cycle in which it starts sending that line's
+  data. Both follow from the home running one transaction per line.
+- A SnpShared that conflicts with a write-set line is answered I. The line is
+  invalidated in P2, and the response carries the clean copy's data when the
+  write-back buffer holds it and no data otherwise.
+- A transactional store that needs a clean copy but holds no reservation (a
+  woken store, or one from the hold FIFO) takes a free unreserved write-back
+  entry. Without one it goes back to its slot or to the hold FIFO.

@@ -192,7 +192,8 @@ in creation order.
 A clean-copy entry records its hart. From the commit point of that hart the
 entry no longer answers snoops (it is still sent to the home), because the
 array then holds the committed data and a later silent drop of the line must
-not expose the pre-transaction data.
+not expose the pre-transaction data. At the abort point of that hart the
+entry becomes an ordinary WriteBackKeep, which holds the current data.
 
 Wbuf reservations
 -----------------

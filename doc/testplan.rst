@@ -350,6 +350,25 @@ Each counterexample found by the protocol models is kept as a directed test.
        then a SnpInvalidate of X before the Upgrade is sent.
      - The Upgrade is sent after the write-back, is answered with data
        granted E, and no protocol error is flagged.
+   * - ``model_store_passes_replayed_load``
+     - A load of X replays (it loses its bank to a refill beat, or an older
+       store to X is still in S1), and a younger store to X is presented in
+       each of the next four cycles.
+     - The store is not accepted while the load is in L1, L2 or the replay
+       queue. The load returns the value from before the store.
+   * - ``model_woken_store_passes_load``
+     - A load and then a store to X park in one MSHR. After the refill the
+       woken load loses its bank and goes back to its slot.
+     - The store is not woken while the load is in flight. The load returns
+       the value from before the store, and the store is performed after it.
+   * - ``model_clean_copy_after_abort``
+     - A transactional store to a dirty line X pushes a clean copy, and the
+       transaction aborts. The home holds the WriteBackKeep back while the
+       hart runs and commits a second, empty transaction, and then a
+       SnpShared of X arrives.
+     - The snoop is answered with the clean copy's data. Memory holds the
+       pre-transaction value after the WriteBackKeep, and later reads
+       return it.
 
 Random tests
 ------------

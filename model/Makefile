@@ -1,7 +1,7 @@
 # Ribadeo-HTM protocol models
 
 BUILD   ?= ../build/model
-MODELS  := rbh_msg
+MODELS  := rbh_msg rbh_pipe
 THREADS ?= 4
 LIMIT   := 300
 

@@ -928,6 +928,7 @@ module rbh_cache #(
         .rst_n         (rst_n),
         .cc_alloc_hart (cc_alloc_hart),
         .commit_point  (commit_point),
+        .abort_point   (abort_point),
         .wb_rsv_req    (wb_rsv_req),
         .wb_rsv_ok     (wb_rsv_ok),
         .wb_rsv_rel    (wb_rsv_rel),

@@ -389,7 +389,7 @@ module rbh_ldpipe #(
   wire l1_access = l1_valid_reg & ~l1_uc_reg & ~l1_discard_reg;
   wire l1_abort = l1_tx_reg & (|(l1_hart_oh_reg & abort_point));
   wire l1_uc_abort = l1_valid_reg & l1_uc_reg & l1_tx_reg & ~l1_discard_reg & ~l1_abort;
-  wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt | ldchk_hit;
+  wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt | (ldchk_hit & ldchk_valid);
 
   assign ld_tag_req  = l1_access;
   assign ld_tag_set  = l1_line[SET_W-1:0];
@@ -397,7 +397,11 @@ module rbh_ldpipe #(
   assign ld_bank_set = l1_line[SET_W-1:0];
   assign ld_bank_idx = l1_dwa_reg[DW_W-1:0];
 
-  assign ldchk_valid = l1_access;
+  // Skip the store check for woken loads
+  // Every store older than a parked load sits in an earlier slot of its entry
+  // or has performed, so a hit could only be a younger store that itself waits
+  // for the entry to finish.
+  assign ldchk_valid = l1_access & ~l1_woken_reg;
   assign ldchk_hart  = hart_number(l1_hart_oh_reg);
   assign ldchk_dwa   = l1_dwa_reg;
   assign ldchk_be    = l1_be_reg;

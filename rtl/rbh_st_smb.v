@@ -109,6 +109,7 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] make_plain;
   wire [      ENTRIES-1:0] wr_done;
   wire [      ENTRIES-1:0] rd_start;
+  wire [      ENTRIES-1:0] denied;
   wire [ENTRIES*BANKS-1:0] bank_sel;
 
   genvar i, b, k;
@@ -180,7 +181,7 @@ module rbh_st_smb #(
       end
 
       assign smb_req[b] = |bank_cand;
-      assign smb_aged[b] = |(bank_cand & (aged | urgent));
+      assign smb_aged[b] = |(bank_cand & urgent) | |(pick & aged);
       assign smb_we[b] = full_mux;
       assign smb_set[b*SET_W+:SET_W] = set_mux;
       assign smb_way[b*WAY_W+:WAY_W] = way_mux;
@@ -194,6 +195,7 @@ module rbh_st_smb #(
       wire [BANKS-1:0] sel = bank_sel[i*BANKS+:BANKS];
       assign wr_done[i]  = |(sel & smb_gnt & smb_we);
       assign rd_start[i] = |(sel & smb_gnt & ~smb_we);
+      assign denied[i]   = |(sel & ~smb_gnt);
     end
   endgenerate
 
@@ -266,7 +268,14 @@ module rbh_st_smb #(
           if (clr_hit[i]) hold_reg[i] <= 1'b0;
           if (|fill_new && fill_same_dw[i]) tail_reg[i] <= 1'b0;
           rdp_reg[i] <= rd_start[i];
-          if (valid_reg[i] && !aged[i]) age_reg[i] <= age_reg[i] + 1'b1;
+
+          // Age only while the bank is refused to this entry, so a long-lived
+          // partial entry (a byte burst) never outranks a load on a free bank.
+          if (rd_start[i] || wr_done[i]) begin
+            age_reg[i] <= {AGE_W{1'b0}};
+          end else if (denied[i] && !aged[i]) begin
+            age_reg[i] <= age_reg[i] + 1'b1;
+          end
           older_reg[i] <= older_reg[i] & ~fill_new;
           dep_reg[i]   <= dep_reg[i] & ~fill_new;
         end

@@ -17,6 +17,7 @@ module rbh_wbuf #(
     input  wire [`RBH_LINE_W-1:0] cc_alloc_line,
     input  wire [`RBH_HART_W-1:0] cc_alloc_hart,
     input  wire [  NUM_HARTS-1:0] commit_point,
+    input  wire [  NUM_HARTS-1:0] abort_point,
     output wire [     WBUF_W-1:0] cc_alloc_id,
     input  wire                   cc_cap_valid,
     input  wire [     WBUF_W-1:0] cc_cap_id,
@@ -230,12 +231,17 @@ module rbh_wbuf #(
           end
         end
 
-        // Retire a clean copy from snoop answers once its transaction commits
-        // The line then holds the committed data, and a later silent drop
-        // must not let the pre-transaction data reach a snooper.
+        // Settle a clean copy at the end of its transaction
+        // At the commit point it stops answering snoops, because the line then
+        // holds the committed data and a later silent drop must not let the
+        // pre-transaction data reach a snooper. At the abort point it becomes
+        // an ordinary WriteBackKeep, because it then holds the current data.
         for (j = 0; j < NUM_HARTS; j = j + 1) begin
           if (commit_point[j] && clean_reg[i] && cc_hart_reg[i] == j[0]) begin
             stale_reg[i] <= 1'b1;
+          end
+          if (abort_point[j] && clean_reg[i] && cc_hart_reg[i] == j[0]) begin
+            clean_reg[i] <= 1'b0;
           end
         end
 

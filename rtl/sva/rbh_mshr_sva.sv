@@ -175,8 +175,10 @@ module rbh_mshr_sva #(
   a_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> exp_grant[grant_id]);
 
-  a_not_both_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (exp_grant & exp_data) == {MSHRS{1'b0}});
+  // An Upgrade may be answered by a grant or, when the home no longer lists
+  // this cache, by data, so only non-Upgrade entries expect one kind.
+  a_grant_only_for_upgrade :
+  assert property (@(posedge clk) disable iff (!rst_n) (exp_grant & ~exp_data) == {MSHRS{1'b0}});
 
   a_refill_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)

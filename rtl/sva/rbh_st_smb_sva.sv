@@ -14,6 +14,8 @@ module rbh_st_smb_sva #(
     input wire [ENTRIES-1:0] wr_done,
     input wire [ENTRIES-1:0] rd_start,
     input wire [ENTRIES-1:0] blocked,
+    input wire [ENTRIES-1:0] aged,
+    input wire [ENTRIES-1:0] denied,
     input wire               fill_valid,
     input wire               fill_tx
 );
@@ -30,6 +32,14 @@ module rbh_st_smb_sva #(
       a_hold_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
           (wr_done[i] || rd_start[i]) |-> (valid_reg[i] && !hold_reg[i] && !blocked[i]));
+
+      // Age rises only after a refused bank request and restarts on a grant
+      a_age_denied :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!aged[i] && !denied[i]) |=> !(valid_reg[i] && aged[i]));
+      a_age_restart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wr_done[i] || rd_start[i]) |=> !aged[i]);
     end
   endgenerate
 
@@ -54,6 +64,8 @@ bind rbh_st_smb rbh_st_smb_sva #(
     .wr_done   (wr_done),
     .rd_start  (rd_start),
     .blocked   (blocked),
+    .aged      (aged),
+    .denied    (denied),
     .fill_valid(fill_valid),
     .fill_tx   (fill_tx)
 );

@@ -720,7 +720,7 @@ module tb_rbh_ldpipe;
     bit uc_abort = s.valid && s.uc && s.tx && !s.discard;
     logic [LINE_W-1:0] line = s.dwa[DWA_W-1:3];
     if (!(s.valid && s.discard)) begin
-      if (sn.tag_req !== access || sn.bank_req !== access || sn.chk_valid !== access)
+      if (sn.tag_req !== access || sn.bank_req !== access || sn.chk_valid !== (access && !s.woken))
         fail($sformatf(
              "L1 requests tag %b bank %b check %b, expected %b",
              sn.tag_req,
@@ -736,9 +736,9 @@ module tb_rbh_ldpipe;
       if (sn.chk_dwa !== s.dwa || sn.chk_be !== s.be || int'(sn.chk_hart) != s.hart)
         fail($sformatf("L1 store check fields wrong (dwa %h, expected %h)", sn.chk_dwa, s.dwa));
       if (!sn.tag_gnt || !sn.bank_gnt) n_denied++;
-      if (sn.chk_hit) n_chk_hits++;
+      if (sn.chk_hit && !s.woken) n_chk_hits++;
     end
-    s.l1_ok = sn.tag_gnt && sn.bank_gnt && !sn.chk_hit;
+    s.l1_ok = sn.tag_gnt && sn.bank_gnt && !(sn.chk_hit && !s.woken);
     if (sn.uc_det !== (uc_abort ? HARTS'(1) << s.hart : '0))
       fail($sformatf("uc_det %b, expected %b", sn.uc_det, uc_abort));
     if (uc_abort) begin

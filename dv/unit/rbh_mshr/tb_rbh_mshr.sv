@@ -112,6 +112,7 @@ module tb_rbh_mshr;
         .cc_alloc_line ('0),
         .cc_alloc_hart ('0),
         .commit_point  ('0),
+        .abort_point   ('0),
         .cc_alloc_id   (cc_alloc_id),
         .cc_cap_valid  (1'b0),
         .cc_cap_id     ('0),
