@@ -264,9 +264,17 @@ allocation took its tag lookup. A miss responds after its refill.
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
 load responds 3 cycles after acceptance. This holds for stores with full and
-partial byte enables to any banks and for back-to-back byte stores to one
+partial byte enables to random banks and for back-to-back byte stores to one
 doubleword, provided no load reads a doubleword that its hart stored in the
 previous four cycles.
+
+A store is not accepted while a load of its hart to overlapping bytes, accepted
+in an earlier cycle, is in the first two stages of the load pipe or waits to
+be replayed. Such a load is older than the store and must not see its bytes,
+so the store ready of that hart is low for up to two cycles after the load is
+accepted, or until a replayed load has read its data. Partial stores to one
+bank of different lines need a read and a write of that bank each, so a stream
+of them is accepted at one store every two cycles.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~

@@ -158,6 +158,11 @@ RAM ports and arbitration
      - snoop line read, refill beat, eviction or clean-copy line read, aged
        merge-buffer operation, load, other merge-buffer operation
 
+A merge-buffer operation is aged when its entry, as the oldest ready entry of
+its bank, was refused the bank six times since its last grant. Only then does
+it outrank a load, so a store stream that leaves banks free never delays a
+load.
+
 A line read occupies all eight banks of one way for one cycle, and its 512
 bits appear on ``line_rdata`` in the next cycle. Only one line read is granted
 per cycle (snoop, then eviction, then clean copy). The unit whose read was
