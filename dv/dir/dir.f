@@ -1,0 +1,3 @@
+-f rtl/rbh_top_st.f
+rtl/rbh_top_smt2.v
+dv/dir/tb_dir.sv

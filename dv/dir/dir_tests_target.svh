@@ -1,0 +1,447 @@
+// Target measurements
+
+function automatic logic [37:0] footprint_line(int base, int i);
+  return ln(base + i / 128, i % 128);
+endfunction
+
+// Load-to-use on hits
+task automatic test_load_hit_latency();
+  logic [37:0] lines[$];
+  int t;
+  begin_test();
+  for (int i = 0; i < 16; i++) lines.push_back(ln(1, i * 5));
+  fill_lines(lines, 1);
+
+  // Issue spaced and back-to-back hits
+  $display("[%0d] hit loads", cyc);
+  ld_lat_max[0] = 0;
+  ld_lat_min[0] = 1000;
+  check_hit_latency = 1'b1;
+  for (int i = 0; i < 64; i++) t = load(0, ad(lines[i % 16], $urandom_range(7, 0)), rnd_be(), 0, 0, cyc + 2 + i + (i < 16 ? 4 * i : 64));
+  wait_core();
+  check_hit_latency = 1'b0;
+  measure("load_to_use", $sformatf("%0d", ld_lat_max[0]), "3", ld_lat_max[0] == 3 && ld_lat_min[0] == 3);
+
+  flush_check();
+  end_checks();
+endtask
+
+// One load and one store every cycle at 100 % hits
+task automatic test_measure_throughput();
+  localparam int N = 10000;
+  logic [37:0] lines[$];
+  logic [40:0] recent[$];
+  int ld_tickets[$];
+  int st_tickets[$];
+  longint start;
+  longint ld_last = 0;
+  longint st_last = 0;
+  int burst_left = 0;
+  logic [40:0] burst_dw;
+  int t;
+  begin_test();
+  for (int i = 0; i < 64; i++) lines.push_back(ln(2, i * 2));
+  fill_lines(lines, 1);
+  if (NH > 1) fill_lines(lines, 1, 1);
+
+  // Plan the stream, keeping loads off doublewords stored in the last four cycles
+  start = cyc + 4;
+  for (int h = 0; h < NH; h++) begin
+    ld_lat_max[h] = 0;
+    ld_lat_min[h] = 1000;
+  end
+  check_hit_latency = 1'b1;
+  for (int k = 0; k < N; k++) begin
+    logic [40:0] sdw;
+    logic [7:0] sbe;
+    logic [40:0] ldw;
+    int sh = (NH > 1) ? (k + 1) % 2 : 0;
+    int lh = (NH > 1) ? k % 2 : 0;
+    bit clash;
+    if (burst_left == 0 && k % 150 == 75) begin
+      burst_left = 16;
+      burst_dw = {lines[$urandom_range(63, 0)], 3'($urandom())};
+      $display("byte-store burst to dw %h from cycle %0d", burst_dw, start + k);
+    end
+    if (burst_left != 0) begin
+      sdw = burst_dw;
+      sbe = 8'h01 << (burst_left % 8);
+      burst_left--;
+    end else begin
+      sdw = {lines[$urandom_range(63, 0)], 3'($urandom())};
+      sbe = rnd_be();
+    end
+    st_tickets.push_back(store(sh, {sdw, 3'b000}, rnd64(), sbe, 0, 0, start + k));
+    recent.push_back(sdw);
+    if (recent.size() > 5) void'(recent.pop_front());
+    do begin
+      ldw = {lines[$urandom_range(63, 0)], 3'($urandom())};
+      clash = 0;
+      foreach (recent[i]) if (recent[i] == ldw) clash = 1;
+    end while (clash);
+    ld_tickets.push_back(load(lh, {ldw, 3'b000}, rnd_be(), 0, 0, start + k));
+  end
+  $display("[%0d] stream of %0d loads and %0d stores from cycle %0d", cyc, N, N, start);
+  wait_core(N * 4);
+  check_hit_latency = 1'b0;
+  if (NH > 1 && ld_lat_max[NH - 1] > ld_lat_max[0]) ld_lat_max[0] = ld_lat_max[NH - 1];
+
+  // Count the cycles the stream took
+  foreach (ld_tickets[i]) if (acc_cycle[ld_tickets[i]] > ld_last) ld_last = acc_cycle[ld_tickets[i]];
+  foreach (st_tickets[i]) if (acc_cycle[st_tickets[i]] > st_last) st_last = acc_cycle[st_tickets[i]];
+  measure("load_throughput", $sformatf("%.4f", real'(N) / real'(ld_last - start + 1)), "1.0000",
+          ld_last == start + N - 1);
+  measure("store_throughput", $sformatf("%.4f", real'(N) / real'(st_last - start + 1)), "1.0000",
+          st_last == start + N - 1);
+  measure("load_to_use_streaming", $sformatf("%0d", ld_lat_max[0]), "3", ld_lat_max[0] == 3);
+
+  flush_check();
+  end_checks();
+endtask
+
+// Abort latency for one footprint and one trigger
+localparam int TRIG_SNOOP = 0;
+localparam int TRIG_TABORT = 1;
+localparam int TRIG_IRQ = 2;
+
+task automatic abort_run(int footprint, int trigger);
+  string names[3] = '{"snoop", "tabort", "irq"};
+  logic [37:0] wlines[$];
+  logic [37:0] rlines[$];
+  logic [37:0] all[$];
+  abort_rec_t r;
+  snoop_rec_t sr;
+  longint from;
+  int seq;
+  int t;
+  int lat;
+  $display("[%0d] abort run: footprint %0d, trigger %s", cyc, footprint, names[trigger]);
+  begin_test();
+  for (int i = 0; i < footprint; i++) wlines.push_back(footprint_line(8, i));
+  if (footprint < 1024) for (int i = 0; i < 8; i++) rlines.push_back(ln(40, 100 + i));
+  all = {wlines, rlines};
+  fill_lines(all);
+
+  // Dirty a few write-set lines so that they push clean copies
+  for (int i = 5; i < footprint; i += 64) t = store(0, ad(wlines[i], 1), rnd64());
+  wait_quiet();
+
+  // Build the transaction
+  txn(0, `RBH_CMD_TBEGIN);
+  foreach (rlines[i]) t = load(0, ad(rlines[i], 2), 8'hff, 1);
+  for (int i = 0; i < footprint && i < 8; i++) t = load(0, ad(wlines[i], 3), 8'hff, 1);
+  foreach (wlines[i]) t = store(0, ad(wlines[i], 0), rnd64(), rnd_be(), 1);
+  wait_core(footprint * 8 + 2000);
+  wait_quiet(footprint * 8 + 2000);
+  $display("[%0d] transaction holds %0d written and %0d read lines", cyc, footprint, rlines.size());
+
+  // Trigger the abort
+  from = cyc + 2;
+  case (trigger)
+    TRIG_SNOOP: begin
+      expect_abort(0, `RBH_CAUSE_CONFLICT, wlines[0]);
+      seq = snoop_send(`RBH_SNP_INVALIDATE, wlines[0], from);
+    end
+    TRIG_TABORT: t = command(0, `RBH_CMD_TABORT, 8'h5a, from);
+    default: expect_abort(0, `RBH_CAUSE_INTERRUPT, '0);
+  endcase
+  until_cycle(from);
+  if (trigger == TRIG_IRQ) irq[0] = 1'b1;
+  wait_abort(0, 0, r);
+  irq[0] = 1'b0;
+  if (trigger == TRIG_SNOOP) from = snoops[seq].sent;
+  if (trigger == TRIG_TABORT) from = acc_cycle[t];
+  lat = int'(r.cycle - from);
+  measure($sformatf("abort_latency_%s_%0d", names[trigger], footprint), $sformatf("%0d", lat), "6", lat <= 6);
+  if (trigger == TRIG_SNOOP) begin
+    wait_snoop(seq);
+    check_snoop(snoops[seq], `RBH_ST_I, 0, '0, "conflicting");
+  end
+  txn(0, `RBH_CMD_TACK);
+
+  // Former write-set lines are gone
+  if (footprint > 1) begin
+    snoop_now(`RBH_SNP_SHARED, wlines[footprint - 1], sr);
+    check_snoop(sr, `RBH_ST_I, 0, '0, "former write-set");
+  end
+
+  // Former read-set lines carry no read bit
+  txn(0, `RBH_CMD_TBEGIN);
+  foreach (rlines[i]) begin
+    snoop_now(`RBH_SNP_INVALIDATE, rlines[i], sr);
+    check_snoop(sr, `RBH_ST_I, 0, '0, "former read-set");
+  end
+  tick(10);
+  check(abort_log[0].size() == 1, "a snoop to a former read-set line aborted the new transaction");
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 0, from);
+
+  // Write-set lines read back their old data
+  foreach (wlines[i]) begin
+    t = load(0, ad(wlines[i], 0));
+    t = load(0, ad(wlines[i], 1));
+  end
+  wait_quiet(footprint * 20 + 2000);
+  flush_check();
+  end_checks();
+endtask
+
+task automatic test_measure_abort_latency();
+  int sizes[4] = '{1, 64, 512, 1024};
+  for (int trig = 0; trig < 3; trig++) foreach (sizes[i]) abort_run(sizes[i], trig);
+endtask
+
+// Commit latency for one footprint
+task automatic commit_run(int footprint);
+  logic [37:0] wlines[$];
+  logic [37:0] last;
+  logic [37:0] extra = ln(300, 3);
+  logic [37:0] absent = ln(301, 5);
+  logic [511:0] clean;
+  snoop_rec_t sr;
+  longint tcommit;
+  longint e;
+  int t;
+  int lat;
+  bit found = 0;
+  $display("[%0d] commit run: footprint %0d", cyc, footprint);
+  begin_test();
+  for (int i = 0; i < footprint; i++) wlines.push_back(footprint_line(8, i));
+  last = wlines[footprint - 1];
+  fill_lines(wlines);
+
+  // Dirty the line stored with TCOMMIT
+  t = store(0, ad(last, 1), rnd64());
+  wait_quiet();
+  clean = arch_line(last);
+
+  // Write every other line of the footprint
+  txn(0, `RBH_CMD_TBEGIN);
+  for (int i = 0; i < footprint - 1; i++) t = store(0, ad(wlines[i], 0), rnd64(), rnd_be(), 1);
+  wait_core(footprint * 8 + 2000);
+
+  // TCOMMIT with a store, a snoop and an allocation around it
+  tcommit = cyc + 3;
+  if (footprint < 1024) t = load(0, ad(extra, 0), 8'hff, 0, 0, tcommit - 1);
+  t = command(0, `RBH_CMD_TCOMMIT, 0, tcommit);
+  t = store(0, ad(last, 2), rnd64(), 8'hff, 1, 0, tcommit);
+  void'(snoop_send(`RBH_SNP_SHARED, absent, tcommit));
+  wait_commit(0, 0, e);
+  check(acc_cycle[t] == tcommit, "store was not accepted together with TCOMMIT");
+  lat = int'(e - 1 - tcommit);
+  measure($sformatf("commit_latency_%0d", footprint), $sformatf("%0d", lat), "3", lat <= 3);
+  wait_quiet(footprint * 8 + 2000);
+
+  // The clean copy carries the data from before TBEGIN
+  wait_wb(`RBH_REQ_WB_KEEP, last, 200);
+  foreach (wb_log[i]) begin
+    if (wb_log[i].line == last && wb_log[i].op == `RBH_REQ_WB_KEEP) begin
+      found = 1;
+      check(wb_log[i].data == clean, "clean copy differs from the line before TBEGIN");
+    end
+  end
+  check(found, "no WriteBackKeep was sent for the clean copy");
+
+  // Committed data is visible to loads and snoops
+  for (int i = 0; i < footprint; i += (footprint > 64 ? 37 : 1)) t = load(0, ad(wlines[i], 0));
+  wait_quiet();
+  snoop_now(`RBH_SNP_SHARED, wlines[0], sr);
+  check_snoop(sr, `RBH_ST_S, 1, arch_line(wlines[0]), "committed");
+  flush_check();
+  end_checks();
+endtask
+
+task automatic test_measure_commit_latency();
+  int sizes[4] = '{1, 64, 512, 1024};
+  foreach (sizes[i]) commit_run(sizes[i]);
+endtask
+
+// Conflicting snoops of every kind
+task automatic test_measure_snoop_bound();
+  logic [37:0] a = ln(60, 1);
+  logic [37:0] b = ln(60, 2);
+  logic [37:0] c = ln(60, 3);
+  logic [37:0] d = ln(60, 4);
+  logic [511:0] clean;
+  abort_rec_t r;
+  int s;
+  int t;
+  begin_test();
+  fill_lines('{a, b, c, d});
+  t = store(0, ad(c, 0), rnd64());
+  t = store(0, ad(d, 0), rnd64());
+  wait_quiet();
+  snoop_lat_max = 0;
+
+  // SnpInvalidate to a read-set line
+  txn(0, `RBH_CMD_TBEGIN);
+  t = load(0, ad(a, 0), 8'hff, 1);
+  wait_core();
+  expect_abort(0, `RBH_CAUSE_CONFLICT, a);
+  s = snoop_send(`RBH_SNP_INVALIDATE, a);
+  wait_snoop(s);
+  check_snoop(snoops[s], `RBH_ST_I, 0, '0, "read-set");
+  wait_abort(0, 0, r);
+  check(r.cycle - snoops[s].sent <= 6, "abort after a read-set snoop took more than 6 cycles");
+  txn(0, `RBH_CMD_TACK);
+
+  // SnpShared to a write-set line that was clean
+  txn(0, `RBH_CMD_TBEGIN);
+  t = store(0, ad(b, 0), rnd64(), 8'hff, 1);
+  wait_core();
+  expect_abort(0, `RBH_CAUSE_CONFLICT, b);
+  s = snoop_send(`RBH_SNP_SHARED, b);
+  wait_snoop(s);
+  check_snoop(snoops[s], `RBH_ST_I, 0, '0, "clean write-set");
+  wait_abort(0, 1, r);
+  txn(0, `RBH_CMD_TACK);
+
+  // SnpShared to a write-set line whose clean copy waits in the wbuf
+  clean = arch_line(c);
+  hold_wb_acks = 1;
+  txn(0, `RBH_CMD_TBEGIN);
+  t = store(0, ad(c, 4), rnd64(), 8'hff, 1);
+  wait_core();
+  tick(8);
+  expect_abort(0, `RBH_CAUSE_CONFLICT, c);
+  s = snoop_send(`RBH_SNP_SHARED, c);
+  wait_snoop(s);
+  check_snoop(snoops[s], `RBH_ST_I, 1, clean, "held clean copy");
+  wait_abort(0, 2, r);
+  release_wb_acks();
+  txn(0, `RBH_CMD_TACK);
+
+  // SnpInvalidate to a dirty line outside any transaction
+  s = snoop_send(`RBH_SNP_INVALIDATE, d);
+  wait_snoop(s);
+  check_snoop(snoops[s], `RBH_ST_I, 1, arch_line(d), "dirty");
+
+  measure("snoop_response_latency", $sformatf("%0d", snoop_lat_max), "12", snoop_lat_max <= 12);
+  flush_check();
+  end_checks();
+endtask
+
+// Signature model after the hash formula of the specification
+function automatic logic [11:0] sig_hash(int k, logic [31:0] seed_value, logic [37:0] line);
+  logic [11:0] h = '0;
+  for (int i = 0; i < `RBH_LINE_W; i++) begin
+    logic [31:0] row = seed_value ^ (32'h9e3779b9 * (i + 1));
+    if (line[i]) h = h ^ 12'(row >> ((i + 10 * k) % 20));
+  end
+  return h;
+endfunction
+
+// False conflicts of the read-set signature
+task automatic test_measure_sig_false_conflicts();
+  localparam int LINES = 264;
+  localparam int SNOOPS = 10000;
+  bit model[4096];
+  int tested = 0;
+  int false_aborts = 0;
+  int unpredicted = 0;
+  int rounds = 0;
+  int t;
+  read_lat = 1;
+  begin_test();
+  abort_any_ok[0] = 1'b1;
+
+  // Every line that can overflow is placed in the model
+  for (int i = 0; i < LINES; i++) begin
+    model[sig_hash(0, 32'h9e3779b9, ln(16 + i, 5))] = 1'b1;
+    model[sig_hash(1, 32'h7f4a7c15, ln(16 + i, 5))] = 1'b1;
+  end
+
+  while (tested < SNOOPS) begin
+    int seqs[$];
+    int tickets[logic [37:0]];
+    int evicts = 0;
+    int req_before = req_log.size();
+    int aborts_before = abort_log[0].size();
+    bit aborted = 0;
+    longint e = 0;
+
+    // Read 264 lines of one set, so that 256 of them overflow
+    rounds++;
+    txn(0, `RBH_CMD_TBEGIN);
+    for (int i = 0; i < LINES; i++) tickets[ln(16 + i, 5)] = load(0, ad(ln(16 + i, 5), 0), 8'hff, 1);
+    wait_core(LINES * 40);
+
+    // A line read in this transaction must leave silently
+    for (int i = req_before; i < req_log.size(); i++)
+      if (req_log[i].op == `RBH_REQ_EVICT && tickets.exists(req_log[i].line) &&
+          rsp_cycle.exists(tickets[req_log[i].line]) && rsp_cycle[tickets[req_log[i].line]] < req_log[i].cycle)
+        evicts++;
+    check(evicts == 0, $sformatf("%0d read-set lines left through Evict instead of silently", evicts));
+    if (abort_log[0].size() != aborts_before) begin
+      fail_check("transaction aborted while its read set was built");
+      break;
+    end
+
+    // Snoop random lines that were never read until a false conflict hits
+    while (tested + seqs.size() < SNOOPS && abort_log[0].size() == aborts_before) begin
+      if (snp_queue.size() == 0 && snoops_open() < SNP_SLOTS)
+        seqs.push_back(snoop_send(`RBH_SNP_INVALIDATE, ln(4096 + $urandom_range(1 << 20, 0), $urandom_range(127, 0))));
+      tick();
+    end
+    tick(8);
+    foreach (seqs[i]) wait_snoop(seqs[i]);
+    tick(8);
+
+    // Only snoops accepted by E-4 saw the transaction live
+    if (abort_log[0].size() != aborts_before) begin
+      abort_rec_t r = abort_log[0][aborts_before];
+      bit mine = 0;
+      aborted = 1;
+      e = r.cycle;
+      false_aborts++;
+      foreach (seqs[i]) if (snoops[seqs[i]].sent <= e - 4 && snoops[seqs[i]].line == r.line) mine = 1;
+      check(r.cause == `RBH_CAUSE_CONFLICT && mine, $sformatf("abort cause %0d line %h matches no snoop", r.cause,
+                                                                r.line));
+      if (!model[sig_hash(0, 32'h9e3779b9, r.line)] || !model[sig_hash(1, 32'h7f4a7c15, r.line)]) unpredicted++;
+    end
+    foreach (seqs[i]) if (!aborted || snoops[seqs[i]].sent <= e - 4) tested++;
+    if (aborted) txn(0, `RBH_CMD_TACK);
+    else begin
+      int n = commit_log[0].size();
+      txn(0, `RBH_CMD_TCOMMIT);
+      wait_commit(0, n, e);
+    end
+    if (rounds % 10 == 0 || tested >= SNOOPS)
+      $display("[%0d] round %0d: %0d snoops tested, %0d false conflicts", cyc, rounds, tested, false_aborts);
+  end
+  read_lat = 3;
+  check(unpredicted == 0, $sformatf("%0d signature hits not predicted by the hash formula", unpredicted));
+  measure("sig_false_conflict_pct", $sformatf("%.2f", 100.0 * false_aborts / tested), "2.00",
+          false_aborts * 50 <= tested && tested >= SNOOPS);
+  end_checks();
+endtask
+
+// Byte stores to one doubleword and 4-byte stores at a 64-byte stride
+task automatic test_store_byte_burst();
+  localparam int N = 2048;
+  logic [37:0] lines[$];
+  int tickets[$];
+  longint start;
+  longint last = 0;
+  int t;
+  begin_test();
+  for (int i = 0; i < 64; i++) lines.push_back(ln(3, i * 2));
+  fill_lines(lines, 1);
+  start = cyc + 4;
+  for (int k = 0; k < N; k++) begin
+    if ((k / 256) % 2 == 0) begin
+      logic [40:0] dw = {lines[(k / 8) % 64], 3'((k / 64) % 8)};
+      tickets.push_back(store(0, {dw, 3'b000}, rnd64(), 8'h01 << (k % 8), 0, 0, start + k));
+    end else begin
+      tickets.push_back(store(0, ad(lines[k % 64], (k / 64) % 8), rnd64(), (k % 2) ? 8'hf0 : 8'h0f, 0, 0, start + k));
+    end
+  end
+  wait_core(N * 4);
+  foreach (tickets[i]) if (acc_cycle[tickets[i]] > last) last = acc_cycle[tickets[i]];
+  measure("store_byte_burst_throughput", $sformatf("%.3f", real'(N) / real'(last - start + 1)), "1.000",
+          last == start + N - 1);
+  foreach (lines[i]) for (int d = 0; d < 8; d++) t = load(0, ad(lines[i], d));
+  wait_quiet();
+  flush_check();
+  end_checks();
+endtask

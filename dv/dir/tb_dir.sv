@@ -1,0 +1,255 @@
+// Directed port-level testbench
+`include "rbh_defs.vh"
+
+module tb_dir;
+
+  // Testbench arithmetic mixes int, longint and field widths on purpose, and the model
+  // state is updated with blocking assignments in clocked processes.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+
+`ifdef RBH_DIR_SMT2
+  localparam int NH = 2;
+`else
+  localparam int NH = 1;
+`endif
+
+  localparam int PA = `RBH_PA_W;
+  localparam int LW = `RBH_LINE_W;
+  localparam int TW = `RBH_CTAG_W;
+  localparam int DW = `RBH_DATA_W;
+  localparam int BW = `RBH_BE_W;
+  localparam int CDW = `RBH_CODE_W;
+  localparam int CAW = `RBH_CAUSE_W;
+  localparam int SNP_SLOTS = `RBH_SNP_CREDITS_DEF;
+  localparam int RSP_SLOTS = `RBH_RSP_CREDITS_DEF;
+  localparam int DAT_SLOTS = `RBH_RFB_BEATS_DEF;
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cyc = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Core port
+  logic [   NH-1:0] s_ld_valid = '0;
+  wire  [   NH-1:0] s_ld_ready;
+  logic [NH*PA-1:0] s_ld_addr = '0;
+  logic [NH*BW-1:0] s_ld_be = '0;
+  logic [NH*TW-1:0] s_ld_tag = '0;
+  logic [   NH-1:0] s_ld_tx = '0;
+  logic [   NH-1:0] s_ld_uc = '0;
+  wire  [   NH-1:0] m_ldr_valid;
+  wire  [NH*TW-1:0] m_ldr_tag;
+  wire  [NH*DW-1:0] m_ldr_data;
+  wire  [   NH-1:0] m_ldr_err;
+
+  logic [   NH-1:0] s_st_valid = '0;
+  wire  [   NH-1:0] s_st_ready;
+  logic [NH*PA-1:0] s_st_addr = '0;
+  logic [NH*BW-1:0] s_st_be = '0;
+  logic [NH*TW-1:0] s_st_tag = '0;
+  logic [NH*DW-1:0] s_st_data = '0;
+  logic [   NH-1:0] s_st_tx = '0;
+  logic [   NH-1:0] s_st_uc = '0;
+  wire  [   NH-1:0] m_str_valid;
+  wire  [NH*TW-1:0] m_str_tag;
+  wire  [   NH-1:0] m_str_err;
+
+  logic [    NH-1:0] s_cmd_valid = '0;
+  wire  [    NH-1:0] s_cmd_ready;
+  logic [  NH*2-1:0] s_cmd_op = '0;
+  logic [NH*CDW-1:0] s_cmd_code = '0;
+  logic [    NH-1:0] irq = '0;
+  wire  [    NH-1:0] m_evt_commit;
+  wire  [    NH-1:0] m_evt_abort;
+  wire  [NH*CAW-1:0] m_evt_cause;
+  wire  [NH*CDW-1:0] m_evt_code;
+  wire  [ NH*LW-1:0] m_evt_addr;
+
+  // Coherence port
+  wire                        m_req_valid;
+  wire  [`RBH_REQ_OP_W-1:0]   m_req_op;
+  wire  [           LW-1:0]   m_req_addr;
+  wire  [  `RBH_TXN_W-1:0]    m_req_txn;
+  logic                       m_req_crd = 1'b0;
+  logic                       s_snp_valid = 1'b0;
+  logic [`RBH_SNP_OP_W-1:0]   s_snp_op = '0;
+  logic [           LW-1:0]   s_snp_addr = '0;
+  logic [`RBH_SNP_ID_W-1:0]   s_snp_id = '0;
+  wire                        s_snp_crd;
+  wire                        m_rsp_valid;
+  wire  [`RBH_RSPO_OP_W-1:0]  m_rsp_op;
+  wire  [`RBH_SNP_ID_W-1:0]   m_rsp_id;
+  wire  [    `RBH_ST_W-1:0]   m_rsp_state;
+  wire                        m_rsp_data;
+  logic                       m_rsp_crd = 1'b0;
+  logic                       s_rsp_valid = 1'b0;
+  logic [`RBH_RSPI_OP_W-1:0]  s_rsp_op = '0;
+  logic [  `RBH_TXN_W-1:0]    s_rsp_txn = '0;
+  wire                        s_rsp_crd;
+  wire                        m_dat_valid;
+  wire                        m_dat_src;
+  wire  [`RBH_SNP_ID_W-1:0]   m_dat_id;
+  wire                        m_dat_beat;
+  wire  [ `RBH_BEAT_W-1:0]    m_dat_data;
+  logic                       m_dat_crd = 1'b0;
+  logic                       s_dat_valid = 1'b0;
+  logic [  `RBH_TXN_W-1:0]    s_dat_txn = '0;
+  logic                       s_dat_beat = 1'b0;
+  logic [    `RBH_ST_W-1:0]   s_dat_state = '0;
+  logic [ `RBH_BEAT_W-1:0]    s_dat_data = '0;
+  wire                        s_dat_crd;
+
+  // APB
+  logic                       s_apb_psel = 1'b0;
+  logic                       s_apb_penable = 1'b0;
+  logic                       s_apb_pwrite = 1'b0;
+  logic [`RBH_APB_ADDR_W-1:0] s_apb_paddr = '0;
+  logic [               31:0] s_apb_pwdata = '0;
+  wire  [               31:0] s_apb_prdata;
+  wire                        s_apb_pready;
+  wire                        s_apb_pslverr;
+  wire                        m_irq;
+
+  // Design under test
+`ifdef RBH_DIR_SMT2
+  rbh_top_smt2 dut (.*);
+`else
+  rbh_top_st dut (.*);
+`endif
+
+  // Check bookkeeping
+  int     passed = 0;
+  int     failed = 0;
+  string  test_name = "";
+  int     seed = 1;
+  longint watchdog = 3000000;
+  bit     trace = 1'b0;
+
+  function automatic void pass_check();
+    passed++;
+  endfunction
+
+  function automatic void fail_check(string msg);
+    failed++;
+    $display("ERROR [%0d] %s", cyc, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    if (ok) passed++;
+    else fail_check(msg);
+  endfunction
+
+  function automatic void measure(string name, string value, string target, bit ok);
+    $display("MEASURE %s %s %s %s", name, value, target, ok ? "PASS" : "FAIL");
+    check(ok, $sformatf("target %s missed: %s against %s", name, value, target));
+  endfunction
+
+  function automatic void finish_run();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  endfunction
+
+  // Stop a hung test
+  always @(posedge clk) begin
+    if (cyc > watchdog) begin
+      fail_check($sformatf("watchdog expired after %0d cycles", watchdog));
+      finish_run();
+    end
+  end
+
+  `include "dir_data.svh"
+  `include "dir_core.svh"
+  `include "dir_home.svh"
+  `include "dir_apb.svh"
+  `include "dir_util.svh"
+  `include "dir_tests_target.svh"
+  `include "dir_tests_corner.svh"
+  `include "dir_tests_misc.svh"
+
+  // Pick the test
+  bit started = 1'b0;
+  bit known = 1'b0;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "load_hit_latency";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("test %s seed %0d harts %0d", test_name, seed, NH);
+    started = 1'b1;
+    #1;
+    if (!known) begin
+      fail_check($sformatf("unknown test %s", test_name));
+      finish_run();
+    end
+  end
+
+  // Run each test in its own process to keep the generated code small
+  `define DIR_TEST(name) \
+    initial begin \
+      wait (started); \
+      if (test_name == `"name`") begin \
+        known = 1'b1; \
+        test_``name(); \
+        $display("test %s done", test_name); \
+        finish_run(); \
+      end \
+    end
+
+  `DIR_TEST(load_hit_latency)
+  `DIR_TEST(measure_throughput)
+  `DIR_TEST(store_byte_burst)
+  `DIR_TEST(measure_abort_latency)
+  `DIR_TEST(measure_commit_latency)
+  `DIR_TEST(measure_snoop_bound)
+  `DIR_TEST(measure_sig_false_conflicts)
+  `DIR_TEST(snoop_commit_cycle)
+  `DIR_TEST(tx_refill_after_abort)
+  `DIR_TEST(snoop_clean_copy_race)
+  `DIR_TEST(tx_capacity_abort)
+  `DIR_TEST(snoop_signature_shared)
+  `DIR_TEST(snoop_after_commit_stale_copy)
+  `DIR_TEST(two_misses_one_set)
+  `DIR_TEST(upgrade_wake_order)
+  `DIR_TEST(upgrade_lost_copy)
+  `DIR_TEST(secondary_miss_overflow)
+  `DIR_TEST(all_mshrs_busy)
+  `DIR_TEST(random_credit_starvation)
+  `DIR_TEST(tx_aborted_state_drop)
+  `DIR_TEST(tx_smb_plain_then_tx)
+  `DIR_TEST(snoop_absent_wbuf_data)
+  `DIR_TEST(tx_port_hold_commit)
+  `DIR_TEST(tx_port_hold_abort)
+  `DIR_TEST(tx_wbuf_reservation)
+  `DIR_TEST(reset_mid_traffic)
+  `DIR_TEST(reset_first_cycle)
+  `DIR_TEST(apb_abort_registers)
+  `DIR_TEST(apb_register_map)
+  `DIR_TEST(apb_err_irq)
+
+`ifdef RBH_DIR_SMT2
+  `DIR_TEST(smt2_same_line_stores)
+  `DIR_TEST(smt2_same_cycle_load_store)
+  `DIR_TEST(smt2_signature_store_hit)
+`else
+  initial begin
+    wait (started);
+    if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit"}) begin
+      known = 1'b1;
+      fail_check($sformatf("test %s needs the two-hart build", test_name));
+      finish_run();
+    end
+  end
+`endif
+
+endmodule

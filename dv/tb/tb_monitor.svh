@@ -1,0 +1,115 @@
+// Port monitors
+
+  // Snoop timing per cache
+  longint snoop_accept_edge[2][64];
+  int snoop_latency_max[2];
+  int snoop_beat_latency_max[2];
+  int snoop_answers[2];
+  int snoop_beats_seen[2][64];
+  bit snoop_bound_check = 0;
+  bit port_checks = 1;
+
+  // The first cycle of a reset is checked only where a test asks for it
+  bit reset_first_strict = 0;
+  logic rst_n_last = 1;
+  bit reset_checked;
+
+  always @(posedge clk) rst_n_last <= rst_n;
+  assign reset_checked = port_checks && !rst_n && (reset_first_strict || !rst_n_last);
+
+  // Credit pulses after the last reset
+  longint reset_release;
+  int credit_pulses[2][3];
+  bit credit_check_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_release = cycle + 1;
+      credit_check_done = 0;
+      for (int c = 0; c < 2; c++) for (int k = 0; k < 3; k++) credit_pulses[c][k] = 0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (snp_crd[c]) credit_pulses[c][0]++;
+        if (rspi_crd[c]) credit_pulses[c][1]++;
+        if (dati_crd[c]) credit_pulses[c][2]++;
+        if (snp_valid[c]) begin
+          snoop_accept_edge[c][snp_id[c]] = cycle;
+          snoop_beats_seen[c][snp_id[c]] = 0;
+        end
+        if (rsp_valid[c] && rsp_op[c] == `RBH_RSPO_SNP_RESP) begin
+          automatic int latency = int'(cycle - snoop_accept_edge[c][rsp_id[c]]);
+          snoop_answers[c]++;
+          if (latency > snoop_latency_max[c]) snoop_latency_max[c] = latency;
+          if (snoop_bound_check && latency > 12)
+            fail($sformatf("cache %0d: SnpResp %0d cycles after its snoop", c, latency));
+        end
+        if (dat_valid[c] && dat_src[c] == `RBH_DATO_SRC_SNP && dat_beat[c]) begin
+          automatic int latency = int'(cycle - snoop_accept_edge[c][dat_id[c]]);
+          if (latency > snoop_beat_latency_max[c]) snoop_beat_latency_max[c] = latency;
+          if (snoop_bound_check && latency > 14)
+            fail($sformatf("cache %0d: last snoop beat %0d cycles after its snoop", c, latency));
+        end
+      end
+      if (port_checks && !credit_check_done && cycle == reset_release + 8) begin
+        credit_check_done = 1;
+        for (int c = 0; c < 2; c++) begin
+          expect_true(credit_pulses[c][0] >= `RBH_SNP_CREDITS_DEF,
+                      $sformatf("cache %0d: %0d SNP credits within 8 cycles of reset", c,
+                                credit_pulses[c][0]));
+          expect_true(credit_pulses[c][1] >= `RBH_RSP_CREDITS_DEF,
+                      $sformatf("cache %0d: %0d RSP credits within 8 cycles of reset", c,
+                                credit_pulses[c][1]));
+          expect_true(credit_pulses[c][2] >= `RBH_RFB_BEATS_DEF,
+                      $sformatf("cache %0d: %0d DAT credits within 8 cycles of reset", c,
+                                credit_pulses[c][2]));
+        end
+      end
+    end
+  end
+
+  // Outputs while reset is asserted
+  for (genvar c = 0; c < 2; c++) begin : gen_reset_check
+    assert property (@(posedge clk) reset_checked |-> c_ld_ready[c] == 0 && c_st_ready[c] == 0 &&
+                     c_cmd_ready[c] == 0)
+    else fail($sformatf("cache %0d: core ready high in reset", c));
+    assert property (@(posedge clk) reset_checked |-> !snp_crd[c] && !rspi_crd[c] && !dati_crd[c])
+    else fail($sformatf("cache %0d: credit pulse in reset", c));
+    assert property (@(posedge clk) reset_checked |-> c_ldr_valid[c] == 0 && c_str_valid[c] == 0 &&
+                     c_evt_commit[c] == 0 && c_evt_abort[c] == 0)
+    else
+      fail($sformatf("cache %0d: core response or event in reset (ldr %b str %b commit %b abort %b)",
+                     c, c_ldr_valid[c], c_str_valid[c], c_evt_commit[c], c_evt_abort[c]));
+    assert property (@(posedge clk) reset_checked |-> !req_valid[c] && !rsp_valid[c] && !dat_valid[c] &&
+                     !cache_irq[c])
+    else
+      fail($sformatf("cache %0d: coherence valid or irq in reset (req %b rsp %b dat %b irq %b)", c,
+                     req_valid[c], rsp_valid[c], dat_valid[c], cache_irq[c]));
+    assert property (@(posedge clk) port_checks && rst_n |-> apb_pready[c])
+    else fail($sformatf("cache %0d: pready low", c));
+    assert property (@(posedge clk) port_checks && rst_n |-> !$isunknown(c_ldr_valid[c]) &&
+                     !$isunknown(c_str_valid[c]) && !$isunknown(req_valid[c]) &&
+                     !$isunknown(rsp_valid[c]) && !$isunknown(dat_valid[c]))
+    else fail($sformatf("cache %0d: unknown valid output", c));
+  end
+
+  // Progress watchdog: a run fails when nothing moves while work is outstanding
+  longint last_progress;
+  bit progress_seen;
+
+  always_comb begin
+    progress_seen = |req_valid || |rsp_valid || |dat_valid || |snp_valid || |rspi_valid ||
+        |dati_valid;
+    for (int c = 0; c < 2; c++)
+      progress_seen |= |c_ldr_valid[c] || |c_str_valid[c] || |c_evt_commit[c] ||
+          |c_evt_abort[c];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || progress_seen || !system_busy()) last_progress <= cycle;
+    else if (cycle - last_progress > 2000) begin
+      fail($sformatf("progress watchdog: nothing moved for 2000 cycles with work outstanding"));
+      u_home.dump();
+      foreach (cores[i]) if (cores[i] != null) cores[i].final_check();
+      end_test();
+    end
+  end
