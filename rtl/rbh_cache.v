@@ -562,6 +562,26 @@ module rbh_cache #(
         .capacity_harts(vic_capacity_harts)
     );
 
+    // Hold a load at the port while an overlapping store of its hart waits on stchk
+    // A held store would otherwise be overtaken by a load presented after it,
+    // so the two are accepted together later and the store stays the older one.
+    localparam DW_LSB = `RBH_PA_W - `RBH_DWA_W;
+
+    wire [NUM_HARTS-1:0] ld_port_hold;
+    wire [NUM_HARTS-1:0] ldp_ready;
+
+    genvar hp;
+    generate
+        for (hp = 0; hp < NUM_HARTS; hp = hp + 1) begin : g_ld_port_hold
+            assign ld_port_hold[hp] = s_st_valid[hp] && stchk_hit[hp] &&
+                (s_ld_addr[hp*`RBH_PA_W+DW_LSB+:`RBH_DWA_W] ==
+                 s_st_addr[hp*`RBH_PA_W+DW_LSB+:`RBH_DWA_W]) &&
+                |(s_ld_be[hp*`RBH_BE_W+:`RBH_BE_W] & s_st_be[hp*`RBH_BE_W+:`RBH_BE_W]);
+        end
+    endgenerate
+
+    assign s_ld_ready = ldp_ready & ~ld_port_hold;
+
     // load pipe
     rbh_ldpipe #(
         .NUM_HARTS(NUM_HARTS),
@@ -571,8 +591,8 @@ module rbh_cache #(
     ) u_ldpipe (
         .clk          (clk),
         .rst_n        (rst_n),
-        .s_ld_valid   (s_ld_valid),
-        .s_ld_ready   (s_ld_ready),
+        .s_ld_valid   (s_ld_valid & ~ld_port_hold),
+        .s_ld_ready   (ldp_ready),
         .s_ld_addr    (s_ld_addr),
         .s_ld_be      (s_ld_be),
         .s_ld_tag     (s_ld_tag),

@@ -565,7 +565,8 @@ module rbh_mshr_entry #(
   assign op = op_reg;
   assign granted_unique = unique_reg;
   assign tags_ok = tags_ok_reg;
-  assign exp_grant = phase_reg == PH_WAIT && op_reg == `RBH_REQ_UPGRADE && !lost_reg;
+  assign exp_grant = phase_reg == PH_WAIT && op_reg == `RBH_REQ_UPGRADE && !lost_reg &&
+        beats_reg == 2'd0;
   // An Upgrade also accepts data: a snoop that raced the request can leave the
   // home without this cache as a sharer before the entry saw the loss.
   assign exp_data = phase_reg == PH_WAIT && beats_reg != 2'd2;

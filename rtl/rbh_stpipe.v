@@ -476,7 +476,8 @@ module rbh_stpipe #(
           (l2_hit_set == s2_set) && hit_oh[l2_hit_way];
       wire s2_xr = |(hit_oh & hart_ways(st_st_r, s2_other)) || l2_other;
       assign s2_xw = |(hit_oh & hart_ways(st_st_w, s2_other));
-      assign s2_xdet = (s2_xr || s2_xw) && sel_hart(
+      assign s2_xdet = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && s2_tag_ok_reg &&
+          !(s2_tx_reg && sel_hart(abort_point, s2_hart_reg)) && (s2_xr || s2_xw) && sel_hart(
           tx_active, s2_other
       ) && !sel_hart(
           abort_point, s2_other

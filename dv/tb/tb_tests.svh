@@ -1077,9 +1077,12 @@
     edges(40);
     u_home.hold_data[line] = 0;
     foreach (list[i]) core(0).wait_access(list[i]);
+    // Check the loads accepted after their store, the scoreboard covers the rest
     for (int i = 0; i < 8; i++)
-      expect_true(list[8+i].rdata == 64'((7 - i) * 3 + 1), $sformatf(
-                  "secondary overflow: load of doubleword %0d read 0x%0h", 7 - i, list[8+i].rdata));
+      if (list[7-i].accept <= list[8+i].accept)
+        expect_true(list[8+i].rdata == 64'((7 - i) * 3 + 1), $sformatf(
+                    "secondary overflow: load of doubleword %0d read 0x%0h", 7 - i,
+                    list[8+i].rdata));
     final_checks();
   endtask
 
@@ -1834,11 +1837,11 @@
   endtask
 
   // H3 hash of the signature, from the register description
-  function automatic bit [11:0] signature_hash(bit [31:0] seed, line_t line);
+  function automatic bit [11:0] signature_hash(int k, bit [31:0] seed, line_t line);
     bit [11:0] hash = 0;
     for (int i = 0; i < 38; i++) begin
       if (line[i]) begin
-        bit [31:0] row = (seed ^ (32'h9E37_79B9 * 32'(i + 1))) >> (i % 20);
+        bit [31:0] row = (seed ^ (32'h9E37_79B9 * 32'(i + 1))) >> ((i + 10 * k) % 20);
         hash ^= row[11:0];
       end
     end
@@ -1861,16 +1864,16 @@
     for (int t = 0; t < 264; t++) begin
       line_t line = make_line(33, 5000 + t);
       core(0).load(byte_addr(line, 0), 8'hFF, 1, 0, a);
-      signature[signature_hash(32'h9E37_79B9, line)] = 1;
-      signature[signature_hash(32'h7F4A_7C15, line)] = 1;
+      signature[signature_hash(0, 32'h9E37_79B9, line)] = 1;
+      signature[signature_hash(1, 32'h7F4A_7C15, line)] = 1;
     end
     note("signature: 264 lines read, sending 10000 SnpShared");
     for (int n = 0; n < 10000; n++) begin
       int id;
       bit [31:0] tag = picker.next();
       line_t line = {tag[30:0], 7'(picker.range(34, 127))};
-      bit predicted = signature[signature_hash(32'h9E37_79B9, line)] &&
-          signature[signature_hash(32'h7F4A_7C15, line)];
+      bit predicted = signature[signature_hash(0, 32'h9E37_79B9, line)] &&
+          signature[signature_hash(1, 32'h7F4A_7C15, line)];
       snoop_now(0, `RBH_SNP_SHARED, line, id);
       if (snoop_state_of(0, id) == `RBH_ST_S) begin
         shared++;
