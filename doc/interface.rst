@@ -1242,7 +1242,7 @@ other copy old. The model checks:
      - Result
    * - 3 caches, 1 line (``make model``)
      - 2,963,158
-     - 253 s
+     - 152 s
      - no error
    * - 2 caches, 2 lines
      - more than 13 million explored
@@ -1347,46 +1347,102 @@ leaked always changes a value that is checked. The model checks that:
   liveness property, which covers every accepted request completing or being
   discarded).
 
+The whole model does not finish within five minutes, so the constant
+``CONFIG`` in ``model/rbh_pipe.m`` selects one of three runs, and ``make
+model`` checks each of them on its own. Every run has two ways and one hart.
+Stores, snoops and transactional loads go to line 0, and any other line is
+loaded only outside transactions.
+
 .. list-table::
    :header-rows: 1
 
-   * - Configuration
+   * - Run (``CONFIG``)
+     - Lines
+     - MSHR slots
+     - Transactions
      - States
      - Run time
      - Result
-   * - 2 ways, 3 lines, one MSHR slot, stores, snoops and transactions on
-       one line (``make model``)
-     - more than 9 million explored
-     - stopped at 300 s
-     - no error found before the stop
-   * - two MSHR slots, transactional loads on two lines
-     - more than 7.2 million explored
-     - stopped at 295 s
-     - no error found before the stop
+   * - 1 (``rbh_pipe``)
+     - 3
+     - 1
+     - no
+     - 128,622
+     - 15 s
+     - no error
+   * - 2 (``rbh_pipe2``)
+     - 1
+     - 2
+     - yes
+     - 152,400
+     - 15 s
+     - no error
+   * - 3 (``rbh_pipe3``)
+     - 2
+     - 1
+     - yes
+     - 575,262
+     - 61 s
+     - no error
 
-The run time is that of ``make model`` with four threads on a shared machine.
-The pipeline model does not yet finish within the five-minute limit, so
-``make model`` reports it as failed. It needs a further cut before its result
-counts as a pass.
+The run time is that of ``make model`` with four threads on a shared machine,
+and it includes the liveness check. Each run is also known to fail when one
+of the rules that the model decided (see below) is removed. The table lists
+the check that fails, and a dash where the run cannot reach the fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Run 1
+     - Run 2
+     - Run 3
+   * - Store ready waits for older loads of its line
+     - load value assertion
+     - load value assertion
+     - load value assertion
+   * - Wake-up waits for an older slot in flight
+     - \-
+     - load value assertion
+     - \-
+   * - Clean copy becomes a WriteBackKeep at the abort point
+     - \-
+     - memory invariant
+     - memory invariant
+   * - Woken load skips stores that were not woken
+     - liveness
+     - liveness
+     - liveness
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 To stay within five minutes the model is cut down as follows.
 
-- Stores, snoops and transactional loads go to one line. The two other lines
-  are loaded only outside transactions, which is enough to force evictions.
-  The read and write sets therefore hold at most one line, capacity aborts are
-  not reached, and a victim is chosen beside a write-set line only for a load
-  accepted before TBEGIN.
+- Evictions happen only in run 1, which has no transactions. Three lines with
+  transactions reached about 3.8 million states, and the liveness check of
+  that state space did not end within five minutes. The signature is
+  therefore never written, and victim choice beside a write-set line, the
+  eviction of a read-set line, signature conflicts and capacity aborts are not
+  checked.
+- Two MSHR slots appear only in run 2, which has a single line, so wake-ups
+  from two slots never meet an MSHR busy with another line. Two lines with
+  two slots took 196 s, which leaves too little margin on a shared machine.
+- The read and write sets hold at most line 0.
+- A ReadShared is always granted S. Unique clean lines still come from a
+  ReadUnique whose store is discarded.
+- TACK is given in the cycle after the abort point, so the hart never stays
+  in the aborted state while the pipes drain.
+- At most one new load, store or snoop arrives in a cycle. A command and a
+  home step can still come in the same cycle as any of them. A load and a
+  store accepted in the same cycle are therefore not checked.
 - A line is one doubleword in one bank, and every store writes all of its
   bytes. Byte masks, partial merges and the merge buffer's read of the old
   doubleword are not modeled. The second refill beat takes its cycle but holds
   no checked data.
-- Queue depths are the smallest that still collide: one replay entry, one hold
-  entry, one write-back entry, one snoop slot and one MSHR with one slot. The
-  wake-up order fault below was found with two slots, which do not finish
-  within five minutes.
+- Queue depths are the smallest that still collide: one replay entry, one
+  hold entry, two merge-buffer entries, one write-back entry, one snoop slot
+  and one MSHR with one slot (two in run 2).
 - A snoop enters P2 in the cycle after it arrives. P1 only delays a snoop that
   arrives at any time, and the signature is read in P2, which gives the same
   answer as a query issued in P1.
@@ -1408,8 +1464,8 @@ To stay within five minutes the model is cut down as follows.
 What the pipeline model decided
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Writing and running the model fixed these rules. Each counterexample is kept as
-a directed test.
+Writing and running the model fixed these rules. The first three
+counterexamples are kept as directed tests.
 
 - A store is not accepted while a load of its hart to overlapping bytes is in
   L1, L2 or the replay queue. The model found a load that replayed and was
@@ -1426,6 +1482,13 @@ a directed test.
   mark it stale. The model found the clean copy of an aborted transaction
   marked stale at the next commit, so a SnpShared was answered without data
   and memory lost the line (test ``model_clean_copy_after_abort``).
+- A woken load skips the same-hart store check in L1. Any store to its line
+  that is older was parked ahead of it in the same MSHR entry, which wakes
+  slots in order, and any other store was accepted after the load parked. The
+  model found a deadlock when the load's MSHR had no free slot. The younger
+  store could not park, so it circled through the hold FIFO, S0, S1 and S2
+  and blocked every wake-up of the older load. The RTL showed the same hang
+  (test ``secondary_miss_overflow``).
 - The home answers no request and acknowledges no write-back of this cache for
   a line while its own snoop of that line to this cache is outstanding, and it
   does not snoop a line in the cycle in which it starts sending that line's

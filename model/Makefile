@@ -1,7 +1,7 @@
 # Ribadeo-HTM protocol models
 
 BUILD   ?= ../build/model
-MODELS  := rbh_msg rbh_pipe
+MODELS  := rbh_msg rbh_pipe rbh_pipe2 rbh_pipe3
 THREADS ?= 4
 LIMIT   := 300
 
@@ -22,6 +22,17 @@ install:
 
 $(BUILD)/%.c: %.m | install
 	@mkdir -p $(BUILD)
+	@echo "model: generating $@"
+	rumur $(RUMUR_FLAGS) --output $@ $<
+
+# Derive the other pipeline runs by setting CONFIG
+$(BUILD)/rbh_pipe%.m: rbh_pipe.m
+	@mkdir -p $(BUILD)
+	@echo "model: deriving $@ (CONFIG $*)"
+	sed 's/^  CONFIG: 1;/  CONFIG: $*;/' $< > $@
+	@grep -q '^  CONFIG: $*;' $@ || { echo "model: CONFIG not set in $@"; rm -f $@; exit 1; }
+
+$(BUILD)/%.c: $(BUILD)/%.m | install
 	@echo "model: generating $@"
 	rumur $(RUMUR_FLAGS) --output $@ $<
 

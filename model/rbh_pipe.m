@@ -1,18 +1,19 @@
 -- Ribadeo-HTM pipeline model
 
--- Three lines share the set, so that a miss can need a victim. With two lines
--- and two ways no eviction could ever happen. Stores, snoops and transactional
--- loads go to the first lines only, and the others are loaded only outside
--- transactions, which is enough to force evictions and keeps the run within
--- five minutes.
+-- CONFIG picks one of three runs, because the whole model does not finish in
+-- five minutes. Run 1 has three lines in two ways, so that misses need
+-- victims, and no transactions. Run 2 has one line, two MSHR slots and
+-- transactions. Run 3 has two lines, one slot and transactions. Stores,
+-- snoops and transactional loads go to line 0 only.
 const
+  CONFIG: 1;
   WAYS: 2;
-  LINES: 3;
+  LINES: CONFIG = 1 ? 3 : (CONFIG = 2 ? 1 : 2);
   STORE_LINES: 1;
   SNOOP_LINES: 1;
-  -- Two slots find the wake-up order fault but do not finish in five minutes
-  SLOTS: 1;
+  SLOTS: CONFIG = 2 ? 2 : 1;
   SMB_ENTRIES: 2;
+  TRANSACTIONS: CONFIG != 1;
 
 type
   Way: 0..WAYS - 1;
@@ -25,6 +26,7 @@ type
   SmbIndex: 0..SMB_ENTRIES - 1;
   SmbCount: 0..SMB_ENTRIES;
   BeatCount: 0..2;
+  HomeStep: 0..2;
 
   TxState: enum {TX_IDLE, TX_ACTIVE, TX_COMMIT, TX_ABORTED};
   MshrPhase: enum {MP_ALLOC, MP_SEND, MP_SENT, MP_DATA, MP_FILL, MP_WAKE};
@@ -218,6 +220,23 @@ begin
   end;
 end;
 
+-- Forget the tag and data of a way that nothing can read again. An invalid
+-- way stays live while the MSHR owns it, a clean copy or snoop still has to
+-- read it, or a merge-buffer entry still points at it.
+procedure clear_idle_ways();
+begin
+  for w: Way do
+    if !ways[w].valid
+       & !(mshr.valid & mshr.phase != MP_ALLOC & mshr.way = w)
+       & !(wb.valid & !wb.filled & wb.way = w)
+       & !(snp.valid & snp.stage != SP_P2 & snp.source = SRC_ARRAY & snp.way = w)
+       & !exists i: SmbIndex do smb[i].valid & smb[i].way = w end then
+      undefine ways[w].tag;
+      undefine ways[w].data;
+    end;
+  end;
+end;
+
 function smb_count(): SmbCount;
 var n: SmbCount;
 begin
@@ -255,6 +274,14 @@ begin
   if smb[1].valid & smb[1].way = w then return smb[1].data; end;
   if smb[0].valid & smb[0].way = w then return smb[0].data; end;
   return arraydata;
+end;
+
+-- A woken load waits only for woken stores. Every other store of its line was
+-- accepted after the load parked, and waiting for it can deadlock once that
+-- store finds the slots full and circles through the hold FIFO.
+function store_ahead(ld: Access; st: Access): boolean;
+begin
+  return st.valid & st.line = ld.line & (st.woken | !ld.woken);
 end;
 
 function free_slot(): SlotIndex;
@@ -327,19 +354,18 @@ end;
 
 -- The home runs one transaction per line, so it answers neither the MSHR nor
 -- the write-back buffer while its own snoop to that line is outstanding.
-function home_ok(home: 0..3): boolean;
+function home_ok(home: HomeStep): boolean;
 begin
   if home = 0 then return true; end;
-  if home = 3 then
+  if home = 2 then
     if !wb.valid then return false; end;
     if !wb.filled & wb.kind != WB_EVICT then return false; end;
     return !(snp.valid & snp.line = wb.line);
   end;
   if !mshr.valid then return false; end;
   if snp.valid & snp.line = mshr.line then return false; end;
-  -- a choice of grant only matters for ReadShared
-  if mshr.phase = MP_SENT then return home = 1 | mshr.op = OP_RS; end;
-  return home = 1 & mshr.phase = MP_DATA & mshr.beats = 1 & !rfbeat;
+  if mshr.phase = MP_SENT then return true; end;
+  return mshr.phase = MP_DATA & mshr.beats = 1 & !rfbeat;
 end;
 
 -- Start state
@@ -393,10 +419,9 @@ end;
 -- store (STORE_LINES for none). snpin is 0 for no snoop, 1 to SNOOP_LINES for a
 -- SnpShared and above for a SnpInvalidate.
 -- cmd 1 is TBEGIN, TCOMMIT or TACK as the state allows, cmd 2 is TABORT. home
--- 1 and 2 advance the MSHR's request with an S or E grant, home 3 acknowledges
--- the write-back buffer.
+-- 1 advances the MSHR's request and home 2 acknowledges the write-back buffer.
 
-ruleset ldin: LineOrNone; stline: StoreLine; snpin: SnoopInput; cmd: 0..2; home: 0..3 do
+ruleset ldin: LineOrNone; stline: StoreLine; snpin: SnoopInput; cmd: 0..2; home: HomeStep do
 rule "cycle"
   -- core port rules
   (txs = TX_IDLE | txs = TX_ACTIVE | (ldin = LINES & stline = STORE_LINES))
@@ -412,9 +437,15 @@ rule "cycle"
               mshr.slots[s].valid & !mshr.slots[s].store & mshr.slots[s].tx end))
      | (cmd = 1 & txs = TX_ABORTED & ldin = LINES & stline = STORE_LINES)
      | (cmd = 2 & txs = TX_ACTIVE))
+  -- TACK follows the abort point at once, and at most one load, store or
+  -- snoop arrives per cycle. Both only bound the state space.
+  & (cmd = 1 | txs != TX_ABORTED)
+  & (ldin = LINES | stline = STORE_LINES)
+  & (snpin = 0 | (ldin = LINES & stline = STORE_LINES))
+  & (cmd = 0 | TRANSACTIONS)
   & snoop_ok(snpin)
   & home_ok(home)
-  & !(snpin != 0 & (home = 1 | home = 2) & mshr.valid & mshr.line = (snpin - 1) % SNOOP_LINES)
+  & !(snpin != 0 & home = 1 & mshr.valid & mshr.line = (snpin - 1) % SNOOP_LINES)
 ==>
 var
   stin: LineOrNone;
@@ -901,7 +932,7 @@ begin
   end;
 
   -- Accept home responses
-  if home = 1 | home = 2 then
+  if home = 1 then
     l := mshr.line;
     if mshr.phase = MP_SENT & mshr.op = OP_UPG & dir[l] = DIR_SHARER then
       assert ways[mshr.way].valid & ways[mshr.way].tag = l "UpgradeGrant without a shared copy";
@@ -913,7 +944,8 @@ begin
       if mshr.op = OP_UPG then
         assert !ways[mshr.way].valid "upgrade data over a valid line";
       end;
-      mshr.unique := mshr.op != OP_RS | home = 2;
+      -- ReadShared is always granted S
+      mshr.unique := mshr.op != OP_RS;
       dir[l] := mshr.unique ? DIR_OWNER : DIR_SHARER;
       mshr.fill := mem[l];
       mshr.beats := 0;
@@ -923,7 +955,7 @@ begin
       rfbeat := true;
     end;
   end;
-  if home = 3 then
+  if home = 2 then
     l := wb.line;
     if wb.kind != WB_EVICT & dir[l] = DIR_OWNER then
       mem[l] := wb.data;
@@ -1034,8 +1066,8 @@ begin
     l := ld1.line;
     -- same-hart stores in S0 to S2 and the hold FIFO
     if bankbusy | smbwrite != WAYS | tagwrite
-       | (newst.valid & newst.line = l) | (ost1.valid & ost1.line = l)
-       | (ost2.valid & ost2.line = l) | (ohold.valid & ohold.line = l) then
+       | store_ahead(ld1, newst) | store_ahead(ld1, ost1)
+       | store_ahead(ld1, ost2) | store_ahead(ld1, ohold) then
       if ld1.woken then
         return_slot(ld1, false);
       else
@@ -1202,6 +1234,8 @@ begin
      & !mshr_tx_busy() then
     commitnow := true;
   end;
+
+  clear_idle_ways();
 end;
 end;
 
