@@ -156,43 +156,43 @@ module rbh_ldpipe #(
   endfunction
 
   // Hold each stage
-  reg                       l1_valid_reg;
-  reg                       l1_woken_reg;
-  reg                       l1_discard_reg;
-  reg  [     NUM_HARTS-1:0] l1_hart_oh_reg;
-  reg                       l1_tx_reg;
-  reg                       l1_uc_reg;
-  reg  [        CTAG_W-1:0] l1_core_tag_reg;
-  reg  [         DWA_W-1:0] l1_dwa_reg;
-  reg  [          BE_W-1:0] l1_be_reg;
-  reg  [        MSHR_W-1:0] l1_mshr_id_reg;
-  reg  [        SLOT_W-1:0] l1_slot_reg;
+  reg                               l1_valid_reg;
+  reg                               l1_woken_reg;
+  reg                               l1_discard_reg;
+  reg  [             NUM_HARTS-1:0] l1_hart_oh_reg;
+  reg                               l1_tx_reg;
+  reg                               l1_uc_reg;
+  reg  [                CTAG_W-1:0] l1_core_tag_reg;
+  reg  [                 DWA_W-1:0] l1_dwa_reg;
+  reg  [                  BE_W-1:0] l1_be_reg;
+  reg  [                MSHR_W-1:0] l1_mshr_id_reg;
+  reg  [                SLOT_W-1:0] l1_slot_reg;
 
-  reg                       l2_valid_reg;
-  reg                       l2_woken_reg;
-  reg                       l2_discard_reg;
-  reg                       l2_retry_reg;
-  reg  [     NUM_HARTS-1:0] l2_hart_oh_reg;
-  reg                       l2_tx_reg;
-  reg                       l2_uc_reg;
-  reg  [        CTAG_W-1:0] l2_core_tag_reg;
-  reg  [         DWA_W-1:0] l2_dwa_reg;
-  reg  [          BE_W-1:0] l2_be_reg;
-  reg  [        MSHR_W-1:0] l2_mshr_id_reg;
-  reg  [        SLOT_W-1:0] l2_slot_reg;
+  reg                               l2_valid_reg;
+  reg                               l2_woken_reg;
+  reg                               l2_discard_reg;
+  reg                               l2_retry_reg;
+  reg  [             NUM_HARTS-1:0] l2_hart_oh_reg;
+  reg                               l2_tx_reg;
+  reg                               l2_uc_reg;
+  reg  [                CTAG_W-1:0] l2_core_tag_reg;
+  reg  [                 DWA_W-1:0] l2_dwa_reg;
+  reg  [                  BE_W-1:0] l2_be_reg;
+  reg  [                MSHR_W-1:0] l2_mshr_id_reg;
+  reg  [                SLOT_W-1:0] l2_slot_reg;
 
-  reg                       l3_respond_reg;
-  reg                       l3_woken_reg;
-  reg                       l3_ok_reg;
-  reg  [     NUM_HARTS-1:0] l3_hart_oh_reg;
-  reg                       l3_tx_reg;
-  reg                       l3_err_reg;
-  reg  [        CTAG_W-1:0] l3_core_tag_reg;
-  reg  [        DATA_W-1:0] l3_data_reg;
-  reg  [        MSHR_W-1:0] l3_mshr_id_reg;
-  reg  [        SLOT_W-1:0] l3_slot_reg;
+  reg                               l3_respond_reg;
+  reg                               l3_woken_reg;
+  reg                               l3_ok_reg;
+  reg  [             NUM_HARTS-1:0] l3_hart_oh_reg;
+  reg                               l3_tx_reg;
+  reg                               l3_err_reg;
+  reg  [                CTAG_W-1:0] l3_core_tag_reg;
+  reg  [                DATA_W-1:0] l3_data_reg;
+  reg  [                MSHR_W-1:0] l3_mshr_id_reg;
+  reg  [                SLOT_W-1:0] l3_slot_reg;
 
-  reg  [        HART_W-1:0] priority_hart_reg;
+  reg  [                HART_W-1:0] priority_hart_reg;
 
   // Check port stores against older loads in L1, L2 and the replay queue
   // A store accepted now is younger than every load already in the pipe, and

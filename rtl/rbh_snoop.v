@@ -403,8 +403,8 @@ module rbh_snoop #(
   // A sent entry can be acknowledged and freed right after P2, so its data is
   // taken at once. An entry whose data is still missing has not been sent yet
   // and cannot be freed, so a slot may wait for it.
-  wire p2_wb_now;
-  wire p2_wb_ready;
+  wire              p2_wb_now;
+  wire              p2_wb_ready;
 
   assign p2_wb_now = p2_valid_reg & answer_wbuf;
   assign p2_wb_ready = p2_wb_now & wsr_ready;

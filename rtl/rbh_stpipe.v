@@ -477,7 +477,9 @@ module rbh_stpipe #(
       wire s2_xr = |(hit_oh & hart_ways(st_st_r, s2_other)) || l2_other;
       assign s2_xw = |(hit_oh & hart_ways(st_st_w, s2_other));
       assign s2_xdet = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && s2_tag_ok_reg &&
-          !(s2_tx_reg && sel_hart(abort_point, s2_hart_reg)) && (s2_xr || s2_xw) && sel_hart(
+          !(s2_tx_reg && sel_hart(
+          abort_point, s2_hart_reg
+      )) && (s2_xr || s2_xw) && sel_hart(
           tx_active, s2_other
       ) && !sel_hart(
           abort_point, s2_other
