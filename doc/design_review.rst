@@ -8,10 +8,11 @@ cases. The plan was fixed for every finding, and the interface specification
 and the Microarchitecture document describe the fixed design.
 
 Each row gives the failing case, its severity, the fix and the test or run
-that covers it. Test names are those of the test plan. No test in this table
-has been run yet, because the RTL is not complete. The message model of
-``make model`` has been run, at the size given in the Protocol models section
-of the interface specification.
+that covers it. Test names are those of the test plan. A test is said to pass
+only where it passed in ``make test`` of the current design, in the system
+testbench (tb) or the directed port-level testbench (dir), on the one-hart
+(st) or two-hart (smt2) top. The protocol models of ``make model`` ran at the
+sizes given in the Protocol models section of the interface specification.
 
 First review
 ------------
@@ -34,8 +35,8 @@ First review
      - Every snoop queries the signatures. A SnpShared to an absent line that
        hits a signature is answered S without data (Snoop answers, interface
        specification).
-     - ``snoop_signature_shared``, planned, not yet run. The message model
-       covers it and passes.
+     - ``snoop_signature_shared`` passes in tb st and dir st. The message
+       model covers it and passes.
    * - DR-2
      - After commit, a snoop hits the clean copy still waiting in the
        write-back buffer and returns the pre-transaction data, so the
@@ -44,8 +45,8 @@ First review
      - Data for a valid line in no write set always comes from the array. The
        buffer answers only for absent lines and for write-set lines being
        aborted.
-     - ``snoop_after_commit_stale_copy``, planned, not yet run. The message
-       model covers it and passes.
+     - ``snoop_after_commit_stale_copy`` passes in tb st and dir st. The
+       message model covers it and passes.
    * - DR-3
      - Two harts: a transactional load in L2 and the other hart's store in S2
        to one line read each other's bits before either update, so neither
@@ -53,14 +54,14 @@ First review
      - critical, isolation
      - S2 treats a transactional load of the other hart in L2 on the same
        line as a set R bit.
-     - ``smt2_same_cycle_load_store``, planned, not yet run.
+     - ``smt2_same_cycle_load_store`` passes in tb smt2.
    * - DR-4
      - Two misses to one set in adjacent cycles. The second allocation writes
        back a stale tag row and undoes the first one's tag.
      - critical, data
      - One tag RAM per way in each copy, so an allocation writes only its own
        way.
-     - ``two_misses_one_set``, planned, not yet run.
+     - ``two_misses_one_set`` passes in tb st and dir st.
    * - DR-5
      - An entry marked for an Upgrade and granted S wakes a store it cannot
        perform. A later load returns the value from before the store, or the
@@ -68,7 +69,8 @@ First review
      - critical, ordering and hang
      - Only requests ahead of the first parked store wake before the Upgrade.
        The rest wake on its grant or data.
-     - ``upgrade_wake_order``, planned, not yet run.
+     - ``upgrade_wake_order`` passes in tb st and dir st, and the MSHR unit
+       testbench runs the same sequence.
    * - DR-6
      - Eight stores to one missing line fill the merge slots and the hold
        register. The woken stores cannot pass S2, so no CompAck is sent. A
@@ -78,7 +80,10 @@ First review
        ready early enough, and a woken request that cannot complete returns
        to its MSHR slot.
      - ``secondary_miss_overflow``, ``all_mshrs_busy`` and
-       ``random_credit_starvation``, planned, not yet run.
+       ``random_credit_starvation`` pass in tb st and dir st. The overflow
+       test first hung, because a woken load waited on a younger store that
+       waited for the woken load's entry, and woken loads now skip the L1
+       store check.
    * - DR-7
      - Two harts: hart 0's read-set line overflows into its signature, hart 1
        refills it unique and stores to it as a hit. Only store misses queried
@@ -86,7 +91,7 @@ First review
      - critical, isolation
      - Every refill queries the signatures of transactional harts and sets
        the R bit of each hart that hits.
-     - ``smt2_signature_store_hit``, planned, not yet run.
+     - ``smt2_signature_store_hit`` passes in tb smt2.
    * - DR-8
      - A nested transaction aborts, and a TBEGIN and a store sent before the
        core saw the abort open a new transaction. The stale store is
@@ -94,7 +99,8 @@ First review
      - critical, isolation and hang
      - The hart stays aborted, dropping every transactional access and
        command, until TACK.
-     - ``tx_aborted_state_drop``, planned, not yet run.
+     - ``tx_aborted_state_drop`` passes in tb and dir, and the transaction
+       sequencer unit testbench presents commands in every cycle until TACK.
    * - DR-9
      - The commit point slips past 3 cycles when a store accepted with
        TCOMMIT loses its tag lookup, a load with TCOMMIT replays, or a clean
@@ -104,15 +110,19 @@ First review
        acceptance. Allocation never takes tag copy B from a store ahead of an
        accepted TCOMMIT. TCOMMIT follows every load response. The clean-copy
        read follows the commit without delaying it.
-     - ``measure_commit_latency`` and ``tx_commit_with_store``, planned, not
-       yet run.
+     - ``measure_commit_latency`` passes (3 cycles for footprints of 1 to
+       1,024 lines, with a store accepted with TCOMMIT, a concurrent snoop
+       and a clean-copy push). ``tx_commit_with_store`` is not written.
    * - DR-10
      - Partial stores on single-port RAMs: a read in S1 meets the previous
        store's write in S2, so byte stores run at one every two cycles.
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
-     - ``measure_throughput`` and ``store_byte_burst``, planned, not yet run.
+     - ``measure_throughput`` measures one load per cycle but 0.9998 stores
+       per cycle, a known failure. Same-doubleword byte bursts reach one
+       store per cycle in ``store_byte_burst``, whose strided partial stores
+       run at half rate (known failure, outside the target).
 
 Second review
 -------------
@@ -134,7 +144,7 @@ Second review
      - Entries are marked transactional until commit and never mix plain and
        transactional bytes. A clean-copy read drains only older entries and
        holds younger ones.
-     - ``tx_smb_plain_then_tx``, planned, not yet run.
+     - ``tx_smb_plain_then_tx`` passes in dir st.
    * - SR-2
      - Two harts' stores park in one MSHR. Hart 1's woken store aborts hart 0,
        whose write-set line is invalidated, and replays to an invalid line.
@@ -142,7 +152,8 @@ Second review
      - critical, hang
      - A woken request that finds its line invalid makes the MSHR send CompAck
        and then re-request the line with the remaining requests in order.
-     - ``smt2_woken_line_invalid``, planned, not yet run.
+     - ``smt2_woken_line_invalid`` is not written. ``smt2_same_line_stores``
+       passes in dir smt2 and runs a related sequence.
    * - SR-3
      - A load or store hits a line in the cycle it is evicted. The hit is
        performed on a leaving line, so its R or W bit is lost and a later
@@ -150,7 +161,10 @@ Second review
      - critical, isolation
      - An eviction whose victim is hit in L2, S2 or P2 in the same cycle is
        cancelled and retried.
-     - ``eviction_cancel_on_hit``, planned, not yet run.
+     - ``eviction_cancel_on_hit`` is not written. A random stress seed of
+       ``random_credit_starvation`` showed the related case of an eviction
+       racing a store that parks for an Upgrade, now cancelled as well, and
+       passes.
    * - SR-4
      - A dirty read-set line is evicted and its WriteBack waits in the
        buffer. A SnpShared finds no line and hits the signature, so it is
@@ -158,18 +172,18 @@ Second review
      - critical, data
      - When the line is absent and the buffer holds its current data, the
        data is always sent, with final state S if a signature hits.
-     - ``snoop_absent_wbuf_data``, planned, not yet run. The message model
-       covers it and passes. It also showed that a clean copy must stop
-       answering snoops at its commit point (``model_stale_clean_copy``,
-       planned, not yet run).
+     - ``snoop_absent_wbuf_data`` passes in dir st. The message model covers
+       it and passes. It also showed that a clean copy must stop answering
+       snoops at its commit point (``model_stale_clean_copy``, not written as
+       an RTL test), and the pipeline model that it must answer again after
+       an abort.
    * - SR-5
      - Plain stores that follow TCOMMIT are performed before the commit point
        and stay visible when the transaction then aborts.
      - critical, atomicity
      - Load and store ready stay low after an outermost TCOMMIT until the
        commit event or TACK.
-     - ``tx_port_hold_abort`` and ``tx_port_hold_commit``, planned, not yet
-       run.
+     - ``tx_port_hold_abort`` and ``tx_port_hold_commit`` pass in dir st.
    * - SR-6
      - Clean copies fill the write-back buffer while the home is slow. A
        store that needs one waits for the home, so commit latency depends on
@@ -178,5 +192,5 @@ Second review
      - A transactional store is accepted only when a buffer entry can be
        reserved for its clean copy. S2 uses or releases the reservation, and
        buffer waits no longer count as misses.
-     - ``tx_wbuf_reservation`` and ``measure_commit_latency``, planned, not
-       yet run.
+     - ``tx_wbuf_reservation`` and ``measure_commit_latency`` pass in dir st
+       (commit latency 1 cycle with ten dirty lines and a slow home).

@@ -272,7 +272,10 @@ A store is not accepted while a load of its hart to overlapping bytes, accepted
 in an earlier cycle, is in the first two stages of the load pipe or waits to
 be replayed. Such a load is older than the store and must not see its bytes,
 so the store ready of that hart is low for up to two cycles after the load is
-accepted, or until a replayed load has read its data. Partial stores to one
+accepted, or until a replayed load has read its data. While such a store
+waits, a load of the same hart to overlapping bytes is not accepted either, so
+the two are accepted together and the store stays the older one. Partial
+stores to one
 bank of different lines need a read and a write of that bank each, so a stream
 of them is accepted at one store every two cycles.
 

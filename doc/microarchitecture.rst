@@ -229,6 +229,11 @@ A store at the port is also checked against older loads of its hart
 L2 and the replay queue, and the store pipe holds that hart's store ready low
 while an overlapping one exists. Every load in those places was accepted
 before the store, so a replayed load never sees a younger store's bytes.
+While a hart's store is held this way, a load of that hart to overlapping
+bytes is held at the port too, so the two are accepted together later and the
+store stays the older one. A woken load skips the L1 store check, because
+every older store to its line sits in an earlier slot of its entry, which
+wakes slots in order, or has performed.
 
 A new entry is visible to the CAM from the cycle after allocation. Victim
 choice, eviction and tag writes are done by the entry later, one allocation

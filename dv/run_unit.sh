@@ -7,8 +7,11 @@ obj=$build/$unit
 mkdir -p "$obj"
 
 # Build the unit testbench with its checkers
+# Unit runs are short, so the C++ is compiled without optimization to save
+# build time.
 echo "unit: build $unit"
 if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-initial unique --x-assign unique -j "${JOBS:-2}" \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
