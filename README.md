@@ -102,7 +102,8 @@ with 2,963,158 states and the pipeline model in three runs of 128,622,
   wrote). The cause is not yet isolated between testbench and design.
 - SymbiYosys proofs, coverage collection and cover points are not built yet.
   `make synth` and `make pnr` have not been run, so no timing figure exists.
-- CI takes about 25 minutes on two to eight cores, past its ten-minute aim.
+- CI (`make -j4 lint test elab mutants`) took 17 minutes on eight cores, past
+  its ten-minute aim.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes. The pipeline model runs
   one set with cuts listed in `doc/interface.rst`.
