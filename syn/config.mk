@@ -30,3 +30,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY  = 0.55
+
+# Keep the large units as their own modules so that ABC maps them one at a time
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000

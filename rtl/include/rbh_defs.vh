@@ -103,6 +103,12 @@
 `define RBH_ACC_HART        81
 `define RBH_ACC_STORE       82
 
+// Reason for a failed wake-up, returned by the pipes to the MSHRs
+`define RBH_WKF_WHY_W       2
+`define RBH_WKF_RETRY       2'd0
+`define RBH_WKF_ABSENT      2'd1
+`define RBH_WKF_SHARED      2'd2
+
 // APB register offsets
 `define RBH_APB_ADDR_W      12
 `define RBH_REG_ID          12'h000
