@@ -1,8 +1,9 @@
 # Ribadeo-HTM timing constraints, times in ps
 
 # Clock of the controller and its coherence port, 384 MHz
-set clock_period 2600
-create_clock -name clk -period $clock_period [get_ports clk]
+# The flow reads the period for ABC from a line of the form "set clk_period".
+set clk_period 2600
+create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets: the core, home node and APB launch from and capture into flops
