@@ -1211,7 +1211,8 @@ module rbh_cache #(
       );
 
       rbh_sig #(
-          .SIG_BITS(SIG_BITS)
+          .SIG_BITS   (SIG_BITS),
+          .STORE_QUERY(NUM_HARTS > 1)
       ) u_sig (
           .clk         (clk),
           .rst_n       (rst_n),

@@ -2,7 +2,8 @@
 `include "rbh_defs.vh"
 
 module rbh_sig #(
-    parameter SIG_BITS = `RBH_SIG_BITS_DEF
+    parameter SIG_BITS    = `RBH_SIG_BITS_DEF,
+    parameter STORE_QUERY = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,7 +36,11 @@ module rbh_sig #(
   localparam LINE_W = `RBH_LINE_W;
   localparam SHIFT_SPAN = 20;
   localparam [31:0] GOLDEN = 32'h9E3779B9;
-  localparam QUERIES = 3;
+  localparam QUERIES = STORE_QUERY ? 3 : 2;
+  localparam COL_W = IDX_W / 2;
+  localparam ROW_W = IDX_W - COL_W;
+  localparam [(1<<COL_W)-1:0] COL_ONE = 1;
+  localparam [(1<<ROW_W)-1:0] ROW_ONE = 1;
 
   reg  [              31:0] seed0_reg;
   reg  [              31:0] seed1_reg;
@@ -98,15 +103,27 @@ module rbh_sig #(
       .hash(ins_index1)
   );
 
+  // Decode both insert indices by row and column
+  wire [(1<<ROW_W)-1:0] ins_row0 = ROW_ONE << ins_index0[IDX_W-1:COL_W];
+  wire [(1<<COL_W)-1:0] ins_col0 = COL_ONE << ins_index0[COL_W-1:0];
+  wire [(1<<ROW_W)-1:0] ins_row1 = ROW_ONE << ins_index1[IDX_W-1:COL_W];
+  wire [(1<<COL_W)-1:0] ins_col1 = COL_ONE << ins_index1[COL_W-1:0];
+  wire [  SIG_BITS-1:0] ins_mask;
+
+  genvar sig_bit;
+  generate
+    for (sig_bit = 0; sig_bit < SIG_BITS; sig_bit = sig_bit + 1) begin : g_mask
+      assign ins_mask[sig_bit] = (ins_row0[sig_bit>>COL_W] & ins_col0[sig_bit%(1<<COL_W)]) |
+          (ins_row1[sig_bit>>COL_W] & ins_col1[sig_bit%(1<<COL_W)]);
+    end
+  endgenerate
+
   // Set both bits of an insert, or clear everything
   always @* begin
-    bits_next = bits_reg;
-    if (ins_valid) begin
-      bits_next[ins_index0] = 1'b1;
-      bits_next[ins_index1] = 1'b1;
-    end
     if (clear) begin
       bits_next = {SIG_BITS{1'b0}};
+    end else begin
+      bits_next = bits_reg | ({SIG_BITS{ins_valid}} & ins_mask);
     end
   end
 
@@ -118,9 +135,22 @@ module rbh_sig #(
     end
   end
 
-  // Look up the three query ports
-  assign query_valid = {st_q_valid, fill_q_valid, snp_q_valid};
-  assign query_line  = {st_q_line, fill_q_line, snp_q_line};
+  // Look up the query ports
+  // The store port exists only in the two-hart build, where a store queries
+  // the other hart's signature. Leaving it out saves two 4,096-to-1 muxes.
+  generate
+    if (STORE_QUERY) begin : g_three
+      assign query_valid = {st_q_valid, fill_q_valid, snp_q_valid};
+      assign query_line  = {st_q_line, fill_q_line, snp_q_line};
+    end else begin : g_two
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire store_unused = st_q_valid ^ (^st_q_line);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign query_valid = {fill_q_valid, snp_q_valid};
+      assign query_line  = {fill_q_line, snp_q_line};
+    end
+  endgenerate
 
   genvar q;
   generate
@@ -168,6 +198,6 @@ module rbh_sig #(
 
   assign snp_q_hit  = hit_reg[0];
   assign fill_q_hit = hit_reg[1];
-  assign st_q_hit   = hit_reg[2];
+  assign st_q_hit   = STORE_QUERY ? hit_reg[QUERIES-1] : 1'b0;
 
 endmodule
