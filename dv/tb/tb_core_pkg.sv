@@ -371,6 +371,27 @@ package tb_core_pkg;
       endcase
     endfunction
 
+    // Check a transactional load against its own older stores, then against the window
+    function void check_tx_load(tb_access a, longint from, longint to, string what, string why);
+      for (int b = 0; b < 8; b++) begin
+        tb_access own = null;
+        if (!a.be[b]) continue;
+        foreach (attempt_accesses[j]) begin
+          tb_access s = attempt_accesses[j];
+          if (s.store && s.addr == a.addr && s.be[b] && s.accept <= a.accept) own = s;
+        end
+        if (own != null) begin
+          if (a.rdata[b*8+:8] != own.data[b*8+:8])
+            fail($sformatf("%s: transactional load 0x%011h byte %0d read 0x%02h, own store wrote 0x%02h",
+                           name, a.addr, b, a.rdata[b*8+:8], own.data[b*8+:8]));
+          else pass();
+        end else if (!scoreboard.byte_ok(a.addr + b, a.rdata[b*8+:8], source, from, to))
+          fail($sformatf("%s: %s 0x%011h byte %0d read 0x%02h, %s %s", name, what, a.addr, b,
+                         a.rdata[b*8+:8], why, scoreboard.describe(a.addr + b)));
+        else pass();
+      end
+    endfunction
+
     // Loads of a committed transaction must read the state at the commit point
     function void commit_event();
       longint point = cycle - 1;
@@ -396,24 +417,7 @@ package tb_core_pkg;
           fail($sformatf("%s: transactional load 0x%011h not responded at commit", name, a.addr));
           continue;
         end
-        if (a.uc) continue;
-        for (int b = 0; b < 8; b++) begin
-          tb_access own = null;
-          if (!a.be[b]) continue;
-          foreach (attempt_accesses[j]) begin
-            tb_access s = attempt_accesses[j];
-            if (s.store && s.addr == a.addr && s.be[b] && s.accept <= a.accept) own = s;
-          end
-          if (own != null) begin
-            if (a.rdata[b*8+:8] != own.data[b*8+:8])
-              fail($sformatf("%s: transactional load 0x%011h byte %0d read 0x%02h, own store wrote 0x%02h",
-                             name, a.addr, b, a.rdata[b*8+:8], own.data[b*8+:8]));
-            else pass();
-          end else if (!scoreboard.byte_ok(a.addr + b, a.rdata[b*8+:8], source, point - 3, point))
-            fail($sformatf("%s: committed load 0x%011h byte %0d read 0x%02h, stale at commit %s",
-                           name, a.addr, b, a.rdata[b*8+:8], scoreboard.describe(a.addr + b)));
-          else pass();
-        end
+        if (!a.uc) check_tx_load(a, point - 3, point, "committed load", "stale at commit");
       end
 
       // Publish the write set at the commit point
@@ -451,6 +455,9 @@ package tb_core_pkg;
         if (a.response >= cycle - 1)
           fail($sformatf("%s: transactional response in or after the abort point", name));
         if (a.response < 0) a.discarded = 1;
+        else if (!a.store && !a.uc)
+          check_tx_load(a, a.accept, a.response, "load of an aborted transaction",
+                        "which no older store or commit explains");
       end
       for (int t = 0; t < 32; t++) begin
         if (load_flight[t] != null && load_flight[t].discarded) load_flight[t] = null;
@@ -607,8 +614,9 @@ package tb_core_pkg;
     // Random plain accesses
     task automatic plain_burst();
       tb_access list[$];
+      int ep = core_epoch;
       int count = rng.range(1, 6);
-      for (int n = 0; n < count; n++) begin
+      for (int n = 0; n < count && ep == core_epoch; n++) begin
         line_t line = pool[rng.range(0, pool.size() - 1)];
         int dw = rng.range(1, 7);
         bit [7:0] be = 8'(rng.next());
@@ -634,6 +642,7 @@ package tb_core_pkg;
       store(LOCK_ADDR, 8'hFF, 64'd1, 0, 0, a);
       foreach (targets[i]) begin
         tb_access value;
+        if (ep != core_epoch) break;
         load(targets[i], 8'hFF, 0, 0, value);
         if (ep != core_epoch) break;
         store(targets[i], 8'hFF, value.rdata + 1, 0, 0, a);
@@ -673,6 +682,7 @@ package tb_core_pkg;
 
         // Open the transaction and read the lock first
         command(`RBH_CMD_TBEGIN, 0, c);
+        if (ep != core_epoch) return;
         if (nested) command(`RBH_CMD_TBEGIN, 0, c);
         if (ep != core_epoch) return;
         lock = issue(0, LOCK_ADDR, 8'hFF, 0, 1, 0);
@@ -701,6 +711,9 @@ package tb_core_pkg;
           foreach (extra[i]) if (!extra[i].store) wait_access(extra[i]);
         end
 
+        // Stop when a reset took the transaction, because the counters read before it are stale
+        if (ep != core_epoch) return;
+
         // Write the counters back and commit
         if (!abort_seen && !explicit_abort) begin
           tb_access writes[$];
@@ -708,7 +721,9 @@ package tb_core_pkg;
             writes.push_back(issue(1, targets[i], 8'hFF, values[i].rdata + 1, 1, 0));
           foreach (writes[i]) wait_accepted(writes[i]);
           foreach (extra[i]) if (extra[i].store) wait_accepted(extra[i]);
+          if (ep != core_epoch) return;
           if (nested && !abort_seen) command(`RBH_CMD_TCOMMIT, 0, c);
+          if (ep != core_epoch) return;
           if (!abort_seen) command(`RBH_CMD_TCOMMIT, 0, c);
           if (ep != core_epoch) return;
           wait_outcome(committed);

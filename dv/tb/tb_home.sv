@@ -170,6 +170,20 @@ module tb_home
   response_msg_t response_queue[PORTS][$];
   beat_msg_t beat_queue[PORTS][$];
 
+  // Data beats from the caches and agents, held for the leak check
+  typedef struct {
+    longint cycle;
+    int port;
+    bit src;
+    line_t line;
+    bit beat;
+    bit [255:0] data;
+  } beat_check_t;
+
+  beat_check_t beat_checks[$];
+  line_t wb_line[PORTS][32];
+  int leaked_bytes;
+
   function automatic void set_seed(bit [63:0] seed);
     rng = new(seed ^ 64'h4845_4D45);
   endfunction
@@ -281,6 +295,7 @@ module tb_home
       response_queue[p].delete();
       beat_queue[p].delete();
     end
+    beat_checks.delete();
   endfunction
 
   // Wait one cycle and leave the task when a reset intervened
@@ -667,6 +682,7 @@ module tb_home
         int ep = home_epoch;
         int pp = p;
         txn_busy[p][txn] = 1;
+        wb_line[p][txn] = line;
         if (op == `RBH_REQ_WB_RELEASE || op == `RBH_REQ_WB_KEEP) wb_req_edge[p][txn] = cycle;
         fork
           handle_request(pp, op, line, txn, ticket, ep);
@@ -682,6 +698,10 @@ module tb_home
         fail($sformatf("home: port %0d sent a data beat without a credit", p));
       used[IN_DAT][p]++;
       credit_return[IN_DAT][p].push_back(cycle + rng.range(0, 3));
+      beat_checks.push_back('{cycle: cycle, port: p, src: dat_src[p], beat: dat_beat[p],
+                              data: dat_data[p],
+                              line: dat_src[p] == `RBH_DATO_SRC_SNP ? snoop_line[p][id] :
+                                  wb_line[p][id[4:0]]});
       if (dat_src[p] == `RBH_DATO_SRC_SNP) begin
         if (!snoop_busy[p][id] || !snoop_answered[p][id] || !snoop_has_data[p][id])
           fail($sformatf("home: port %0d snoop data for ID %0d without a SnpResp with data", p,
@@ -782,6 +802,25 @@ module tb_home
     end
   endtask
 
+  // Every byte that leaves a cache must have been held by memory or written by a performed store
+  // or a committed transaction. The check waits two edges, so that a commit event sampled at the
+  // same edge as the data has been published.
+  function automatic void check_leaks();
+    while (beat_checks.size() > 0 && beat_checks[0].cycle <= cycle - 2) begin
+      beat_check_t b = beat_checks.pop_front();
+      for (int j = 0; j < 32; j++) begin
+        longint addr = {b.line, 6'(b.beat * 32 + j)};
+        byte unsigned value = b.data[j*8+:8];
+        if (!scoreboard.ever_held(addr, value)) begin
+          leaked_bytes++;
+          fail($sformatf("home: port %0d %s data byte 0x%011h is 0x%02h, which no store wrote %s",
+                         b.port, b.src == `RBH_DATO_SRC_SNP ? "snoop" : "WriteBack", addr, value,
+                         scoreboard.describe(addr)));
+        end
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_state();
@@ -792,6 +831,7 @@ module tb_home
       dat_crd <= '0;
       dati_valid <= '0;
     end else begin
+      check_leaks();
       for (int p = 0; p < port_count; p++) receive_port(p);
       for (int p = 0; p < port_count; p++) send_port(p);
     end

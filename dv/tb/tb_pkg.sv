@@ -125,12 +125,14 @@ package tb_pkg;
   class tb_scoreboard;
     tb_write history[longint][$];
     line_data_t base[line_t];
+    bit [255:0] written[longint];
     int depth = 32;
     int checked_bytes;
 
     function void clear();
       history.delete();
       base.delete();
+      written.delete();
     endfunction
 
     function byte unsigned initial_value(longint addr);
@@ -147,9 +149,17 @@ package tb_pkg;
           longint addr = (dw_addr & ~64'h7) + i;
           history[addr].push_back(write);
           if (history[addr].size() > depth) void'(history[addr].pop_front());
+          if (!written.exists(addr)) written[addr] = '0;
+          written[addr][data[i*8+:8]] = 1'b1;
         end
       end
       return write;
+    endfunction
+
+    // A byte value that memory or a data message may carry at any time, stale or not
+    function bit ever_held(longint addr, byte unsigned value);
+      if (initial_value(addr) == value) return 1;
+      return written.exists(addr) && written[addr][value];
     endfunction
 
     // Write w2 is known to follow w

@@ -19,10 +19,7 @@
     @(negedge clk);
     rst_n = 0;
     repeat (length) @(posedge clk);
-    scoreboard.clear();
-    foreach (u_home.memory[line]) scoreboard.base[line] = u_home.memory[line];
-    foreach (counter_expect[addr])
-      counter_expect[addr] = longint'(memory_dw(line_t'(addr >> 6), int'(addr[5:3])));
+    #1;
     fallback_busy = 0;
 
     // Present plain requests so that they meet the first cycle after reset
@@ -36,6 +33,13 @@
       end
     end
     @(negedge clk);
+
+    // Read home memory only here, because a home process woken at the first reset edge can
+    // still finish a memory write in that edge
+    scoreboard.clear();
+    foreach (u_home.memory[line]) scoreboard.base[line] = u_home.memory[line];
+    foreach (counter_expect[addr])
+      counter_expect[addr] = longint'(memory_dw(line_t'(addr >> 6), int'(addr[5:3])));
     rst_n = 1;
   endtask
 
@@ -164,6 +168,21 @@
     check_counters();
   endtask
 
+  // Read every doubleword of the pool through an agent, which checks each one
+  task automatic sweep_pool();
+    line_t lines[$] = gen_agent[0].u_agent.pool;
+    int failures = failed;
+    foreach (lines[i]) begin
+      for (int dw = 0; dw < 8; dw++) begin
+        bit [63:0] value;
+        agent_load(0, byte_addr(lines[i], dw), 8'hFF, value);
+      end
+    end
+    quiesce();
+    note($sformatf("random: final sweep read %0d lines, %0d mismatches, %0d leaked bytes",
+                   lines.size(), failed - failures, u_home.leaked_bytes));
+  endtask
+
   // Pool of lines over a few sets, with counters in doubleword 0
   task automatic setup_pool(int sets, int tags, int counter_lines);
     line_t pool[$];
@@ -283,7 +302,7 @@
         inject_errors(items * 20);
       join
     end else if (resets > 0) begin
-      for (int phase = 0; phase < 20; phase++) begin
+      for (int phase = 0; phase < items / 5; phase++) begin
         fork
           run_everyone(items / 10, items / 2, 4);
           begin
@@ -299,6 +318,7 @@
       run_everyone(items, items * 4, 4);
     end
     final_checks();
+    sweep_pool();
     report_core_stats();
   endtask
 
@@ -1889,6 +1909,13 @@
     final_checks();
   endtask
 
+  // Items per core of a random test, +items=N for long runs
+  function automatic int random_items(int items);
+    void'($value$plusargs("items=%d", items));
+    watchdog_extend(longint'(items) * 1000);
+    return items;
+  endfunction
+
   task automatic run_test(string name);
     case (name)
       "agents_only": test_agents_only();
@@ -1932,12 +1959,12 @@
       "smt2_signature_store_hit": test_dr7();
       "smt2_store_miss_signature": test_smt2_store_miss_signature();
       "smt2_same_line_stores": test_smt2_same_line_store();
-      "random_mixed": test_random(150, 0, 0, 0);
-      "random_backpressure": test_random(120, 1, 0, 0);
-      "random_credit_starvation": test_random(120, 2, 0, 0);
-      "random_proto_errors": test_random(120, 1, 1, 0);
-      "random_reset": test_random(100, 0, 0, 1);
-      "random_first_cycle": test_random(100, 0, 0, 2);
+      "random_mixed": test_random(random_items(150), 0, 0, 0);
+      "random_backpressure": test_random(random_items(120), 1, 0, 0);
+      "random_credit_starvation": test_random(random_items(120), 2, 0, 0);
+      "random_proto_errors": test_random(random_items(120), 1, 1, 0);
+      "random_reset": test_random(random_items(100), 0, 0, 1);
+      "random_first_cycle": test_random(random_items(100), 0, 0, 2);
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();
