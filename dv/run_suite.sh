@@ -1,21 +1,66 @@
 #!/bin/sh
 # Top-level test suite runner
 # usage: run_suite.sh <build dir> <tb|dir> <st|smt2>
+# ONLY=<test> runs the one listed test of that name.
 build=$1
 bench=$2
 variant=$3
 known=dv/known_failures.lst
 obj=$build/$bench-$variant
-mkdir -p "$obj"
+parallel=${PARALLEL:-4}
+limit=${TEST_TIMEOUT:-1200}
+
 case "$bench" in
   tb) top=tb_top; files=dv/tb/tb.f; define=-DRBH_TB_SMT2; list=dv/tests/tests_$variant.lst ;;
   *) top=tb_$bench; files=dv/$bench/$bench.f; define=-DRBH_DIR_SMT2; list=dv/$bench/tests_$variant.lst ;;
 esac
 [ "$variant" = smt2 ] || define=""
 
-# Build the testbench for this variant
+# Run one test and print its verdict
+if [ "${4:-}" = "--test" ]; then
+  name=$5
+  seed=$6
+  run=$obj/$name-$seed
+  log=$run.log
+  coverage=""
+  [ -n "${COVERAGE:-}" ] && coverage="+verilator+coverage+file+$obj/coverage/$name-$seed.dat"
+  timeout "$limit" "$obj/V$top" +verilator+rand+reset+2 +test="$name" +seed="$seed" \
+    $coverage > "$log" 2>&1
+  status=$?
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  [ $status -eq 124 ] && summary="timed out after ${limit}s"
+  [ -n "$summary" ] || { status=1; summary="no summary line"; }
+  if grep -q "^$bench-$variant $name " "$known" 2>/dev/null; then
+    if [ $status -eq 0 ]; then
+      verdict=XPASS; note="(listed as known failure)"
+    else
+      verdict=XFAIL; note="(known failure)"
+    fi
+  elif [ $status -eq 0 ]; then
+    verdict=PASS; note=""
+  else
+    verdict=FAIL; note=""
+  fi
+  echo "$verdict" > "$run.verdict"
+  {
+    echo "top: $bench $variant $name $verdict${note:+ $note} $summary"
+    [ $verdict = FAIL ] && tail -5 "$log"
+    grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
+  } > "$run.report"
+  cat "$run.report"
+  exit 0
+fi
+
+# Build the testbench for this variant once
+mkdir -p "$obj"
+rm -rf "$obj/coverage"
+instrument=""
+if [ -n "${COVERAGE:-}" ]; then
+  instrument="--coverage-line --coverage-user"
+  mkdir -p "$obj/coverage"
+fi
 echo "top: build $bench $variant testbench"
-if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
     --x-initial unique --x-assign unique -j "${JOBS:-2}" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
@@ -24,28 +69,29 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal \
   exit 1
 fi
 
-# Run every listed test, known failures reported apart
+# Run the listed tests in parallel on the one binary
+grep -Ev '^[[:space:]]*(#|$)' "$list" | awk -v only="${ONLY:-}" '
+  only == "" || $1 == only { print $1, $2 }' > "$obj/tests"
+if [ ! -s "$obj/tests" ]; then
+  echo "top: no $bench $variant test selected"
+  exit 1
+fi
+rm -f "$obj"/*.verdict
+echo "top: run $(wc -l < "$obj/tests") $bench $variant tests, $parallel at a time"
+xargs -P "$parallel" -L 1 sh "$0" "$build" "$bench" "$variant" --test < "$obj/tests"
+
+# Count the verdicts, a missing one is a failure
 pass=0; fail=0; xfail=0; xpass=0
-while read -r name seed rest; do
-  case "$name" in ''|\#*) continue ;; esac
-  log="$obj/$name.log"
-  "$obj/V$top" +verilator+rand+reset+2 +test="$name" +seed="$seed" > "$log" 2>&1
-  status=$?
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  [ -n "$summary" ] || status=1
-  if grep -q "^$bench-$variant $name " "$known" 2>/dev/null; then
-    if [ $status -eq 0 ]; then
-      echo "top: $bench $variant $name XPASS (listed as known failure) $summary"; xpass=$((xpass + 1))
-    else
-      echo "top: $bench $variant $name XFAIL (known failure) $summary"; xfail=$((xfail + 1))
-    fi
-  elif [ $status -eq 0 ]; then
-    echo "top: $bench $variant $name PASS $summary"; pass=$((pass + 1))
-  else
-    echo "top: $bench $variant $name FAIL $summary"; tail -5 "$log"; fail=$((fail + 1))
-  fi
-  grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
-done < "$list"
+while read -r name seed; do
+  verdict=$(cat "$obj/$name-$seed.verdict" 2>/dev/null)
+  case "$verdict" in
+    PASS) pass=$((pass + 1)) ;;
+    XFAIL) xfail=$((xfail + 1)) ;;
+    XPASS) xpass=$((xpass + 1)) ;;
+    FAIL) fail=$((fail + 1)) ;;
+    *) echo "top: $bench $variant $name FAIL no verdict"; fail=$((fail + 1)) ;;
+  esac
+done < "$obj/tests"
 
 echo "top: $bench $variant $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
 [ $fail -eq 0 ]

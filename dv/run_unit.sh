@@ -4,13 +4,24 @@
 build=$1
 unit=$2
 obj=$build/$unit
+limit=${TEST_TIMEOUT:-1200}
 mkdir -p "$obj"
+
+# Collect line and cover-point coverage when asked
+instrument=""
+coverage=""
+rm -rf "$obj/coverage"
+if [ -n "${COVERAGE:-}" ]; then
+  instrument="--coverage-line --coverage-user"
+  mkdir -p "$obj/coverage"
+  coverage="+verilator+coverage+file+$obj/coverage/$unit.dat"
+fi
 
 # Build the unit testbench with its checkers
 # Unit runs are short, so the C++ is compiled without optimization to save
 # build time.
 echo "unit: build $unit"
-if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-initial unique --x-assign unique -j "${JOBS:-2}" \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
@@ -21,10 +32,11 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal \
 fi
 
 # Run it and read its closing line
-"$obj/Vtb_$unit" +verilator+rand+reset+2 > "$obj/run.log" 2>&1
+timeout "$limit" "$obj/Vtb_$unit" +verilator+rand+reset+2 $coverage > "$obj/run.log" 2>&1
 status=$?
 summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$obj/run.log" | tail -1)
-[ -n "$summary" ] || status=1
+[ $status -eq 124 ] && summary="timed out after ${limit}s"
+[ -n "$summary" ] || { status=1; summary="no summary line"; }
 grep '^MEASURE ' "$obj/run.log" | sed "s/^/unit: $unit /"
 if grep -q "^unit $unit " dv/known_failures.lst 2>/dev/null; then
   if [ $status -eq 0 ]; then

@@ -10,3 +10,4 @@ rtl/sva/rbh_stpipe_sva.sv
 rtl/sva/rbh_txctl_sva.sv
 rtl/sva/rbh_victim_sva.sv
 rtl/sva/rbh_wbuf_sva.sv
+rtl/sva/rbh_cover.sv
