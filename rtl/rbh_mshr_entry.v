@@ -47,22 +47,24 @@ module rbh_mshr_entry #(
     input wire                 snl,
 
     // wake-ups and their returns
-    input  wire                  ld_issue,
-    input  wire [           2:0] ld_issue_slot,
-    input  wire                  st_issue,
-    input  wire [           2:0] st_issue_slot,
-    input  wire                  ld_ret,
-    input  wire [           2:0] ld_ret_slot,
-    input  wire                  ld_ret_ok,
-    input  wire                  st_ret,
-    input  wire [           2:0] st_ret_slot,
-    input  wire                  st_ret_ok,
-    output reg                   ld_cand,
-    output reg  [           2:0] ld_cand_slot,
-    output reg  [`RBH_ACC_W-1:0] ld_cand_acc,
-    output reg                   st_cand,
-    output reg  [           2:0] st_cand_slot,
-    output reg  [`RBH_ACC_W-1:0] st_cand_acc,
+    input  wire                      ld_issue,
+    input  wire [               2:0] ld_issue_slot,
+    input  wire                      st_issue,
+    input  wire [               2:0] st_issue_slot,
+    input  wire                      ld_ret,
+    input  wire [               2:0] ld_ret_slot,
+    input  wire                      ld_ret_ok,
+    input  wire [`RBH_WKF_WHY_W-1:0] ld_ret_why,
+    input  wire                      st_ret,
+    input  wire [               2:0] st_ret_slot,
+    input  wire                      st_ret_ok,
+    input  wire [`RBH_WKF_WHY_W-1:0] st_ret_why,
+    output reg                       ld_cand,
+    output reg  [               2:0] ld_cand_slot,
+    output reg  [    `RBH_ACC_W-1:0] ld_cand_acc,
+    output reg                       st_cand,
+    output reg  [               2:0] st_cand_slot,
+    output reg  [    `RBH_ACC_W-1:0] st_cand_acc,
 
     // transactions
     input  wire [NUM_HARTS-1:0] abort_point,
@@ -114,6 +116,8 @@ module rbh_mshr_entry #(
   reg                               lost_next;
   reg                               rereq_reg;
   reg                               rereq_next;
+  reg     [          NUM_HARTS-1:0] txst_reg;
+  reg     [          NUM_HARTS-1:0] txst_next;
   reg                               got_resp_reg;
   reg                               got_resp_next;
   reg                               tags_ok_reg;
@@ -123,8 +127,6 @@ module rbh_mshr_entry #(
   reg                               staged_reg;
   reg     [                    1:0] backoff_reg;
   reg     [                    1:0] beats_reg;
-  reg     [          NUM_HARTS-1:0] txst_reg;
-  reg     [          NUM_HARTS-1:0] txst_next;
   reg     [              SLOTS-1:0] live_reg;
   reg     [              SLOTS-1:0] live_next;
   reg     [              SLOTS-1:0] fly_reg;
@@ -203,8 +205,8 @@ module rbh_mshr_entry #(
     live_next  = live_reg;
     fly_next   = fly_reg;
     acc_next   = acc_reg;
-    txst_next  = txst_reg;
     rereq_next = rereq_reg;
+    txst_next  = txst_reg;
     base       = create ? {PTR_W{1'b0}} : ptr_reg;
     ld_pos     = base + {{(PTR_W - 1) {1'b0}}, park_st};
 
@@ -225,7 +227,9 @@ module rbh_mshr_entry #(
         if ((ld_ret && ld_ret_slot == k[2:0] && ld_ret_ok) ||
                     (st_ret && st_ret_slot == k[2:0] && st_ret_ok) || slot_abort[k]) begin
           live_next[k] = 1'b0;
-        end else if (lost_reg && phase_reg == PH_WAKE) begin
+        end else if (phase_reg == PH_WAKE && (lost_reg ||
+                     (ld_ret && ld_ret_slot == k[2:0] && ld_ret_why != `RBH_WKF_RETRY) ||
+                      (st_ret && st_ret_slot == k[2:0] && st_ret_why != `RBH_WKF_RETRY))) begin
           rereq_next = 1'b1;
         end
       end
@@ -325,14 +329,14 @@ module rbh_mshr_entry #(
     upg_mark_next = upg_mark_reg;
     unique_next   = unique_reg;
     lost_next     = lost_reg || snl;
-    got_resp_next = got_resp_reg;
-    tags_ok_next  = tags_ok_reg;
 
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
       if (abort_point[h] && txst_next[h]) begin
         lost_next = 1'b1;
       end
     end
+    got_resp_next = got_resp_reg;
+    tags_ok_next  = tags_ok_reg;
 
     // Late stores turn a read into ReadUnique or mark an Upgrade
     if (park_st && !create) begin
@@ -455,8 +459,9 @@ module rbh_mshr_entry #(
           end else begin
             phase_next = PH_REQ;
             lost_next  = snl;
-            if (lost_reg) begin
-              op_next = live_store ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
+            if (rereq_reg || lost_reg) begin
+              op_next       = live_store ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
+              upg_mark_next = 1'b0;
             end else begin
               op_next = `RBH_REQ_UPGRADE;
             end
@@ -481,6 +486,7 @@ module rbh_mshr_entry #(
       unique_reg   <= 1'b0;
       lost_reg     <= 1'b0;
       rereq_reg    <= 1'b0;
+      txst_reg     <= {NUM_HARTS{1'b0}};
       got_resp_reg <= 1'b0;
       tags_ok_reg  <= 1'b0;
       tag_busy_reg <= 1'b0;
@@ -488,7 +494,6 @@ module rbh_mshr_entry #(
       staged_reg   <= 1'b0;
       backoff_reg  <= 2'd0;
       beats_reg    <= 2'd0;
-      txst_reg     <= {NUM_HARTS{1'b0}};
       live_reg     <= {SLOTS{1'b0}};
       fly_reg      <= {SLOTS{1'b0}};
       ptr_reg      <= {PTR_W{1'b0}};

@@ -83,6 +83,7 @@ module tb_rbh_mshr;
     logic [ACC_W-1:0] wkl_acc, wks_acc;
     logic [MSHR_W-1:0] wkl_id, wklf_id, wks_id, wksf_id;
     logic [2:0] wkl_slot, wklf_slot, wks_slot, wksf_slot;
+    logic [`RBH_WKF_WHY_W-1:0] wklf_why, wksf_why;
 
     // Write-back buffer ports
     logic wb_rsv_ok, wreq_valid, wreq_ready, wdat_valid, wdat_ready, wack_valid, wack_evict;
@@ -170,6 +171,9 @@ module tb_rbh_mshr;
     bit hold_wb_ack = 0;
     bit capacity_set_full = 0;
     int capacity_set = -1;
+    int take_line = 0;
+    int take_kind = 0;
+    int rerequests = 0;
 
     bit verbose = 0;
     int passed = 0, failed = 0;
@@ -214,6 +218,8 @@ module tb_rbh_mshr;
         int sends;
         bit grant_s;
         int first_store_seq;
+        bit gone;
+        int last_id;
     } line_t;
     line_t lines[bit [LINE_W-1:0]];
 
@@ -402,6 +408,7 @@ module tb_rbh_mshr;
                     m_wbit[u.set][u.way] = 1'b0;
                 end
                 2: m_unique[u.set][u.way] = 1'b1;
+                4: m_unique[u.set][u.way] = 1'b0;
                 3: begin
                     m_data[u.set][u.way] = u.data;
                     m_dirty[u.set][u.way] = 1'b1;
@@ -476,6 +483,7 @@ module tb_rbh_mshr;
         wklf_id = '0;
         wklf_slot = '0;
         wklf_ok = 1'b0;
+        wklf_why = `RBH_WKF_RETRY;
         if (ld_fly.size() > 0 && ld_fly[0].due == cycle) begin
             fly_t f = ld_fly.pop_front();
             int w = find_way(reqs[f.seq].line);
@@ -484,8 +492,12 @@ module tb_rbh_mshr;
             wklf_slot = reqs[f.seq].slot;
             if (f.aborted) wklf_ok = 1'b1;
             else begin
-                check(w >= 0, $sformatf("woken load %0d finds its line", f.seq));
+                check(w >= 0 || take_kind != 0, $sformatf("woken load %0d finds its line", f.seq));
                 wklf_ok = w >= 0 && $urandom_range(99) >= p_fail;
+                if (w < 0) begin
+                    wklf_why = `RBH_WKF_ABSENT;
+                    lines[reqs[f.seq].line].gone = 1'b1;
+                end
             end
             finish_wake(f.seq, wklf_ok, f.aborted);
         end
@@ -493,6 +505,7 @@ module tb_rbh_mshr;
         wksf_id = '0;
         wksf_slot = '0;
         wksf_ok = 1'b0;
+        wksf_why = `RBH_WKF_RETRY;
         if (st_fly.size() > 0 && st_fly[0].due == cycle) begin
             fly_t f = st_fly.pop_front();
             int w = find_way(reqs[f.seq].line);
@@ -502,8 +515,13 @@ module tb_rbh_mshr;
             wksf_slot = reqs[f.seq].slot;
             if (f.aborted) wksf_ok = 1'b1;
             else begin
-                check(w >= 0 && m_unique[set][w], $sformatf("woken store %0d finds its line unique", f.seq));
+                check((w >= 0 && m_unique[set][w]) || take_kind != 0,
+                      $sformatf("woken store %0d finds its line unique", f.seq));
                 wksf_ok = w >= 0 && m_unique[set][w] && $urandom_range(99) >= p_fail;
+                if (w < 0 || !m_unique[set][w]) begin
+                    wksf_why = w < 0 ? `RBH_WKF_ABSENT : `RBH_WKF_SHARED;
+                    lines[reqs[f.seq].line].gone = 1'b1;
+                end
                 if (wksf_ok) begin
                     upd_t u;
                     bit [`RBH_LINE_BITS-1:0] d = m_data[set][w];
@@ -617,6 +635,11 @@ module tb_rbh_mshr;
             l = lines[mreq_line];
             if (l.sends == 0) begin
                 want = l.created_shared ? `RBH_REQ_UPGRADE : l.has_store ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
+            end else if (l.gone) begin
+                want = first_parked_store(mreq_line) >= 0 ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
+                check(int'(mreq_id) == l.last_id, $sformatf("new request for line %h keeps its ID", mreq_line));
+                lines[mreq_line].gone = 1'b0;
+                rerequests++;
             end else begin
                 want = `RBH_REQ_UPGRADE;
             end
@@ -630,6 +653,7 @@ module tb_rbh_mshr;
             end
             if (verbose) $display("  @%0d request op %0d line %h id %0d", cycle, mreq_op, mreq_line, mreq_id);
             lines[mreq_line].sent = 1'b1;
+            lines[mreq_line].last_id = int'(mreq_id);
             lines[mreq_line].sends++;
             txns[mreq_id] = '{1'b1, mreq_line, mreq_op, $urandom_range(1, 12), 1'b0, 1'b0};
         end
@@ -645,7 +669,7 @@ module tb_rbh_mshr;
         end
         if (stm_valid && stm_park) begin
             if (!stm_match) begin
-                lines[stm_line] = '{1'b1, stm_shared, 1'b1, 1'b0, 0, 1'b0, st_present};
+                lines[stm_line] = '{1'b1, stm_shared, 1'b1, 1'b0, 0, 1'b0, st_present, 1'b0, -1};
             end else if (!lines[stm_line].sent) begin
                 lines[stm_line].has_store = 1'b1;
             end
@@ -660,7 +684,7 @@ module tb_rbh_mshr;
         end
         if (ldm_valid && ldm_park) begin
             if (!ldm_match && !(stm_valid && stm_park && !stm_match && stm_line == ldm_line)) begin
-                lines[ldm_line] = '{1'b1, 1'b0, 1'b0, 1'b0, 0, 1'b0, -1};
+                lines[ldm_line] = '{1'b1, 1'b0, 1'b0, 1'b0, 0, 1'b0, -1, 1'b0, -1};
             end
             reqs[ld_present].state = Q_PARKED;
             reqs[ld_present].order = park_order++;
@@ -690,6 +714,7 @@ module tb_rbh_mshr;
         if (verbose && rfd_valid) $display("  @%0d beat %0d state %0d", cycle, rfd_beat, rfd_state);
         if (wkl_valid) begin
             int seq = tag_seq[wkl_acc[`RBH_ACC_TAG]];
+            take_on_wake(wkl_line);
             check(seq >= 0 && reqs[seq].state == Q_PARKED, $sformatf("load wake-up of a parked request (tag %0d)", wkl_acc[`RBH_ACC_TAG]));
             if (seq >= 0) begin
                 check(wkl_acc == pack(seq) && wkl_line == reqs[seq].line, "load wake-up record intact");
@@ -703,6 +728,7 @@ module tb_rbh_mshr;
         end
         if (wks_valid && wks_ready) begin
             int seq = tag_seq[wks_acc[`RBH_ACC_TAG]];
+            take_on_wake(wks_line);
             check(seq >= 0 && reqs[seq].state == Q_PARKED, "store wake-up of a parked request");
             if (seq >= 0) begin
                 check(wks_acc == pack(seq) && wks_line == reqs[seq].line, "store wake-up record intact");
@@ -724,7 +750,8 @@ module tb_rbh_mshr;
                 if (reqs[q].line == ln && reqs[q].state == Q_FLIGHT) check(0, $sformatf("CompAck with request %0d in flight", q));
                 if (reqs[q].line == ln && reqs[q].state == Q_PARKED) begin
                     remaining = 1;
-                    check(lines[ln].grant_s && reqs[q].store || (lines[ln].first_store_seq >= 0 && q > lines[ln].first_store_seq),
+                    check(lines[ln].gone || lines[ln].grant_s && reqs[q].store ||
+                          (lines[ln].first_store_seq >= 0 && q > lines[ln].first_store_seq),
                           $sformatf("CompAck leaves only requests from the first store on (%0d)", q));
                 end
             end
@@ -809,10 +836,21 @@ module tb_rbh_mshr;
     task automatic wake_checks(input int seq);
         bit [LINE_W-1:0] ln = reqs[seq].line;
         int w = find_way(ln);
-        if (reqs[seq].store) begin
+        if (take_kind != 0) begin
+        end else if (reqs[seq].store) begin
             check(w >= 0 && m_unique[ln[SET_W-1:0]][w], $sformatf("store %0d woken on a unique line", seq));
         end else if (w >= 0 && !m_unique[ln[SET_W-1:0]][w] && lines[ln].first_store_seq >= 0) begin
             check(seq < lines[ln].first_store_seq, $sformatf("load %0d behind a store woken before the Upgrade", seq));
+        end
+    endtask
+
+    // Take a woken line away, as the other hart's abort or a downgrade would
+    task automatic take_on_wake(input bit [LINE_W-1:0] ln);
+        int w = find_way(ln);
+        if (take_line > 0 && w >= 0 && (take_kind == 1 || m_unique[ln[SET_W-1:0]][w])) begin
+            upds.push_back('{take_kind == 1 ? 0 : 4, int'(ln[SET_W-1:0]), w, 1'b0, '0});
+            take_line--;
+            if (verbose) $display("  @%0d line %h taken, kind %0d", cycle, ln, take_kind);
         end
     endtask
 
@@ -1013,6 +1051,31 @@ module tb_rbh_mshr;
         run_until_idle("wbuf_order", 600);
     endtask
 
+    // A woken request finds its line gone: CompAck, then a new read in order
+    task automatic test_line_gone(input string name, input int kind, input bit stores);
+        bit [LINE_W-1:0] ln = mkline(7, 300 + kind * 2 + stores);
+        int seqs[5];
+        $display("%s: the line is taken at the first wake-up", name);
+        reset_model();
+        do_reset();
+        p_fail = 0;
+        starve = 1;
+        rerequests = 0;
+        for (int k = 0; k < 5; k++) seqs[k] = new_req(stores && k % 2 == 1, 0, ln, 2, k == 4 ? 8'h0f : 8'hff);
+        for (int k = 0; k < 40; k++) step();
+        check(lines.exists(ln) && lines[ln].active && ldq.size() + stq.size() == 0,
+              $sformatf("%s: five requests parked in one entry", name));
+        take_kind = kind;
+        take_line = 1;
+        starve = 0;
+        run_until_idle(name, 600);
+        check(rerequests == 1 && lines[ln].sends == 2, $sformatf("%s: one new read after the CompAck", name));
+        foreach (seqs[k]) check(reqs[seqs[k]].state == Q_DONE, $sformatf("%s: request %0d completes", name, k));
+        take_kind = 0;
+        take_line = 0;
+        p_fail = 10;
+    endtask
+
     // Random traffic on a few crowded sets
     task automatic test_random(input int seed, input int count);
         int sent = 0;
@@ -1138,6 +1201,9 @@ module tb_rbh_mshr;
         test_abort();
         test_capacity();
         test_wbuf_order();
+        test_line_gone("line_absent_store", 1, 1);
+        test_line_gone("line_absent_loads", 1, 0);
+        test_line_gone("line_shared_store", 2, 1);
         test_random(1, 300);
         test_random(2, 300);
         test_random(3, 300);
