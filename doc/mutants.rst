@@ -12,15 +12,18 @@ Running the mutants
 
 ``make mutants`` runs ``sh dv/mutants/run.sh`` from the repository root. For
 every selected row the runner copies ``rtl/`` and ``dv/`` into
-``build/mutants/<id>/tree``, replaces the row's line there, and runs
-``dv/run_unit.sh`` inside the copy on the row's test. Four rows run at a time.
+``build/mutants/<id>/tree``, replaces the row's line there, and runs the
+row's test inside the copy. A unit name as the test runs ``dv/run_unit.sh`` on
+that unit testbench. A name of the form ``<suite>/<test>`` (for example
+``dir-st/snoop_commit_cycle``) builds that top-level suite with
+``dv/run_suite.sh`` and runs only the named test. Four rows run at a time.
 Without arguments the runner takes the rows whose test is listed in
 ``dv/mutants/enabled.lst``. You can also name rows (``run.sh m03 m17``), take
 every row (``run.sh all``), or show the changed lines without building
 (``run.sh -n``).
 
-A unit test is listed in ``enabled.lst`` once its own testbench passes, and
-from then on its rows run in CI. The runner closes with ``N killed, N
+A unit test, or a top-level test in its ``<suite>/<test>`` form, is listed in
+``enabled.lst`` once it passes, and from then on its rows run in CI. The runner closes with ``N killed, N
 survived`` and exits nonzero when a selected row survives without a waiver,
 times out, does not build, or has lost its line. The status column of the table
 records the result of the last full run.
@@ -39,12 +42,15 @@ records the result of the last full run.
      - The test passed, and the row's status in the table is ``WAIVED``. This
        does not fail the run.
    * - ``TIMEOUT``
-     - The wall-clock limit was reached. This is not a kill.
+     - The wall-clock limit of the row or of the test was reached. This is not
+       a kill.
    * - ``NOBUILD``
      - The copy did not build. This is not a kill, and the row must leave the
        table.
    * - ``GONE``
      - The old text is no longer in the file. The row must leave the table.
+   * - ``NORESULT``
+     - The log holds no verdict line of the test. This fails the run.
 
 The runner compiles the testbench C++ at ``-O0`` (``MUTANT_MAKEFLAGS``), which
 roughly halves each build. The Verilator options, the testbench and its

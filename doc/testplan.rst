@@ -125,10 +125,14 @@ Coherence
        and signature insert for clean read-set lines, WriteBackKeep for dirty
        read-set lines.
    * - ``eviction_cancel_on_hit``
-     - A load, a store and a snoop hit the chosen victim in the cycle of its
-       eviction, each with a transactional access.
+     - Seven write-set lines leave one victim in a set, and a miss on the set
+       evicts it. A transactional load, a transactional store or a SnpShared
+       hits the victim at every offset from 0 to 14 cycles after the miss,
+       each in a run of its own.
      - The eviction is retried, the hit keeps its R or W bit, and a later
-       conflicting snoop aborts the transaction.
+       conflicting snoop aborts the transaction. A victim kept shared by the
+       snoop leaves through Evict, one taken before it through
+       WriteBackRelease.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back
@@ -176,6 +180,17 @@ Coherence
        explicit abort.
      - Accepted at ``E`` - 3 or later: answered as absent or with the clean
        copy, no second abort.
+   * - ``smb_stale_way``
+     - Stores to a line queue in the store merge buffer behind loads, once
+       all transactional and once plain stores followed by transactional
+       ones. A SnpInvalidate takes the line and aborts the transaction, and a
+       miss refills the freed way with another line.
+     - No byte of the old line's stores reaches the new line, in load values
+       or in memory.
+   * - ``sixteen_misses_back_to_back``
+     - Sixteen load misses to sixteen sets on consecutive cycles, with 15 REQ
+       credits held by the cache (both builds).
+     - The sixteen ReadShared requests leave on consecutive cycles.
    * - ``snoop_refill_race``
      - A snoop to a line with a read outstanding, before the refill data.
      - Answered as absent, the read completes.
@@ -278,6 +293,13 @@ Transactions
        buffer is full, then transactional stores that need clean copies.
      - Transactional stores wait at the port, never inside. The commit bound
        holds once they are accepted.
+   * - ``woken_line_own_abort``
+     - A transactional store and then plain accesses to one absent line park
+       in one MSHR entry. TABORT is accepted 1 to 12 cycles after the last
+       refill beat.
+     - A plain access answered after the abort ran on a line read again with
+       the same ID, every read gets its CompAck, every plain access
+       completes, and nothing hangs.
    * - ``tx_commit_with_store``
      - A transactional store accepted in the TCOMMIT cycle, with a snoop and
        an allocation competing for its tag lookup.
@@ -435,6 +457,12 @@ Each measurement prints its result and fails when the target is missed.
      - Snoops of every kind against every row of the snoop table, with RSP
        and DAT credits available.
      - SnpResp within 12 cycles, last data beat within 14
+   * - ``same_dw_pairs``
+     - 6,000 cycles at a 100 % hit rate in which a load and a store of one
+       hart meet on one doubleword at distances of 0 to 4 cycles, in both
+       orders, with full and partial byte enables (both builds).
+     - One load and one store accepted every cycle, every load value as the
+       reference model predicts
    * - ``measure_sig_false_conflicts``
      - A transaction reads 264 lines of one set, so that 256 of them
        overflow. Then 10,000 SnpShared to lines never read, drawn with a

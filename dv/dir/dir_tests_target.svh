@@ -445,3 +445,132 @@ task automatic test_store_byte_burst();
   flush_check();
   end_checks();
 endtask
+
+// Same-hart load and store pairs to one doubleword at 100 % hits
+task automatic test_same_dw_pairs();
+  localparam int N = 6000;
+  logic [37:0] pair_lines[$];
+  logic [37:0] load_lines[$];
+  logic [37:0] store_lines[$];
+  bit ld_set[N];
+  bit st_set[N];
+  int ld_tickets[$];
+  int st_tickets[$];
+  int pairs[2][5];
+  longint start;
+  longint ld_last = 0;
+  longint st_last = 0;
+  longint lat_max = 0;
+  int t;
+  begin_test();
+  for (int i = 0; i < 32; i++) begin
+    pair_lines.push_back(ln(900 + i, i * 4));
+    load_lines.push_back(ln(940 + i, i * 4 + 1));
+    store_lines.push_back(ln(980 + i, i * 4 + 2));
+  end
+  for (int h = 0; h < NH; h++) begin
+    fill_lines(pair_lines, 1, h);
+    fill_lines(load_lines, 0, h);
+    fill_lines(store_lines, 1, h);
+  end
+  start = cyc + 4;
+
+  // Plan pairs on one hart, fill the remaining slots with accesses that never meet.
+  // In the two-hart build each hart has its own pair lines, because the order of
+  // one hart's store and the other hart's load is free until the store responds.
+  for (int k = 0; k < N; k++) begin
+    for (int first = 0; first < 2; first++) begin
+      bit is_set = first == 0 ? ld_set[k] : st_set[k];
+      int gap = $urandom_range(4, first == 0 ? 0 : 1);
+      bit free_second = k + gap < N && (first == 0 ? !st_set[k + gap] : !ld_set[k + gap]);
+      int h = $urandom_range(NH - 1, 0);
+      if (is_set) continue;
+      if ($urandom_range(2, 0) != 0 && free_second) begin
+        logic [43:0] a = ad(pair_lines[h * 16 + $urandom_range(NH == 1 ? 31 : 15, 0)], $urandom_range(7, 0));
+        logic [7:0] ld_be = rnd_be();
+        logic [7:0] st_be = rnd_be();
+        if (first == 0) begin
+          ld_tickets.push_back(load(h, a, ld_be, 0, 0, start + k));
+          st_tickets.push_back(store(h, a, rnd64(), st_be, 0, 0, start + k + gap));
+          ld_set[k] = 1;
+          st_set[k + gap] = 1;
+        end else begin
+          st_tickets.push_back(store(h, a, rnd64(), st_be, 0, 0, start + k));
+          ld_tickets.push_back(load(h, a, ld_be, 0, 0, start + k + gap));
+          st_set[k] = 1;
+          ld_set[k + gap] = 1;
+        end
+        pairs[first][gap]++;
+      end else if (first == 0) begin
+        ld_tickets.push_back(load(h, ad(load_lines[$urandom_range(31, 0)], $urandom_range(7, 0)), rnd_be(), 0,
+                                  0, start + k));
+        ld_set[k] = 1;
+      end else begin
+        st_tickets.push_back(store(h, ad(store_lines[$urandom_range(31, 0)], $urandom_range(7, 0)), rnd64(),
+                                   8'hff, 0, 0, start + k));
+        st_set[k] = 1;
+      end
+    end
+  end
+  for (int first = 0; first < 2; first++)
+    $display("pairs with the %s first at distances 0 to 4: %0d %0d %0d %0d %0d", first ? "store" : "load",
+             pairs[first][0], pairs[first][1], pairs[first][2], pairs[first][3], pairs[first][4]);
+
+  // Run the stream and count the cycles it took
+  $display("[%0d] stream of %0d loads and %0d stores from cycle %0d", cyc, ld_tickets.size(), st_tickets.size(),
+           start);
+  wait_core(N * 6);
+  foreach (ld_tickets[i]) begin
+    if (acc_cycle[ld_tickets[i]] > ld_last) ld_last = acc_cycle[ld_tickets[i]];
+    if (rsp_cycle[ld_tickets[i]] - acc_cycle[ld_tickets[i]] > lat_max)
+      lat_max = rsp_cycle[ld_tickets[i]] - acc_cycle[ld_tickets[i]];
+  end
+  foreach (st_tickets[i]) if (acc_cycle[st_tickets[i]] > st_last) st_last = acc_cycle[st_tickets[i]];
+  $display("longest load-to-use %0d cycles", lat_max);
+  measure("same_dw_load_throughput", $sformatf("%.4f", real'(N) / real'(ld_last - start + 1)), "1.0000",
+          ld_last == start + N - 1);
+  measure("same_dw_store_throughput", $sformatf("%.4f", real'(N) / real'(st_last - start + 1)), "1.0000",
+          st_last == start + N - 1);
+  flush_check();
+  end_checks();
+endtask
+
+// Sixteen misses to sixteen sets on consecutive cycles
+task automatic test_sixteen_misses_back_to_back();
+  logic [37:0] lines[$];
+  longint req_at[$];
+  longint acc_first = -1;
+  longint acc_last = 0;
+  longint gap = 0;
+  int tickets[$];
+  longint start;
+  lim_req = 15;
+  begin_test();
+  while (crd_req < 15) tick();
+  start = cyc + 3;
+  for (int i = 0; i < 16; i++) begin
+    lines.push_back(ln(1020 + i, i * 8 + 3));
+    tickets.push_back(load(0, ad(lines[i], i % 8), 8'hff, 0, 0, start + i));
+  end
+  wait_quiet();
+
+  // Find each request and the widest gap between neighbours
+  foreach (lines[i]) begin
+    foreach (req_log[j]) if (req_log[j].line == lines[i] && req_log[j].op == `RBH_REQ_READ_SHARED)
+      req_at.push_back(req_log[j].cycle);
+    if (acc_first < 0 || acc_cycle[tickets[i]] < acc_first) acc_first = acc_cycle[tickets[i]];
+    if (acc_cycle[tickets[i]] > acc_last) acc_last = acc_cycle[tickets[i]];
+  end
+  req_at.sort();
+  for (int i = 1; i < req_at.size(); i++) begin
+    $display("  request %0d sent %0d cycles after the one before", i, req_at[i] - req_at[i - 1]);
+    if (req_at[i] - req_at[i - 1] > gap) gap = req_at[i] - req_at[i - 1];
+  end
+  $display("misses accepted over %0d cycles, requests sent from cycle %0d to %0d", acc_last - acc_first + 1,
+           req_at[0], req_at[req_at.size() - 1]);
+  check(req_at.size() == 16, $sformatf("%0d ReadShared requests for 16 misses", req_at.size()));
+  measure("miss_request_spacing", $sformatf("%0d", gap), "1", gap == 1 && req_at.size() == 16);
+  lim_req = 8;
+  flush_check();
+  end_checks();
+endtask

@@ -174,6 +174,9 @@ module tb_dir;
   `include "dir_tests_target.svh"
   `include "dir_tests_corner.svh"
   `include "dir_tests_misc.svh"
+  `include "dir_tests_coherence.svh"
+  `include "dir_tests_txn.svh"
+  `include "dir_tests_smt2.svh"
 
   // Pick the test
   bit started = 1'b0;
@@ -236,15 +239,31 @@ module tb_dir;
   `DIR_TEST(apb_abort_registers)
   `DIR_TEST(apb_register_map)
   `DIR_TEST(apb_err_irq)
+  `DIR_TEST(apb_seed_change)
+  `DIR_TEST(eviction_cancel_on_hit)
+  `DIR_TEST(snoop_store_same_cycle)
+  `DIR_TEST(snoop_load_same_cycle)
+  `DIR_TEST(snoop_abort_cycle)
+  `DIR_TEST(proto_err_snoop_compack)
+  `DIR_TEST(tx_command_matrix)
+  `DIR_TEST(tx_abort_priority)
+  `DIR_TEST(tx_abort_discards_outstanding)
+  `DIR_TEST(woken_line_own_abort)
+  `DIR_TEST(smb_stale_way)
+  `DIR_TEST(same_dw_pairs)
+  `DIR_TEST(sixteen_misses_back_to_back)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
   `DIR_TEST(smt2_same_cycle_load_store)
   `DIR_TEST(smt2_signature_store_hit)
+  `DIR_TEST(smt2_round_robin)
+  `DIR_TEST(smt2_woken_line_invalid)
 `else
   initial begin
     wait (started);
-    if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit"}) begin
+    if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit",
+                          "smt2_round_robin", "smt2_woken_line_invalid"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();

@@ -72,20 +72,37 @@ run_row() {
   if ! apply_row "$id"; then
     verdict=GONE
   else
-    (cd "$dir/tree" && timeout "$limit" env JOBS=1 MAKEFLAGS="$cflags" \
-      sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
-    status=$?
-    if [ $status -eq 124 ]; then
+    # A test named suite/test runs at the top level, any other name is a unit
+    case "$test" in
+      */*)
+        suite=${test%%/*}
+        (cd "$dir/tree" && timeout "$limit" env JOBS=1 PARALLEL=1 MAKEFLAGS="$cflags" \
+          ONLY="${test#*/}" sh dv/run_suite.sh "$dir/obj" ${suite%-*} ${suite#*-}) > "$dir/run.log" 2>&1
+        status=$?
+        label="top: ${suite%-*} ${suite#*-} ${test#*/}"
+        built="top: ${suite%-*} ${suite#*-} build FAILED"
+        ;;
+      *)
+        (cd "$dir/tree" && timeout "$limit" env JOBS=1 MAKEFLAGS="$cflags" \
+          sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
+        status=$?
+        label="unit: $test"
+        built="unit: $test build FAILED"
+        ;;
+    esac
+
+    # Read the verdict, a timeout inside or outside the test is no kill
+    if [ $status -eq 124 ] || grep -q "^$label .*timed out after" "$dir/run.log"; then
       verdict=TIMEOUT
-    elif grep -q "^unit: $test build FAILED" "$dir/run.log"; then
+    elif grep -qF "$built" "$dir/run.log"; then
       verdict=NOBUILD
-    elif grep -Eq "^unit: $test (FAIL|XFAIL) " "$dir/run.log"; then
+    elif grep -Eq "^$label (FAIL|XFAIL) " "$dir/run.log"; then
       verdict=KILLED
-    elif grep -Eq "^unit: $test (PASS|XPASS) " "$dir/run.log"; then
+    elif grep -Eq "^$label (PASS|XPASS) " "$dir/run.log"; then
       verdict=SURVIVED
       [ "$(field "$id" 10)" = WAIVED ] && verdict=WAIVED
     else
-      verdict=KILLED
+      verdict=NORESULT
     fi
   fi
 
@@ -153,7 +170,7 @@ for id in $rows; do
 done > "$build/results.tsv"
 killed=$(awk -F '\t' '$2 == "KILLED"' "$build/results.tsv" | wc -l)
 survived=$(awk -F '\t' '$2 == "SURVIVED" || $2 == "TIMEOUT"' "$build/results.tsv" | wc -l)
-broken=$(awk -F '\t' '$2 == "NOBUILD" || $2 == "GONE" || $2 == "LOST"' "$build/results.tsv" | wc -l)
+broken=$(awk -F '\t' '$2 == "NOBUILD" || $2 == "GONE" || $2 == "LOST" || $2 == "NORESULT"' "$build/results.tsv" | wc -l)
 echo "mutant: $(($(date +%s) - begin))s wall clock"
 awk -F '\t' '$2 != "KILLED" { print "mutant: not killed " $1 " " $2 }' "$build/results.tsv"
 
