@@ -1221,6 +1221,16 @@ transactional store to a dirty line. The home follows the home-node contract.
 Channels are unordered, and any message that a state does not expect fails an
 assertion.
 
+Caches and lines are scalarsets, so Rumur counts states that differ only by a
+permutation of caches or lines once, and every field that a state does not use
+(an idle MSHR, a free buffer entry, an empty channel) is undefined. The home
+also takes each SnpResp and CompAck in the step in which the cache sends it,
+and starts a request in the step in which it is sent when the line is idle at
+the home. These shortcuts remove states but no order of events. Nothing else
+happens at the home for the line while such a message is in flight, and any
+request or write-back that could overtake a started request can be issued
+before it.
+
 Data is tracked by age rather than value: every copy is current, old or
 speculative (written by a live transaction). A committed store makes every
 other copy old. The model checks:
@@ -1231,7 +1241,7 @@ other copy old. The model checks:
 - a transaction commits only if no line it read was written and committed by
   another cache in the meantime (serializability at the commit points),
 - memory is current whenever no cache holds the line dirty and no write-back
-  or snoop data is in flight, so no speculative data reaches the home,
+  or read is in progress, so no speculative data reaches the home,
 - every state can return to a state with no message in flight and no MSHR or
   buffer entry busy (deadlock freedom, a Rumur liveness property). Livelock is
   not checked.
@@ -1244,31 +1254,41 @@ other copy old. The model checks:
      - Run time
      - Result
    * - 3 caches, 1 line (``make model``)
-     - 2,963,158
-     - 152 s
+     - 1,035,659
+     - 275 s
      - no error
+   * - 3 caches, 2 lines
+     - 2,050,000 explored, 241,000 still queued
+     - stopped at 300 s
+     - no error found before the stop
    * - 2 caches, 2 lines
-     - more than 13 million explored
-     - stopped at 290 s
+     - 2,580,000 explored, 133,000 still queued
+     - stopped at 300 s
      - no error found before the stop
 
-The run time is that of ``make model`` with four threads on a shared machine.
+The run times were measured with four threads on a shared machine under full
+load. About half of a complete run is the liveness check, which Rumur runs on
+one thread. Exhaustive symmetry reduction finds the
+same number of states for one line and takes twice as long, so the model uses
+Rumur's default heuristic.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 To stay within five minutes the model is cut down as follows.
 
-- One line. Serializability across two lines and false signature hits need two
-  lines, and that configuration did not finish (see the table).
+- One line. The required size of three caches and two lines did not finish
+  (see the table), so serializability across two lines and false signature
+  hits are not checked by the model. Simulation covers them instead, through
+  the serial-order check of the system testbench and the signature tests.
 - Every access is transactional. Plain data reaches the caches only through
   committed transactions, and uncacheable accesses are not modeled.
 - One hart per cache, no nesting, and no capacity abort (evictions are
   spontaneous instead).
 - One MSHR per cache with one parked access, and no secondary misses.
 - A WriteBack and its data, a SnpResp and its data, and the two refill beats
-  are each one message. The refill, the wake-up and the CompAck are one step,
-  because the home never snoops the line in between.
+  are each one message. The refill and its wake-ups are one step, because the
+  home never snoops the line before the CompAck.
 - The home's acknowledgment of a WriteBack or Evict is received in the same
   step as the home handles it.
 - Credits are not modeled.
@@ -1389,7 +1409,9 @@ loaded only outside transactions.
      - no error
 
 The run time is that of ``make model`` with four threads on a shared machine,
-and it includes the liveness check. Each run is also known to fail when one
+and it includes the liveness check. With the machine under full load, runs 1,
+2 and 3 took 81 s, 75 s and 330 s, so run 3 can exceed the limit of ``make
+model`` on a busy machine. Each run is also known to fail when one
 of the rules that the model decided (see below) is removed. The table lists
 the check that fails, and a dash where the run cannot reach the fault.
 

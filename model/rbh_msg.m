@@ -1,8 +1,8 @@
 -- Ribadeo-HTM coherence message model
 
--- Two lines exceed the five-minute limit of make model, so the line count is
--- cut to one. LINES = 2 also checks serializability across lines and false
--- signature hits.
+-- Two lines run past the five-minute limit of make model, so LINES is cut to
+-- one. With LINES = 2 the model also checks serializability across lines and
+-- false signature hits.
 const
   CACHES: 3;
   LINES: 1;
@@ -49,13 +49,6 @@ type
     data: Val;
   end;
 
-  SnpResp: record
-    valid: boolean;
-    shared: boolean;
-    hasdata: boolean;
-    data: Val;
-  end;
-
   Refill: record
     valid: boolean;
     unique: boolean;
@@ -83,8 +76,6 @@ var
 
   reqch: array [Cache] of array [Line] of ReadOp;
   snpch: array [Cache] of array [Line] of SnpOp;
-  rspch: array [Cache] of array [Line] of SnpResp;
-  ackch: array [Cache] of array [Line] of boolean;
   grantch: array [Cache] of array [Line] of boolean;
   datch: array [Cache] of array [Line] of Refill;
 
@@ -176,6 +167,115 @@ begin
   end;
 end;
 
+-- Home node
+
+procedure send_snoop(l: Line; c: Cache; op: SnpOp);
+begin
+  assert snpch[c][l] = SNP_NONE "second snoop outstanding for one line";
+  snpch[c][l] := op;
+  home[l].waitsnp[c] := true;
+end;
+
+procedure home_grant(l: Line);
+var
+  c: Cache;
+  alone: boolean;
+begin
+  c := home[l].requester;
+  alone := forall o: Cache do o = c | home[l].dir[o] = DIR_NONE end;
+  if home[l].op = OP_UPG then
+    assert !grantch[c][l] "second UpgradeGrant";
+    grantch[c][l] := true;
+    home[l].dir[c] := DIR_OWNER;
+  else
+    assert !datch[c][l].valid "second refill";
+    datch[c][l].valid := true;
+    datch[c][l].data := home[l].mem;
+    datch[c][l].unique := home[l].op = OP_RU | alone;
+    if datch[c][l].unique then
+      home[l].dir[c] := DIR_OWNER;
+    else
+      home[l].dir[c] := DIR_SHARER;
+    end;
+  end;
+  home[l].phase := PH_ACK;
+end;
+
+procedure home_idle(l: Line);
+begin
+  home[l].busy := false;
+  undefine home[l].requester;
+  undefine home[l].op;
+  undefine home[l].phase;
+  for o: Cache do
+    home[l].waitsnp[o] := false;
+  end;
+end;
+
+-- The home takes a SnpResp in the step that sends it. Nothing else moves at
+-- the home for that line until every response is in, so a response in flight
+-- adds states but no behavior.
+procedure home_snoop_response(l: Line; c: Cache; shared: boolean; hasdata: boolean; data: Val);
+begin
+  assert home[l].busy & home[l].phase = PH_SNOOP & home[l].waitsnp[c]
+    "unexpected snoop response";
+  if hasdata then
+    home[l].mem := data;
+  end;
+  if shared then
+    home[l].dir[c] := DIR_SHARER;
+  else
+    home[l].dir[c] := DIR_NONE;
+  end;
+  home[l].waitsnp[c] := false;
+  if forall o: Cache do !home[l].waitsnp[o] end then
+    home_grant(l);
+  end;
+end;
+
+procedure home_comp_ack(c: Cache; l: Line);
+begin
+  assert home[l].busy & home[l].phase = PH_ACK & home[l].requester = c
+    "unexpected CompAck";
+  home_idle(l);
+end;
+
+-- A request that finds the home idle for its line is started at once, in
+-- the step that sends it. Other requests and write-backs can still go first,
+-- because they can be issued before it.
+procedure home_start(c: Cache; l: Line);
+var
+  op: ReadOp;
+begin
+  op := reqch[c][l];
+  reqch[c][l] := OP_NONE;
+  assert !(op = OP_UPG & home[l].dir[c] = DIR_OWNER) "Upgrade from the owner";
+  if op = OP_UPG & home[l].dir[c] = DIR_NONE then
+    op := OP_RU;
+  end;
+  home[l].busy := true;
+  home[l].requester := c;
+  home[l].op := op;
+  home[l].phase := PH_SNOOP;
+  for o: Cache do
+    home[l].waitsnp[o] := false;
+  end;
+
+  -- snoop other holders, never the requester
+  for o: Cache do
+    if o != c then
+      if op = OP_RS & home[l].dir[o] = DIR_OWNER then
+        send_snoop(l, o, SNP_SHARED);
+      elsif op != OP_RS & home[l].dir[o] != DIR_NONE then
+        send_snoop(l, o, SNP_INV);
+      end;
+    end;
+  end;
+  if forall o: Cache do !home[l].waitsnp[o] end then
+    home_grant(l);
+  end;
+end;
+
 procedure publish(c: Cache; l: Line);
 begin
   -- every other copy of the line becomes old, and every other transaction
@@ -190,7 +290,6 @@ begin
         age(wbuf[o][l][n].data);
       end;
     end;
-    age(rspch[o][l].data);
     age(datch[o][l].data);
   end;
   age(home[l].mem);
@@ -251,6 +350,16 @@ begin
   clear_tx(c);
 end;
 
+procedure send_read(c: Cache; l: Line);
+begin
+  mshr[c][l].state := MS_PENDING;
+  assert reqch[c][l] = OP_NONE "second read request for one line";
+  reqch[c][l] := mshr[c][l].op;
+  if !home[l].busy then
+    home_start(c, l);
+  end;
+end;
+
 procedure start_read(c: Cache; l: Line; op: ReadOp; acc: Access);
 begin
   mshr[c][l].op := op;
@@ -260,9 +369,7 @@ begin
   if wbcount[c][l] > 0 then
     mshr[c][l].state := MS_WAIT_WB;
   else
-    mshr[c][l].state := MS_PENDING;
-    assert reqch[c][l] = OP_NONE "second read request for one line";
-    reqch[c][l] := op;
+    send_read(c, l);
   end;
 end;
 
@@ -294,7 +401,7 @@ begin
 end;
 
 -- The home never snoops a line between its refill and the CompAck, so the
--- wake-ups and the CompAck are taken as one step.
+-- wake-ups, the CompAck and its receipt at the home are taken as one step.
 procedure wake(c: Cache; l: Line);
 begin
   if mshr[c][l].acc = ACC_LOAD then
@@ -302,52 +409,8 @@ begin
   elsif mshr[c][l].acc = ACC_STORE then
     store_value(c, l, mshr[c][l].tx);
   end;
-  assert !ackch[c][l] "second CompAck for one line";
-  ackch[c][l] := true;
   clear_mshr(c, l);
-end;
-
-procedure send_snoop(l: Line; c: Cache; op: SnpOp);
-begin
-  assert snpch[c][l] = SNP_NONE "second snoop outstanding for one line";
-  snpch[c][l] := op;
-  home[l].waitsnp[c] := true;
-end;
-
-procedure home_grant(l: Line);
-var
-  c: Cache;
-  alone: boolean;
-begin
-  c := home[l].requester;
-  alone := forall o: Cache do o = c | home[l].dir[o] = DIR_NONE end;
-  if home[l].op = OP_UPG then
-    assert !grantch[c][l] "second UpgradeGrant";
-    grantch[c][l] := true;
-    home[l].dir[c] := DIR_OWNER;
-  else
-    assert !datch[c][l].valid "second refill";
-    datch[c][l].valid := true;
-    datch[c][l].data := home[l].mem;
-    datch[c][l].unique := home[l].op = OP_RU | alone;
-    if datch[c][l].unique then
-      home[l].dir[c] := DIR_OWNER;
-    else
-      home[l].dir[c] := DIR_SHARER;
-    end;
-  end;
-  home[l].phase := PH_ACK;
-end;
-
-procedure home_idle(l: Line);
-begin
-  home[l].busy := false;
-  undefine home[l].requester;
-  undefine home[l].op;
-  undefine home[l].phase;
-  for o: Cache do
-    home[l].waitsnp[o] := false;
-  end;
+  home_comp_ack(c, l);
 end;
 
 startstate
@@ -361,11 +424,6 @@ begin
       sig[c][l] := false;
       reqch[c][l] := OP_NONE;
       snpch[c][l] := SNP_NONE;
-      rspch[c][l].valid := false;
-      undefine rspch[c][l].shared;
-      undefine rspch[c][l].hasdata;
-      undefine rspch[c][l].data;
-      ackch[c][l] := false;
       grantch[c][l] := false;
       datch[c][l].valid := false;
       undefine datch[c][l].unique;
@@ -474,9 +532,7 @@ ruleset c: Cache; l: Line do
     mshr[c][l].state = MS_WAIT_WB & wbcount[c][l] = 0
   ==>
   begin
-    mshr[c][l].state := MS_PENDING;
-    assert reqch[c][l] = OP_NONE "second read request for one line";
-    reqch[c][l] := mshr[c][l].op;
+    send_read(c, l);
   end;
 
   rule "receive upgrade grant"
@@ -523,6 +579,9 @@ ruleset c: Cache; l: Line; false_hit: boolean do
     op: SnpOp;
     hit: boolean;
     youngest: WbIndex;
+    shared: boolean;
+    hasdata: boolean;
+    data: Val;
   begin
     op := snpch[c][l];
     snpch[c][l] := SNP_NONE;
@@ -536,23 +595,21 @@ ruleset c: Cache; l: Line; false_hit: boolean do
       end;
     end;
 
-    assert !rspch[c][l].valid "second snoop response for one line";
-    rspch[c][l].valid := true;
-    rspch[c][l].hasdata := false;
-    undefine rspch[c][l].data;
+    hasdata := false;
+    undefine data;
 
     if valid(line[c][l].state) then
       assert !line[c][l].wbit "write-set data leaves the cache";
       if line[c][l].state = LM then
-        rspch[c][l].hasdata := true;
-        rspch[c][l].data := line[c][l].data;
+        hasdata := true;
+        data := line[c][l].data;
       end;
       if op = SNP_SHARED then
         line[c][l].state := LS;
-        rspch[c][l].shared := true;
+        shared := true;
       else
         invalidate(c, l);
-        rspch[c][l].shared := false;
+        shared := false;
         -- an Upgrade that loses its copy, sent or not, expects data
         if mshr[c][l].state != MS_FREE then
           if mshr[c][l].op = OP_UPG then
@@ -564,85 +621,24 @@ ruleset c: Cache; l: Line; false_hit: boolean do
       if wbcount[c][l] > 0 then
         youngest := wbcount[c][l] - 1;
         if wbuf[c][l][youngest].kind != WB_EVICT & wbuf[c][l][youngest].kind != WB_STALE then
-          rspch[c][l].hasdata := true;
-          rspch[c][l].data := wbuf[c][l][youngest].data;
+          hasdata := true;
+          data := wbuf[c][l][youngest].data;
         end;
       end;
-      rspch[c][l].shared := op = SNP_SHARED & hit;
+      shared := op = SNP_SHARED & hit;
     end;
+    home_snoop_response(l, c, shared, hasdata, data);
   end;
 end;
 
--- Home node
+-- Home rules
 
 ruleset c: Cache; l: Line do
   rule "home starts read"
     reqch[c][l] != OP_NONE & !home[l].busy
   ==>
-  var
-    op: ReadOp;
   begin
-    op := reqch[c][l];
-    reqch[c][l] := OP_NONE;
-    assert !(op = OP_UPG & home[l].dir[c] = DIR_OWNER) "Upgrade from the owner";
-    if op = OP_UPG & home[l].dir[c] = DIR_NONE then
-      op := OP_RU;
-    end;
-    home[l].busy := true;
-    home[l].requester := c;
-    home[l].op := op;
-    home[l].phase := PH_SNOOP;
-    for o: Cache do
-      home[l].waitsnp[o] := false;
-    end;
-
-    -- snoop other holders, never the requester
-    for o: Cache do
-      if o != c then
-        if op = OP_RS & home[l].dir[o] = DIR_OWNER then
-          send_snoop(l, o, SNP_SHARED);
-        elsif op != OP_RS & home[l].dir[o] != DIR_NONE then
-          send_snoop(l, o, SNP_INV);
-        end;
-      end;
-    end;
-    if forall o: Cache do !home[l].waitsnp[o] end then
-      home_grant(l);
-    end;
-  end;
-
-  rule "home receives snoop response"
-    rspch[c][l].valid
-  ==>
-  begin
-    assert home[l].busy & home[l].phase = PH_SNOOP & home[l].waitsnp[c]
-      "unexpected snoop response";
-    if rspch[c][l].hasdata then
-      home[l].mem := rspch[c][l].data;
-    end;
-    if rspch[c][l].shared then
-      home[l].dir[c] := DIR_SHARER;
-    else
-      home[l].dir[c] := DIR_NONE;
-    end;
-    home[l].waitsnp[c] := false;
-    rspch[c][l].valid := false;
-    undefine rspch[c][l].shared;
-    undefine rspch[c][l].hasdata;
-    undefine rspch[c][l].data;
-    if forall o: Cache do !home[l].waitsnp[o] end then
-      home_grant(l);
-    end;
-  end;
-
-  rule "home receives CompAck"
-    ackch[c][l]
-  ==>
-  begin
-    assert home[l].busy & home[l].phase = PH_ACK & home[l].requester = c
-      "unexpected CompAck";
-    ackch[c][l] := false;
-    home_idle(l);
+    home_start(c, l);
   end;
 
   -- The acknowledgment is taken as received at once. While it is in flight
@@ -691,7 +687,6 @@ invariant "memory is current when no cache holds the line dirty"
        line[c][l].state != LM | line[c][l].wbit
      end
      & forall c: Cache do wbcount[c][l] = 0 end
-     & forall c: Cache do !rspch[c][l].valid end
      & !home[l].busy)
     -> home[l].mem = D_CUR
   end;
@@ -699,6 +694,6 @@ invariant "memory is current when no cache holds the line dirty"
 liveness "every state can drain"
   forall c: Cache do forall l: Line do
     mshr[c][l].state = MS_FREE & wbcount[c][l] = 0
-    & reqch[c][l] = OP_NONE & snpch[c][l] = SNP_NONE & !rspch[c][l].valid
-    & !ackch[c][l] & !grantch[c][l] & !datch[c][l].valid
+    & reqch[c][l] = OP_NONE & snpch[c][l] = SNP_NONE
+    & !grantch[c][l] & !datch[c][l].valid
   end end;

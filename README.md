@@ -86,7 +86,7 @@ otherwise. The suite and test that measured it are named.
 | Signature false conflicts, 256 lines overflowed | 2 % or less | 1.25 % of 10,000 | dir `measure_sig_false_conflicts` |
 
 The Rumur models of `make model` completed without error: the message model
-with 2,963,158 states and the pipeline model in three runs of 128,622,
+with 1,035,659 states and the pipeline model in three runs of 128,622,
 152,400 and 575,262 states (`doc/interface.rst`, Protocol models).
 
 ## Known issues
@@ -105,8 +105,10 @@ with 2,963,158 states and the pipeline model in three runs of 128,622,
 - CI (`make -j4 lint test elab mutants`) took 17 minutes on eight cores, past
   its ten-minute aim.
 - The message model runs three caches with one line, because three caches
-  with two lines do not finish within five minutes. The pipeline model runs
-  one set with cuts listed in `doc/interface.rst`.
+  with two lines do not finish within five minutes (2.05 million states
+  explored and 241,000 still queued at the limit). The pipeline model runs
+  one set with cuts listed in `doc/interface.rst`. On a fully loaded machine
+  its third run took 330 s and exceeded the limit of `make model`.
 - Test-plan tests not yet written: `apb_seed_change`,
   `eviction_cancel_on_hit`, `snoop_store_same_cycle`, `snoop_load_same_cycle`,
   `snoop_abort_cycle`, `proto_err_snoop_compack`, `tx_command_matrix`,
