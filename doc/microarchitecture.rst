@@ -251,9 +251,12 @@ merge-buffer entry. A woken request is in flight until its pipe reports
 ``wkf_valid`` in cycle 3 with the MSHR id and slot. ``wkf_ok`` means it
 completed (responded, performed or was discarded). Otherwise it goes back to
 its slot and is woken again later. A woken request never enters the replay
-queue or the hold FIFO. When a woken request finds its line invalid, the MSHR
-sends CompAck if it has not yet been sent and then issues a new request for
-the line, keeping the remaining requests in order.
+queue or the hold FIFO. When a woken request comes back with ``RBH_WKF_ABSENT`` or
+``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight
+has come back, the entry sends CompAck and then a new request for the line
+with the same ID, a ReadUnique when a store remains and a ReadShared
+otherwise. The remaining requests keep their order and wake after the new
+fill.
 
 Refill and fill
 ---------------

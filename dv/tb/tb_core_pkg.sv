@@ -99,6 +99,7 @@ package tb_core_pkg;
     bit irq_level;
     int irq_per_1000;
     bit hold_check = 1;
+    bit debug;
     longint hold_command_edge = -1;
 
     // Random workload
@@ -341,6 +342,7 @@ package tb_core_pkg;
 
     function void command_accepted(tb_command c);
       c.accept = cycle;
+      if (debug) note($sformatf("%s: command %0d accepted in state %0d", name, c.op, tx_state));
       case (c.op)
         `RBH_CMD_TBEGIN: begin
           if (tx_state == IDLE) begin
@@ -396,6 +398,7 @@ package tb_core_pkg;
     function void commit_event();
       longint point = cycle - 1;
       commits++;
+      if (debug) note($sformatf("%s: commit event", name));
       commit_edge = cycle;
       commit_seen = 1;
       if (tx_state != ACTIVE) begin
@@ -436,6 +439,7 @@ package tb_core_pkg;
 
     function void abort_event();
       aborts++;
+      if (debug) note($sformatf("%s: abort event, cause %0d", name, vif.evt_cause));
       abort_edge = cycle;
       abort_seen = 1;
       abort_cause = int'(vif.evt_cause);

@@ -306,9 +306,11 @@
         fork
           run_everyone(items / 10, items / 2, 4);
           begin
+            int length;
             edges(core(0).rng.range(100, 500));
-            note($sformatf("random: reset %0d in mid-traffic", phase + 1));
-            reset_system(core(0).rng.range(1, 5), resets == 2);
+            length = core(0).rng.range(1, 5);
+            note($sformatf("random: reset %0d in mid-traffic for %0d cycles", phase + 1, length));
+            reset_system(length, resets == 2);
           end
         join
       end

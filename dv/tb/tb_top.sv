@@ -375,6 +375,7 @@ module tb_top;
       for (int h = 0; h < HARTS; h++) begin
         cores[c*2+h] = new(core_ports[c*2+h], c * 2 + h, $sformatf("core%0d.%0d", c, h));
         cores[c*2+h].set_seed(64'(seed));
+        cores[c*2+h].debug = $test$plusargs("debug");
       end
     end
     u_home.set_seed(64'(seed));
