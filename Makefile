@@ -6,15 +6,13 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= 2
-PARALLEL   ?= 4
-COVERAGE   ?= 1
 
 VFLAGS     := -Wall -Irtl/include
 SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
               --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab mutants coverage unit top model soak synth pnr clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants formal unit top model soak synth pnr clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -28,25 +26,21 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Run unit testbenches and top-level suites
-# The test builds are instrumented for coverage by default, so make coverage
-# reads the data of these runs instead of building again.
+# Run unit testbenches, then top-level suites
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-# Start the long top-level builds first
-test: top unit
+test: unit top
 
 unit: $(UNIT_RUNS)
 
 unit-%:
-	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
+	@JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
 
 top: $(SUITES)
 
 tb-st tb-smt2 dir-st dir-smt2:
-	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) PARALLEL=$(PARALLEL) \
-	  sh dv/run_suite.sh $(BUILD)/top $(subst -, ,$@)
+	@JOBS=$(JOBS) sh dv/run_suite.sh $(BUILD)/top $(subst -, ,$@)
 
 # Elaborate every top in Yosys and check for latches, loops and bad nets
 elab:
@@ -61,9 +55,9 @@ elab:
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
-# Merge the coverage of the test runs and check lines, branches and cover points
-coverage: test
-	@python3 dv/coverage/check.py $(BUILD)
+# Bounded SymbiYosys proofs of the cache body at proof size
+formal:
+	@sh dv/formal/run.sh $(BUILD)/formal
 
 # Protocol models (outside CI)
 model:

@@ -1,0 +1,144 @@
+Formal proofs
+=============
+
+The cache body ``rbh_cache`` is checked with SymbiYosys at proof size, where
+every state machine is small enough for a model checker but every unit is the
+shipped RTL. ``make formal`` elaborates the harness once and then runs one
+bounded model check per property group, four at a time.
+
+Proof size
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped
+     - Proof size
+   * - ``NUM_HARTS``
+     - 1 or 2
+     - 1
+   * - ``SETS``, ``WAYS``
+     - 128, 8
+     - 2, 2
+   * - ``MSHRS``
+     - 16
+     - 2
+   * - ``WBUF``
+     - 8
+     - 4
+   * - ``SIG_BITS``
+     - 4,096
+     - 16
+   * - ``SNP_CREDITS``
+     - 4
+     - 2
+   * - ``SMB_ENTRIES``
+     - 8
+     - 4
+
+``WBUF`` cannot go below 4, because the store port takes a transactional store
+only while three write-back-buffer entries are unreserved (one for each of S0
+to S2). With two entries the harness could never perform a transactional
+store. The tag and data RAMs keep their behavioral models. Their contents start
+unconstrained, as after a real reset.
+
+Environment
+-----------
+
+The harness drives every input of the body from free values and restricts them
+only by the rules of the interface specification. Addresses are limited to
+eight lines (line address bits 37 to 3 are zero), four in each set, so that
+misses, evictions and snoops meet on the same lines. Reset is held in the first
+cycle only. APB is idle, so ``TM_EN`` keeps its reset value of one.
+
+The core side follows the Core port and Transactions sections. Inside a
+transaction every access is transactional, TCOMMIT is sent only when every
+transactional load has responded, and TACK only after ``m_evt_abort``.
+
+The home side is a model of the home node and of its directory record of this
+cache. It follows the Coherence port, Credits, Home-node contract and Protocol
+errors sections of the interface specification:
+
+- every message spends a credit that the cache granted, and the home never
+  leaves more than 15 credits unspent with the cache,
+- a refill answers an open read of the same ID, beat 0 first, with one state on
+  both beats (S or E for ReadShared, E otherwise),
+- an Upgrade is answered with UpgradeGrant while the directory lists the cache
+  as a sharer, and with data otherwise,
+- an acknowledgment answers an open WriteBack after both data beats, or an
+  open Evict,
+- snoops come from an unconstrained source with any operation and line, but
+  use a free snoop ID (0 to 3), never a line with a snoop already outstanding,
+  and never a line between its refill data or UpgradeGrant and the CompAck,
+- the home does not serve a request of this cache on a line while a snoop of
+  that line is outstanding, because it runs one transaction per line.
+
+The directory record follows the grants, the SnpResp states, WriteBackRelease
+from the owner and Evict. Refill data is otherwise free.
+
+Properties
+----------
+
+Each property is written as a one-expression assertion on registered history
+in ``dv/formal/rbh_cache_formal.sv``. The same properties are written as
+concurrent SVA in the bound checker ``rbh_cache_sva``, which runs in every
+top-level simulation.
+
+Isolation is checked on data. The harness picks one free marker byte that only
+transactional stores of the first transaction may write, and that refill data
+never holds before a commit point. No DAT-out beat may carry the marker before
+the first commit point, so data written by a live or aborted transaction can
+never leave, whatever path it takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Task
+     - Property
+     - Assertions
+   * - ``isolation``
+     - No data written by a live transaction leaves the cache, and no snoop
+       response carries a line whose W bit is set.
+     - No DAT-out beat carries the marker before a commit point. A snoop or
+       eviction line read never reads a line with a W bit.
+   * - ``commit``
+     - Every W bit of the hart clears in exactly one cycle.
+     - A W bit clears only in the cycle after a commit or abort point. After
+       a commit point no W bit is set.
+   * - ``abort``
+     - After an abort nothing that the transaction wrote survives.
+     - In the cycle after the abort point no line that had a W bit is valid,
+       every R and W bit is clear, no transactional merge-buffer entry or live
+       hold-FIFO entry remains, and no write-back-buffer entry holds the marker.
+   * - ``swmr``
+     - Single writer or multiple readers against the directory model.
+     - A valid unique line is recorded by the directory as granted E. A dirty
+       line is unique. A line is never valid in two ways of its set.
+   * - ``snoop``
+     - Every accepted snoop is answered within the bound.
+     - While the home keeps at least one RSP-out and two DAT-out credits with
+       the cache from the snoop's acceptance on, its SnpResp is driven within
+       12 cycles and its second data beat within 14.
+
+A bounded check only means something if the events it guards can happen within
+its depth. The four ``reach`` tasks assert that an event never happens and
+pass when the model checker finds the counterexample: a commit point with W
+lines, an abort point with W lines, a snoop data beat and a WriteBack data beat.
+
+Running the proofs
+------------------
+
+``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. Every task
+uses the ``abc bmc3`` engine on the bit-level model. The work folders and logs
+are placed under ``build/formal``. A task that times out, stops with an error
+or finds a counterexample fails the target, and the runner prints the cycle of
+the counterexample.
+
+Results
+-------
+
+The checks are bounded. No property was proved by induction, because the body
+holds about 5,000 state bits at proof size and the invariants needed for
+induction are not written.

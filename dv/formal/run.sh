@@ -1,0 +1,60 @@
+#!/bin/sh
+# SymbiYosys proofs of the cache body
+# usage: run.sh <build dir>
+build=${1:-build/formal}
+jobs=${FORMAL_JOBS:-4}
+tasks="isolation commit abort swmr snoop reach_commit reach_abort reach_snoop reach_writeback"
+
+for tool in yosys sby yosys-abc; do
+  command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
+done
+mkdir -p "$build"
+harness="dv/formal/rbh_formal_home.sv dv/formal/rbh_cache_formal.sv"
+depth=$(sed -n 's/^depth \([0-9]*\)$/\1/p' dv/formal/rbh_cache.sby | head -1)
+
+# Elaborate the harness once, every task then keeps only its own assertions
+echo "formal: elaborate the harness at proof size"
+if ! yosys -q -l "$build/elaborate.log" -p "
+    read_slang -Irtl/include -f rtl/rbh_top_st.f $harness --top rbh_cache_formal
+    prep -top rbh_cache_formal
+    memory_map -formal
+    techmap
+    opt -fast
+    setundef -anyseq
+    write_rtlil $build/rbh_cache_formal.il" > /dev/null 2>&1; then
+  tail -5 "$build/elaborate.log"
+  echo "formal: elaboration FAILED"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Run the tasks, bounded to the depth of the task file
+echo "formal: run $(echo $tasks | wc -w) tasks, $jobs at a time, bounded to depth $depth"
+cp dv/formal/rbh_cache.sby "$build/rbh_cache.sby"
+(cd "$build" && sby -f -j "$jobs" --prefix rbh_cache rbh_cache.sby $tasks) > "$build/sby.log" 2>&1
+
+# Report each task, a reach task passes when its event is found
+pass=0
+fail=0
+for task in $tasks; do
+  dir=$build/rbh_cache_$task
+  status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
+  frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$dir/engine_0/logfile.txt" 2>/dev/null | head -1)
+  case $task in
+    reach_*) want=FAIL; good="event reached in cycle $frame" ;;
+    *) want=PASS; good="no counterexample up to depth $depth" ;;
+  esac
+  if [ "$status" = "$want" ]; then
+    pass=$((pass + 1))
+    echo "formal: $task PASS ($good)"
+  else
+    fail=$((fail + 1))
+    case $task in
+      reach_*) echo "formal: $task FAIL (${status:-no status}, event not reached)" ;;
+      *) echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame})" ;;
+    esac
+  fi
+done
+
+echo "formal: $pass passed, $fail failed"
+[ "$fail" -eq 0 ]
