@@ -54,7 +54,8 @@ First review
      - critical, isolation
      - S2 treats a transactional load of the other hart in L2 on the same
        line as a set R bit.
-     - ``smt2_same_cycle_load_store`` passes in tb smt2.
+     - ``smt2_same_cycle_load_store`` passes in tb smt2 and dir smt2, with a
+       transactional and a plain store.
    * - DR-4
      - Two misses to one set in adjacent cycles. The second allocation writes
        back a stale tag row and undoes the first one's tag.
@@ -91,7 +92,7 @@ First review
      - critical, isolation
      - Every refill queries the signatures of transactional harts and sets
        the R bit of each hart that hits.
-     - ``smt2_signature_store_hit`` passes in tb smt2.
+     - ``smt2_signature_store_hit`` passes in tb smt2 and dir smt2.
    * - DR-8
      - A nested transaction aborts, and a TBEGIN and a store sent before the
        core saw the abort open a new transaction. The stale store is
@@ -99,8 +100,9 @@ First review
      - critical, isolation and hang
      - The hart stays aborted, dropping every transactional access and
        command, until TACK.
-     - ``tx_aborted_state_drop`` passes in tb and dir, and the transaction
-       sequencer unit testbench presents commands in every cycle until TACK.
+     - ``tx_aborted_state_drop`` passes in tb st and dir st, and
+       ``tx_command_matrix`` passes in dir st. The transaction sequencer unit
+       testbench presents commands in every cycle until TACK and passes.
    * - DR-9
      - The commit point slips past 3 cycles when a store accepted with
        TCOMMIT loses its tag lookup, a load with TCOMMIT replays, or a clean
@@ -110,19 +112,22 @@ First review
        acceptance. Allocation never takes tag copy B from a store ahead of an
        accepted TCOMMIT. TCOMMIT follows every load response. The clean-copy
        read follows the commit without delaying it.
-     - ``measure_commit_latency`` passes (3 cycles for footprints of 1 to
-       1,024 lines, with a store accepted with TCOMMIT, a concurrent snoop
-       and a clean-copy push). ``tx_commit_with_store`` is not written.
+     - ``measure_commit_latency`` passes in tb st and dir st (3 cycles for
+       footprints of 1 to 1,024 lines). In dir st the store is accepted with
+       TCOMMIT and pushes a clean copy, a SnpShared is accepted in the same
+       cycle and a load miss allocates one cycle before.
    * - DR-10
      - Partial stores on single-port RAMs: a read in S1 meets the previous
        store's write in S2, so byte stores run at one every two cycles.
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
-     - ``measure_throughput`` measures one load per cycle but 0.9998 stores
-       per cycle, a known failure. Same-doubleword byte bursts reach one
-       store per cycle in ``store_byte_burst``, whose strided partial stores
-       run at half rate (known failure, outside the target).
+     - Not met. ``measure_throughput`` reaches one load but 0.9998 stores per
+       cycle, and ``same_dw_pairs`` 0.9995 loads and 0.9988 stores per cycle,
+       because a store waits while an overlapping older load of its hart is
+       in L2. Same-doubleword byte bursts reach one store per cycle in
+       ``store_byte_burst`` (tb st), whose strided 4-byte stores run at half
+       rate. All three are known failures.
 
 Second review
 -------------
@@ -152,8 +157,10 @@ Second review
      - critical, hang
      - A woken request that finds its line invalid makes the MSHR send CompAck
        and then re-request the line with the remaining requests in order.
-     - ``smt2_woken_line_invalid`` is not written. ``smt2_same_line_stores``
-       passes in dir smt2 and runs a related sequence.
+     - ``smt2_woken_line_invalid`` passes in dir smt2 and reaches the case
+       (CompAck, then a second read with the same ID).
+       ``woken_line_own_abort`` passes in dir st for one hart, whose own
+       abort invalidates the woken line.
    * - SR-3
      - A load or store hits a line in the cycle it is evicted. The hit is
        performed on a leaving line, so its R or W bit is lost and a later
@@ -161,10 +168,11 @@ Second review
      - critical, isolation
      - An eviction whose victim is hit in L2, S2 or P2 in the same cycle is
        cancelled and retried.
-     - ``eviction_cancel_on_hit`` is not written. A random stress seed of
-       ``random_credit_starvation`` showed the related case of an eviction
-       racing a store that parks for an Upgrade, now cancelled as well, and
-       passes.
+     - ``eviction_cancel_on_hit`` passes in dir st. It sends a load, a store
+       or a SnpShared to the victim at every offset up to 14 cycles after the
+       miss, on both sides of the eviction. A seed of
+       ``random_credit_starvation`` showed an eviction racing a store that
+       parks for an Upgrade, now cancelled as well, and passes.
    * - SR-4
      - A dirty read-set line is evicted and its WriteBack waits in the
        buffer. A SnpShared finds no line and hits the signature, so it is
@@ -183,7 +191,8 @@ Second review
      - critical, atomicity
      - Load and store ready stay low after an outermost TCOMMIT until the
        commit event or TACK.
-     - ``tx_port_hold_abort`` and ``tx_port_hold_commit`` pass in dir st.
+     - ``tx_port_hold_abort`` and ``tx_port_hold_commit`` pass in dir st, and
+       ``tx_port_hold_commit`` in tb st.
    * - SR-6
      - Clean copies fill the write-back buffer while the home is slow. A
        store that needs one waits for the home, so commit latency depends on
