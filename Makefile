@@ -6,13 +6,15 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= 2
+PARALLEL   ?= 4
+COVERAGE   ?= 1
 
 VFLAGS     := -Wall -Irtl/include
 SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
               --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab mutants formal unit top model soak synth pnr clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -26,21 +28,25 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Run unit testbenches, then top-level suites
+# Run unit testbenches and top-level suites
+# The test builds are instrumented for coverage by default, so make coverage
+# reads the data of these runs instead of building again.
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-test: unit top
+# Start the long top-level builds first
+test: top unit
 
 unit: $(UNIT_RUNS)
 
 unit-%:
-	@JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
+	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
 
 top: $(SUITES)
 
 tb-st tb-smt2 dir-st dir-smt2:
-	@JOBS=$(JOBS) sh dv/run_suite.sh $(BUILD)/top $(subst -, ,$@)
+	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) PARALLEL=$(PARALLEL) \
+	  sh dv/run_suite.sh $(BUILD)/top $(subst -, ,$@)
 
 # Elaborate every top in Yosys and check for latches, loops and bad nets
 elab:
@@ -54,6 +60,10 @@ elab:
 # Run the planted test bugs of the enabled units against their unit tests
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+
+# Merge the coverage of the test runs and check lines, branches and cover points
+coverage: test
+	@python3 dv/coverage/check.py $(BUILD)
 
 # Bounded SymbiYosys proofs of the cache body at proof size
 formal:
