@@ -239,6 +239,7 @@ module tb_dir;
   `DIR_TEST(apb_abort_registers)
   `DIR_TEST(apb_register_map)
   `DIR_TEST(apb_err_irq)
+  `include "dir_tests_cover.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
