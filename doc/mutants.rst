@@ -343,6 +343,10 @@ nearest line with the same text.
 
 All 30 rows ran with four in parallel in 904 s of wall-clock time on a shared
 8-core machine. Of the 30 rows, 28 are killed and two survivors are waived.
+After the later change to the MSHRs, every row
+still finds its old text (``run.sh -n``), so no row has left the table and no
+row was added. The results above are those of the last full run. Rows of units
+changed since then have not been run again.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
