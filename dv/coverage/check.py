@@ -183,6 +183,9 @@ def main():
                 per_top[comment][top] += hits
     if not per_top:
         fail(f"no cover points of {COVER_FILE} in the data")
+    # A point missing from the data counts as missed
+    for point in TWO_HART_POINTS:
+        per_top.setdefault(point, {})
     for point in sorted(per_top):
         top = "rbh_top_smt2" if point in TWO_HART_POINTS else "rbh_top_st"
         hits = per_top[point].get(top, 0)
