@@ -264,20 +264,17 @@ allocation took its tag lookup. A miss responds after its refill.
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
 load responds 3 cycles after acceptance. This holds for stores with full and
-partial byte enables to random banks and for back-to-back byte stores to one
-doubleword, provided no load reads a doubleword that its hart stored in the
-previous four cycles.
+partial byte enables to random banks, for back-to-back byte stores to one
+doubleword, and for loads and stores of one hart to one doubleword in either
+order and at any distance. A load never waits at the port for a store of its
+hart, and a store never waits for a load.
 
-A store is not accepted while a load of its hart to overlapping bytes, accepted
-in an earlier cycle, is in the first two stages of the load pipe or waits to
-be replayed. Such a load is older than the store and must not see its bytes,
-so the store ready of that hart is low for up to two cycles after the load is
-accepted, or until a replayed load has read its data. While such a store
-waits, a load of the same hart to overlapping bytes is not accepted either, so
-the two are accepted together and the store stays the older one. Partial
-stores to one
-bank of different lines need a read and a write of that bank each, so a stream
-of them is accepted at one store every two cycles.
+A replayed load still returns the bytes of the stores of its hart that were
+accepted before it and none of a later one. A later store to overlapping bytes
+is performed only after the replayed load has read its data, so its response
+can come later than 3 cycles after acceptance. Partial stores to one bank of
+different lines need a read and a write of that bank each, so a stream of
+them is accepted at one store every two cycles.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~

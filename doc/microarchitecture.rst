@@ -49,13 +49,13 @@ Pipelines and their cycles
        wake-up or the hold FIFO
      - P0: accepted from the SNP channel
    * - 1
-     - L1: tag copy A and one bank of all ways read; same-hart store check
-       (``ldchk``)
+     - L1: tag copy A and one bank of all ways read
      - S1: tag copy B read
      - P1: tag copy C read; signature query issued (``ssq``)
    * - 2
-     - L2: tag compare, state read, merge-buffer forwarding (``fwd``), R set,
-       MSHR presentation (``ldm``), hit broadcast (``l2_hit``)
+     - L2: tag compare, state read, same-hart store check (``ldchk``),
+       forwarding from S2 and the merge buffer (``fwd``), R set, MSHR
+       presentation (``ldm``), hit broadcast (``l2_hit``)
      - S2: tag compare, state read, perform (``st_upd``, merge-buffer entry),
        MSHR presentation (``stm``)
      - P2: check, conflict detection (``conf_det``), MSHR and wbuf lookups,
@@ -224,16 +224,39 @@ the replay queue. Stores do the same at S2 through ``stm_*``, where
 ``stm_way``. A store that is not parked goes to the hold FIFO. A load and a
 store that both miss on one line in one cycle share one new entry.
 
-A store at the port is also checked against older loads of its hart
-(``stchk``). The load pipe compares the presented store with its loads in L1,
-L2 and the replay queue, and the store pipe holds that hart's store ready low
-while an overlapping one exists. Every load in those places was accepted
-before the store, so a replayed load never sees a younger store's bytes.
-While a hart's store is held this way, a load of that hart to overlapping
-bytes is held at the port too, so the two are accepted together later and the
-store stays the older one. A woken load skips the L1 store check, because
-every older store to its line sits in an earlier slot of its entry, which
-wakes slots in order, or has performed.
+Loads and stores of one hart are ordered without holding either port. Every
+store that a fresh load (one in its first pass from the port) must see is, when
+the load is in L2, either in S2, in the merge buffer, in the hold FIFO or
+parked in an MSHR. Every store in the hold FIFO is older than a fresh load. The
+load pipe therefore presents each fresh or replayed load in L2 to the store
+pipe (``ldchk``):
+
+- A store of the same hart in S2 for the first time, to overlapping bytes, is
+  accepted in the same cycle as a fresh load and is older. When it performs in
+  this cycle its bytes are forwarded over the merge buffer's bytes, and
+  otherwise the load replays.
+- A store in the hold FIFO to overlapping bytes makes the load replay when it
+  is older. A fresh load treats every held store as older, and the hold slots
+  occupied at that point, plus the slot written in the same cycle, become the
+  load's hold mask (``ldchk_hold``). The mask travels with the load through the
+  replay queue and L1 and L2, and a bit is cleared when its slot is freed.
+- A store parked in an MSHR is found by the load's own MSHR match.
+
+A replayed load must not see a younger store. A store in S2 for the first time
+is younger than every load in the replay queue and every replayed load in L1
+or L2, and a store retried from hold slot ``k`` is younger than those loads
+whose mask lacks bit ``k``. The store pipe probes the load pipe with its S2
+store (``stblk``), and a store that overlaps such a load neither performs nor
+parks but goes to, or stays in, the hold FIFO. No younger overlapping store
+reaches the merge buffer or the array while an older load of its hart waits
+to replay, so a replayed load may forward from every merge-buffer entry. The
+hold FIFO keeps acceptance order and a store only waits for older loads, which
+only wait for older stores, so the wait always ends.
+
+A woken load skips the store check, because every older store to its line
+sits in an earlier slot of its entry, which wakes slots in order, or has
+performed. A woken store is never blocked by a replayed load, because it was
+parked only when no older overlapping load of its hart was waiting to replay.
 
 A new entry is visible to the CAM from the cycle after allocation. Victim
 choice, eviction and tag writes are done by the entry later, one allocation

@@ -105,6 +105,7 @@ module rbh_cache #(
   localparam TAG_W = `RBH_LINE_W - SET_W;
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
+  localparam HOLD_ENTRIES = 4;
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;
@@ -256,13 +257,22 @@ module rbh_cache #(
   wire [             NUM_HARTS-1:0] vic_capacity_harts;
 
   // load and store pipe cross checks
-  wire [             NUM_HARTS-1:0] stchk_hit;
-  wire [             NUM_HARTS-1:0] stp_ready;
   wire                              ldchk_valid;
+  wire                              ldchk_fresh;
   wire [           `RBH_HART_W-1:0] ldchk_hart;
   wire [            `RBH_DWA_W-1:0] ldchk_dwa;
   wire [             `RBH_BE_W-1:0] ldchk_be;
+  wire [          HOLD_ENTRIES-1:0] ldchk_hold;
   wire                              ldchk_hit;
+  wire [          HOLD_ENTRIES-1:0] hold_live;
+  wire [          HOLD_ENTRIES-1:0] hold_push_slot;
+  wire [          HOLD_ENTRIES-1:0] hold_pop_slot;
+  wire                              stblk_valid;
+  wire [           `RBH_HART_W-1:0] stblk_hart;
+  wire [            `RBH_DWA_W-1:0] stblk_dwa;
+  wire [             `RBH_BE_W-1:0] stblk_be;
+  wire [          HOLD_ENTRIES-1:0] stblk_slot;
+  wire                              stblk_hit;
   wire                              fwd_valid;
   wire [                 SET_W-1:0] fwd_set;
   wire [         `RBH_DW_IDX_W-1:0] fwd_dw;
@@ -345,6 +355,7 @@ module rbh_cache #(
   wire [                MSHR_W-1:0] wklf_id;
   wire [                       2:0] wklf_slot;
   wire                              wklf_ok;
+  wire [        `RBH_WKF_WHY_W-1:0] wklf_why;
   wire                              wks_valid;
   wire                              wks_ready;
   wire [           `RBH_LINE_W-1:0] wks_line;
@@ -355,6 +366,7 @@ module rbh_cache #(
   wire [                MSHR_W-1:0] wksf_id;
   wire [                       2:0] wksf_slot;
   wire                              wksf_ok;
+  wire [        `RBH_WKF_WHY_W-1:0] wksf_why;
 
   // signatures
   wire [             NUM_HARTS-1:0] sig_ins_valid;
@@ -562,37 +574,18 @@ module rbh_cache #(
       .capacity_harts(vic_capacity_harts)
   );
 
-  // Hold a load at the port while an overlapping store of its hart waits on stchk
-  // A held store would otherwise be overtaken by a load presented after it,
-  // so the two are accepted together later and the store stays the older one.
-  localparam DW_LSB = `RBH_PA_W - `RBH_DWA_W;
-
-  wire [NUM_HARTS-1:0] ld_port_hold;
-  wire [NUM_HARTS-1:0] ldp_ready;
-
-  genvar hp;
-  generate
-    for (hp = 0; hp < NUM_HARTS; hp = hp + 1) begin : g_ld_port_hold
-      assign ld_port_hold[hp] = s_st_valid[hp] && stchk_hit[hp] &&
-                (s_ld_addr[hp*`RBH_PA_W+DW_LSB+:`RBH_DWA_W] ==
-                 s_st_addr[hp*`RBH_PA_W+DW_LSB+:`RBH_DWA_W]) &&
-                |(s_ld_be[hp*`RBH_BE_W+:`RBH_BE_W] & s_st_be[hp*`RBH_BE_W+:`RBH_BE_W]);
-    end
-  endgenerate
-
-  assign s_ld_ready = ldp_ready & ~ld_port_hold;
-
   // load pipe
   rbh_ldpipe #(
       .NUM_HARTS(NUM_HARTS),
       .SETS     (SETS),
       .WAYS     (WAYS),
-      .MSHRS    (MSHRS)
+      .MSHRS    (MSHRS),
+      .HOLD_W   (HOLD_ENTRIES)
   ) u_ldpipe (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_ld_valid   (s_ld_valid & ~ld_port_hold),
-      .s_ld_ready   (ldp_ready),
+      .s_ld_valid   (s_ld_valid),
+      .s_ld_ready   (s_ld_ready),
       .s_ld_addr    (s_ld_addr),
       .s_ld_be      (s_ld_be),
       .s_ld_tag     (s_ld_tag),
@@ -627,10 +620,15 @@ module rbh_cache #(
       .ld_upd_way   (ld_upd_way),
       .ld_upd_rset  (ld_upd_rset),
       .ldchk_valid  (ldchk_valid),
+      .ldchk_fresh  (ldchk_fresh),
       .ldchk_hart   (ldchk_hart),
       .ldchk_dwa    (ldchk_dwa),
       .ldchk_be     (ldchk_be),
+      .ldchk_hold   (ldchk_hold),
       .ldchk_hit    (ldchk_hit),
+      .hold_live    (hold_live),
+      .hold_push    (hold_push_slot),
+      .hold_pop     (hold_pop_slot),
       .fwd_valid    (fwd_valid),
       .fwd_set      (fwd_set),
       .fwd_dw       (fwd_dw),
@@ -658,27 +656,29 @@ module rbh_cache #(
       .wkf_id       (wklf_id),
       .wkf_slot     (wklf_slot),
       .wkf_ok       (wklf_ok),
-      .stchk_addr   (s_st_addr),
-      .stchk_be     (s_st_be),
-      .stchk_hit    (stchk_hit)
+      .wkf_why      (wklf_why),
+      .stblk_valid  (stblk_valid),
+      .stblk_hart   (stblk_hart),
+      .stblk_dwa    (stblk_dwa),
+      .stblk_be     (stblk_be),
+      .stblk_slot   (stblk_slot),
+      .stblk_hit    (stblk_hit)
   );
-
-  // Hold a store at the port while an older load of its hart overlaps it
-  assign s_st_ready = stp_ready & ~stchk_hit;
 
   // store pipe and store merge buffer
   rbh_stpipe #(
-      .NUM_HARTS  (NUM_HARTS),
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .MSHRS      (MSHRS),
-      .WBUF       (WBUF),
-      .SMB_ENTRIES(SMB_ENTRIES)
+      .NUM_HARTS   (NUM_HARTS),
+      .SETS        (SETS),
+      .WAYS        (WAYS),
+      .MSHRS       (MSHRS),
+      .WBUF        (WBUF),
+      .SMB_ENTRIES (SMB_ENTRIES),
+      .HOLD_ENTRIES(HOLD_ENTRIES)
   ) u_stpipe (
       .clk               (clk),
       .rst_n             (rst_n),
-      .s_st_valid        (s_st_valid & ~stchk_hit),
-      .s_st_ready        (stp_ready),
+      .s_st_valid        (s_st_valid),
+      .s_st_ready        (s_st_ready),
       .s_st_addr         (s_st_addr),
       .s_st_be           (s_st_be),
       .s_st_tag          (s_st_tag),
@@ -727,10 +727,21 @@ module rbh_cache #(
       .cc_lr_way         (cc_lr_way),
       .cc_lr_gnt         (cc_lr_gnt),
       .ldchk_valid       (ldchk_valid),
+      .ldchk_fresh       (ldchk_fresh),
       .ldchk_hart        (ldchk_hart),
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
+      .ldchk_hold        (ldchk_hold),
       .ldchk_hit         (ldchk_hit),
+      .hold_live         (hold_live),
+      .hold_push_slot    (hold_push_slot),
+      .hold_pop_slot     (hold_pop_slot),
+      .stblk_valid       (stblk_valid),
+      .stblk_hart        (stblk_hart),
+      .stblk_dwa         (stblk_dwa),
+      .stblk_be          (stblk_be),
+      .stblk_slot        (stblk_slot),
+      .stblk_hit         (stblk_hit),
       .fwd_valid         (fwd_valid),
       .fwd_set           (fwd_set),
       .fwd_dw            (fwd_dw),
@@ -783,6 +794,7 @@ module rbh_cache #(
       .wkf_id            (wksf_id),
       .wkf_slot          (wksf_slot),
       .wkf_ok            (wksf_ok),
+      .wkf_why           (wksf_why),
       .stq_valid         (stq_valid),
       .stq_line          (stq_line),
       .stq_hit           (stq_hit)
@@ -927,6 +939,7 @@ module rbh_cache #(
       .wklf_id           (wklf_id),
       .wklf_slot         (wklf_slot),
       .wklf_ok           (wklf_ok),
+      .wklf_why          (wklf_why),
       .wks_valid         (wks_valid),
       .wks_ready         (wks_ready),
       .wks_line          (wks_line),
@@ -936,7 +949,8 @@ module rbh_cache #(
       .wksf_valid        (wksf_valid),
       .wksf_id           (wksf_id),
       .wksf_slot         (wksf_slot),
-      .wksf_ok           (wksf_ok)
+      .wksf_ok           (wksf_ok),
+      .wksf_why          (wksf_why)
   );
 
   // write-back buffer

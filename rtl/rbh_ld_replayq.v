@@ -6,6 +6,7 @@ module rbh_ld_replayq #(
     parameter DEPTH     = 4,
     parameter DATA_W    = 56,
     parameter KEY_W     = 49,
+    parameter HOLD_W    = 4,
     parameter PTR_W     = $clog2(DEPTH),
     parameter COUNT_W   = $clog2(DEPTH + 1)
 ) (
@@ -17,6 +18,7 @@ module rbh_ld_replayq #(
     input wire [NUM_HARTS-1:0] push_hart_oh,
     input wire                 push_tx,
     input wire [   DATA_W-1:0] push_data,
+    input wire [   HOLD_W-1:0] push_hold,
 
     // head, popped into L0
     input  wire                 pop,
@@ -25,21 +27,27 @@ module rbh_ld_replayq #(
     output wire [NUM_HARTS-1:0] head_hart_oh,
     output wire                 head_tx,
     output wire [   DATA_W-1:0] head_data,
+    output wire [   HOLD_W-1:0] head_hold,
 
-    // abort discard
+    // abort discard and hold-slot release
     input wire [NUM_HARTS-1:0] abort_point,
+    input wire [   HOLD_W-1:0] hold_clear,
 
     output wire [COUNT_W-1:0] free_count,
 
     // probe of the low KEY_W data bits, split as {doubleword, byte enables}
-    input  wire [NUM_HARTS*KEY_W-1:0] probe_key,
-    output wire [      NUM_HARTS-1:0] probe_hit
+    input  wire                 probe_valid,
+    input  wire [NUM_HARTS-1:0] probe_hart_oh,
+    input  wire [    KEY_W-1:0] probe_key,
+    input  wire [   HOLD_W-1:0] probe_slot,
+    output wire                 probe_hit
 );
 
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
 
   reg  [   DATA_W-1:0] data_mem  [0:DEPTH-1];
   reg  [NUM_HARTS-1:0] hart_mem  [0:DEPTH-1];
+  reg  [   HOLD_W-1:0] hold_reg  [0:DEPTH-1];
   reg  [    DEPTH-1:0] tx_reg;
   reg  [    DEPTH-1:0] live_reg;
   reg  [    PTR_W-1:0] head_reg;
@@ -55,6 +63,7 @@ module rbh_ld_replayq #(
   assign head_hart_oh = hart_mem[head_reg];
   assign head_tx      = tx_reg[head_reg];
   assign head_data    = data_mem[head_reg];
+  assign head_hold    = hold_reg[head_reg];
   assign free_count   = FULL_COUNT - count_reg;
 
   assign do_pop       = pop & head_valid;
@@ -68,29 +77,23 @@ module rbh_ld_replayq #(
     end
   endgenerate
 
-  // Match live entries against each hart's probe
+  // Match live entries against the probe
+  // An entry whose hold mask names the probing store was accepted after that
+  // store, so it does not count.
   localparam BE_W = `RBH_BE_W;
   localparam DWA_W = KEY_W - BE_W;
 
-  reg [NUM_HARTS-1:0] probe_match;
+  wire [DEPTH-1:0] probe_match;
 
-  always @* begin : b_probe
-    integer i;
-    integer h;
-
-    probe_match = {NUM_HARTS{1'b0}};
-    for (h = 0; h < NUM_HARTS; h = h + 1) begin
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (live_reg[i] && hart_mem[i][h] &&
-            data_mem[i][BE_W+:DWA_W] == probe_key[h*KEY_W+BE_W+:DWA_W] &&
-            |(data_mem[i][BE_W-1:0] & probe_key[h*KEY_W+:BE_W])) begin
-          probe_match[h] = 1'b1;
-        end
-      end
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_probe
+      assign probe_match[g] = probe_valid && live_reg[g] && |(hart_mem[g] & probe_hart_oh) &&
+          (data_mem[g][BE_W+:DWA_W] == probe_key[BE_W+:DWA_W]) &&
+          |(data_mem[g][BE_W-1:0] & probe_key[BE_W-1:0]) && !(|(hold_reg[g] & probe_slot));
     end
-  end
+  endgenerate
 
-  assign probe_hit = probe_match;
+  assign probe_hit = |probe_match;
 
   // Advance the pointers and the count
   // The pointers wrap without a compare, so DEPTH must be a power of two.
@@ -138,5 +141,20 @@ module rbh_ld_replayq #(
       hart_mem[tail_reg] <= push_hart_oh;
     end
   end
+
+  // Track hold-FIFO stores older than each entry
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_hold
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_reg[g] <= {HOLD_W{1'b0}};
+        end else if (do_push && tail_reg == g) begin
+          hold_reg[g] <= push_hold;
+        end else begin
+          hold_reg[g] <= hold_reg[g] & ~hold_clear;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -6,6 +6,7 @@ module rbh_ldpipe #(
     parameter SETS      = `RBH_SETS_DEF,
     parameter WAYS      = `RBH_WAYS_DEF,
     parameter MSHRS     = `RBH_MSHRS_DEF,
+    parameter HOLD_W    = 4,
     parameter SET_W     = $clog2(SETS),
     parameter WAY_W     = $clog2(WAYS),
     parameter TAG_W     = `RBH_LINE_W - SET_W,
@@ -63,12 +64,19 @@ module rbh_ldpipe #(
     output wire [         WAY_W-1:0] ld_upd_way,
     output wire [     NUM_HARTS-1:0] ld_upd_rset,
 
-    // L1 check against same-hart stores (comb)
+    // L2 check against older same-hart stores (comb)
     output wire                   ldchk_valid,
+    output wire                   ldchk_fresh,
     output wire [`RBH_HART_W-1:0] ldchk_hart,
     output wire [ `RBH_DWA_W-1:0] ldchk_dwa,
     output wire [  `RBH_BE_W-1:0] ldchk_be,
+    output wire [     HOLD_W-1:0] ldchk_hold,
     input  wire                   ldchk_hit,
+
+    // hold-FIFO slots: present, written and freed this cycle
+    input wire [HOLD_W-1:0] hold_live,
+    input wire [HOLD_W-1:0] hold_push,
+    input wire [HOLD_W-1:0] hold_pop,
 
     // L2 store-merge-buffer forwarding (comb)
     output wire                     fwd_valid,
@@ -102,18 +110,19 @@ module rbh_ldpipe #(
     input wire [            2:0] wk_slot,
 
     // wake-up outcome, registered in L3
-    output wire              wkf_valid,
-    output wire [MSHR_W-1:0] wkf_id,
-    output wire [       2:0] wkf_slot,
-    output wire              wkf_ok,
+    output wire                      wkf_valid,
+    output wire [        MSHR_W-1:0] wkf_id,
+    output wire [               2:0] wkf_slot,
+    output wire                      wkf_ok,
+    output wire [`RBH_WKF_WHY_W-1:0] wkf_why,
 
-    // older same-hart loads overlapping a store at the port (comb)
-    // Byte offset bits of the address are unused, the enables carry them.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [NUM_HARTS*`RBH_PA_W-1:0] stchk_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [NUM_HARTS*`RBH_BE_W-1:0] stchk_be,
-    output wire [          NUM_HARTS-1:0] stchk_hit
+    // older same-hart loads still to read, probed by a store in S2 (comb)
+    input  wire                   stblk_valid,
+    input  wire [`RBH_HART_W-1:0] stblk_hart,
+    input  wire [ `RBH_DWA_W-1:0] stblk_dwa,
+    input  wire [  `RBH_BE_W-1:0] stblk_be,
+    input  wire [     HOLD_W-1:0] stblk_slot,
+    output wire                   stblk_hit
 );
 
   localparam PA_W = `RBH_PA_W;
@@ -156,71 +165,62 @@ module rbh_ldpipe #(
   endfunction
 
   // Hold each stage
-  reg                               l1_valid_reg;
-  reg                               l1_woken_reg;
-  reg                               l1_discard_reg;
-  reg  [             NUM_HARTS-1:0] l1_hart_oh_reg;
-  reg                               l1_tx_reg;
-  reg                               l1_uc_reg;
-  reg  [                CTAG_W-1:0] l1_core_tag_reg;
-  reg  [                 DWA_W-1:0] l1_dwa_reg;
-  reg  [                  BE_W-1:0] l1_be_reg;
-  reg  [                MSHR_W-1:0] l1_mshr_id_reg;
-  reg  [                SLOT_W-1:0] l1_slot_reg;
+  reg l1_valid_reg;
+  reg l1_woken_reg;
+  reg l1_fresh_reg;
+  reg [HOLD_W-1:0] l1_hold_reg;
+  reg l1_discard_reg;
+  reg [NUM_HARTS-1:0] l1_hart_oh_reg;
+  reg l1_tx_reg;
+  reg l1_uc_reg;
+  reg [CTAG_W-1:0] l1_core_tag_reg;
+  reg [DWA_W-1:0] l1_dwa_reg;
+  reg [BE_W-1:0] l1_be_reg;
+  reg [MSHR_W-1:0] l1_mshr_id_reg;
+  reg [SLOT_W-1:0] l1_slot_reg;
 
-  reg                               l2_valid_reg;
-  reg                               l2_woken_reg;
-  reg                               l2_discard_reg;
-  reg                               l2_retry_reg;
-  reg  [             NUM_HARTS-1:0] l2_hart_oh_reg;
-  reg                               l2_tx_reg;
-  reg                               l2_uc_reg;
-  reg  [                CTAG_W-1:0] l2_core_tag_reg;
-  reg  [                 DWA_W-1:0] l2_dwa_reg;
-  reg  [                  BE_W-1:0] l2_be_reg;
-  reg  [                MSHR_W-1:0] l2_mshr_id_reg;
-  reg  [                SLOT_W-1:0] l2_slot_reg;
+  reg l2_valid_reg;
+  reg l2_woken_reg;
+  reg l2_fresh_reg;
+  reg [HOLD_W-1:0] l2_hold_reg;
+  reg l2_discard_reg;
+  reg l2_retry_reg;
+  reg [NUM_HARTS-1:0] l2_hart_oh_reg;
+  reg l2_tx_reg;
+  reg l2_uc_reg;
+  reg [CTAG_W-1:0] l2_core_tag_reg;
+  reg [DWA_W-1:0] l2_dwa_reg;
+  reg [BE_W-1:0] l2_be_reg;
+  reg [MSHR_W-1:0] l2_mshr_id_reg;
+  reg [SLOT_W-1:0] l2_slot_reg;
 
-  reg                               l3_respond_reg;
-  reg                               l3_woken_reg;
-  reg                               l3_ok_reg;
-  reg  [             NUM_HARTS-1:0] l3_hart_oh_reg;
-  reg                               l3_tx_reg;
-  reg                               l3_err_reg;
-  reg  [                CTAG_W-1:0] l3_core_tag_reg;
-  reg  [                DATA_W-1:0] l3_data_reg;
-  reg  [                MSHR_W-1:0] l3_mshr_id_reg;
-  reg  [                SLOT_W-1:0] l3_slot_reg;
+  reg l3_respond_reg;
+  reg l3_woken_reg;
+  reg l3_ok_reg;
+  reg [`RBH_WKF_WHY_W-1:0] l3_why_reg;
+  reg [NUM_HARTS-1:0] l3_hart_oh_reg;
+  reg l3_tx_reg;
+  reg l3_err_reg;
+  reg [CTAG_W-1:0] l3_core_tag_reg;
+  reg [DATA_W-1:0] l3_data_reg;
+  reg [MSHR_W-1:0] l3_mshr_id_reg;
+  reg [SLOT_W-1:0] l3_slot_reg;
 
-  reg  [                HART_W-1:0] priority_hart_reg;
+  reg [HART_W-1:0] priority_hart_reg;
 
-  // Check port stores against older loads in L1, L2 and the replay queue
-  // A store accepted now is younger than every load already in the pipe, and
-  // must not perform before an overlapping one of them reads its bytes.
-  wire [NUM_HARTS*(DWA_W+BE_W)-1:0] stchk_key;
-  wire [             NUM_HARTS-1:0] stchk_queue_hit;
-  reg  [             NUM_HARTS-1:0] stchk_pipe_hit;
+  // Match a store in S2 against older loads still to read
+  // A replayed load in L1 or L2 is older than any store first seen in S2 now,
+  // and older than a store retried from a hold slot missing from its mask.
+  wire [NUM_HARTS-1:0] stblk_hart_oh = hart_onehot(stblk_hart);
+  wire l1_blocks = stblk_valid && l1_valid_reg && !l1_woken_reg && !l1_fresh_reg &&
+      !l1_discard_reg && |(l1_hart_oh_reg & stblk_hart_oh) && (l1_dwa_reg == stblk_dwa) &&
+      |(l1_be_reg & stblk_be) && !(|(l1_hold_reg & stblk_slot));
+  wire l2_blocks = stblk_valid && l2_valid_reg && !l2_woken_reg && !l2_fresh_reg &&
+      !l2_discard_reg && |(l2_hart_oh_reg & stblk_hart_oh) && (l2_dwa_reg == stblk_dwa) &&
+      |(l2_be_reg & stblk_be) && !(|(l2_hold_reg & stblk_slot));
+  wire queue_blocks;
 
-  genvar probe;
-  generate
-    for (probe = 0; probe < NUM_HARTS; probe = probe + 1) begin : g_stchk
-      assign stchk_key[probe*(DWA_W+BE_W)+:DWA_W+BE_W] = {
-        stchk_addr[probe*PA_W+DWA_LSB+:DWA_W], stchk_be[probe*BE_W+:BE_W]
-      };
-
-      always @* begin
-        stchk_pipe_hit[probe] =
-            (l1_valid_reg && l1_hart_oh_reg[probe] &&
-             l1_dwa_reg == stchk_addr[probe*PA_W+DWA_LSB+:DWA_W] &&
-             |(l1_be_reg & stchk_be[probe*BE_W+:BE_W])) ||
-            (l2_valid_reg && l2_hart_oh_reg[probe] &&
-             l2_dwa_reg == stchk_addr[probe*PA_W+DWA_LSB+:DWA_W] &&
-             |(l2_be_reg & stchk_be[probe*BE_W+:BE_W]));
-      end
-    end
-  endgenerate
-
-  assign stchk_hit = stchk_pipe_hit | stchk_queue_hit;
+  assign stblk_hit = l1_blocks | l2_blocks | queue_blocks;
 
   // Queue loads that must replay
   wire                      queue_push;
@@ -229,6 +229,8 @@ module rbh_ldpipe #(
   wire [     NUM_HARTS-1:0] queue_head_hart_oh;
   wire                      queue_head_tx;
   wire [      REPLAY_W-1:0] queue_head_data;
+  wire [        HOLD_W-1:0] queue_head_hold;
+  wire [        HOLD_W-1:0] queue_push_hold;
   wire [REPLAY_COUNT_W-1:0] queue_free;
   wire                      replay_pop;
   wire                      replay_take;
@@ -237,24 +239,31 @@ module rbh_ldpipe #(
       .NUM_HARTS(NUM_HARTS),
       .DEPTH    (REPLAY_DEPTH),
       .DATA_W   (REPLAY_W),
-      .KEY_W    (DWA_W + BE_W)
+      .KEY_W    (DWA_W + BE_W),
+      .HOLD_W   (HOLD_W)
   ) u_replayq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (queue_push),
-      .push_hart_oh(l2_hart_oh_reg),
-      .push_tx     (l2_tx_reg),
-      .push_data   ({l2_core_tag_reg, l2_dwa_reg, l2_be_reg}),
-      .pop         (replay_pop),
-      .head_valid  (queue_head_valid),
-      .head_live   (queue_head_live),
-      .head_hart_oh(queue_head_hart_oh),
-      .head_tx     (queue_head_tx),
-      .head_data   (queue_head_data),
-      .abort_point (abort_point),
-      .free_count  (queue_free),
-      .probe_key   (stchk_key),
-      .probe_hit   (stchk_queue_hit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (queue_push),
+      .push_hart_oh (l2_hart_oh_reg),
+      .push_tx      (l2_tx_reg),
+      .push_data    ({l2_core_tag_reg, l2_dwa_reg, l2_be_reg}),
+      .push_hold    (queue_push_hold),
+      .pop          (replay_pop),
+      .head_valid   (queue_head_valid),
+      .head_live    (queue_head_live),
+      .head_hart_oh (queue_head_hart_oh),
+      .head_tx      (queue_head_tx),
+      .head_data    (queue_head_data),
+      .head_hold    (queue_head_hold),
+      .abort_point  (abort_point),
+      .hold_clear   (hold_pop),
+      .free_count   (queue_free),
+      .probe_valid  (stblk_valid),
+      .probe_hart_oh(stblk_hart_oh),
+      .probe_key    ({stblk_dwa, stblk_be}),
+      .probe_slot   (stblk_slot),
+      .probe_hit    (queue_blocks)
   );
 
   // Pick the L0 source, wake-up first
@@ -352,6 +361,9 @@ module rbh_ldpipe #(
   assign l0_be = wk_valid ? wk_acc[`RBH_ACC_BE] : replay_take ? queue_head_data[BE_W-1:0] : port_be;
   assign l0_discard = l0_tx & (|(l0_hart_oh & (tx_aborted | abort_point)));
 
+  // Carry the mask of older held stores, fresh loads have none yet
+  wire [HOLD_W-1:0] l0_hold = (replay_take & ~wk_valid) ? queue_head_hold : {HOLD_W{1'b0}};
+
   // Rotate the hart priority
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -366,9 +378,13 @@ module rbh_ldpipe #(
     if (!rst_n) begin
       l1_valid_reg <= 1'b0;
       l1_woken_reg <= 1'b0;
+      l1_fresh_reg <= 1'b0;
+      l1_hold_reg  <= {HOLD_W{1'b0}};
     end else begin
       l1_valid_reg <= l0_valid;
       l1_woken_reg <= wk_valid;
+      l1_fresh_reg <= ~wk_valid & ~replay_take & port_take;
+      l1_hold_reg  <= l0_hold & ~hold_pop;
     end
   end
 
@@ -384,27 +400,18 @@ module rbh_ldpipe #(
     l1_slot_reg     <= wk_slot;
   end
 
-  // Request the arrays and the store check
+  // Request the arrays
   wire [LINE_W-1:0] l1_line = l1_dwa_reg[DWA_W-1:DW_W];
   wire l1_access = l1_valid_reg & ~l1_uc_reg & ~l1_discard_reg;
   wire l1_abort = l1_tx_reg & (|(l1_hart_oh_reg & abort_point));
   wire l1_uc_abort = l1_valid_reg & l1_uc_reg & l1_tx_reg & ~l1_discard_reg & ~l1_abort;
-  wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt | (ldchk_hit & ldchk_valid);
+  wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt;
 
   assign ld_tag_req  = l1_access;
   assign ld_tag_set  = l1_line[SET_W-1:0];
   assign ld_bank_req = l1_access;
   assign ld_bank_set = l1_line[SET_W-1:0];
   assign ld_bank_idx = l1_dwa_reg[DW_W-1:0];
-
-  // Skip the store check for woken loads
-  // Every store older than a parked load sits in an earlier slot of its entry
-  // or has performed, so a hit could only be a younger store that itself waits
-  // for the entry to finish.
-  assign ldchk_valid = l1_access & ~l1_woken_reg;
-  assign ldchk_hart  = hart_number(l1_hart_oh_reg);
-  assign ldchk_dwa   = l1_dwa_reg;
-  assign ldchk_be    = l1_be_reg;
 
   // Report an uncacheable access inside a transaction
   assign uc_det      = {NUM_HARTS{l1_uc_abort}} & l1_hart_oh_reg;
@@ -415,9 +422,13 @@ module rbh_ldpipe #(
     if (!rst_n) begin
       l2_valid_reg <= 1'b0;
       l2_woken_reg <= 1'b0;
+      l2_fresh_reg <= 1'b0;
+      l2_hold_reg  <= {HOLD_W{1'b0}};
     end else begin
       l2_valid_reg <= l1_valid_reg;
       l2_woken_reg <= l1_woken_reg;
+      l2_fresh_reg <= l1_fresh_reg;
+      l2_hold_reg  <= l1_hold_reg & ~hold_pop;
     end
   end
 
@@ -479,7 +490,8 @@ module rbh_ldpipe #(
   wire l2_abort = l2_tx_reg & (|(l2_hart_oh_reg & abort_point));
   wire l2_live = l2_valid_reg & ~l2_discard_reg & ~l2_abort;
   wire l2_look = l2_live & ~l2_uc_reg & ~l2_retry_reg;
-  wire l2_hit = l2_look & (|hit_way);
+  wire l2_go = l2_look & ~(ldchk_valid & ldchk_hit);
+  wire l2_hit = l2_go & (|hit_way);
   wire l2_xhart = l2_hit & (|(hit_way & other_w));
   wire l2_parked = ldm_valid & ldm_park;
   wire l2_served = l2_hit & ~l2_xhart & (l2_woken_reg | ~(ldm_match | ldm_park));
@@ -487,10 +499,28 @@ module rbh_ldpipe #(
   wire l2_respond = l2_served | l2_error;
   wire l2_woken_ok = l2_served | ~l2_live;
 
+  // Name why a woken load failed
+  // A load that lost a port has no tag data, so only a looked-up miss counts
+  // as an absent line.
+  wire [`RBH_WKF_WHY_W-1:0] l2_why = (l2_look & ~(|hit_way)) ? `RBH_WKF_ABSENT : `RBH_WKF_RETRY;
+
   assign queue_push = l2_live & ~l2_woken_reg & ~l2_respond & ~l2_parked;
 
+  // Check older stores of the hart in S2 and the hold FIFO
+  // Woken loads skip the check, because every older store to their line sits
+  // in an earlier slot of their MSHR entry or has performed. Every held store
+  // is older than a fresh load, so its mask is taken here.
+  assign ldchk_valid = l2_look & ~l2_woken_reg;
+  assign ldchk_fresh = l2_fresh_reg;
+  assign ldchk_hart = hart_number(l2_hart_oh_reg);
+  assign ldchk_dwa = l2_dwa_reg;
+  assign ldchk_be = l2_be_reg;
+  assign ldchk_hold = l2_fresh_reg ? hold_live : l2_hold_reg;
+  assign queue_push_hold = ((l2_fresh_reg ? hold_live : l2_hold_reg) & ~hold_pop) |
+      ({HOLD_W{l2_fresh_reg}} & hold_push);
+
   // Present to the MSHRs
-  assign ldm_valid = l2_look & ~l2_woken_reg;
+  assign ldm_valid = l2_go & ~l2_woken_reg;
   assign ldm_miss = ~(|hit_way);
   assign ldm_line = l2_line;
   assign ldm_acc[`RBH_ACC_STORE] = 1'b0;
@@ -512,7 +542,7 @@ module rbh_ldpipe #(
   assign ld_upd_way = hit_index;
   assign ld_upd_rset = {NUM_HARTS{l2_tx_reg}} & l2_hart_oh_reg & tx_active;
 
-  assign l2_hit_valid = l2_hit;
+  assign l2_hit_valid = l2_look & (|hit_way);
   assign l2_hit_set = l2_line[SET_W-1:0];
   assign l2_hit_way = hit_index;
   assign l2_hit_line = l2_line;
@@ -556,6 +586,7 @@ module rbh_ldpipe #(
 
   always @(posedge clk) begin
     l3_ok_reg       <= l2_woken_ok;
+    l3_why_reg      <= l2_why;
     l3_hart_oh_reg  <= l2_hart_oh_reg;
     l3_tx_reg       <= l2_tx_reg;
     l3_err_reg      <= l2_uc_reg;
@@ -577,5 +608,6 @@ module rbh_ldpipe #(
   assign wkf_id = l3_mshr_id_reg;
   assign wkf_slot = l3_slot_reg;
   assign wkf_ok = l3_ok_reg | l3_abort;
+  assign wkf_why = l3_why_reg;
 
 endmodule

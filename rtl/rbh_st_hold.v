@@ -29,6 +29,12 @@ module rbh_st_hold #(
     output wire [`RBH_DATA_W-1:0] head_data,
     output wire [      CNT_W-1:0] count,
 
+    // occupied slots, the head slot, and slots written and freed this cycle
+    output wire [DEPTH-1:0] slot_live,
+    output wire [DEPTH-1:0] slot_head,
+    output wire [DEPTH-1:0] slot_push,
+    output wire [DEPTH-1:0] slot_pop,
+
     input wire [NUM_HARTS-1:0] abort_point,
 
     // same-line lookup from S2
@@ -40,7 +46,7 @@ module rbh_st_hold #(
     input  wire [`RBH_HART_W-1:0] chk_hart,
     input  wire [ `RBH_DWA_W-1:0] chk_dwa,
     input  wire [  `RBH_BE_W-1:0] chk_be,
-    output wire                   chk_hit,
+    output wire [      DEPTH-1:0] chk_hit,
 
     output wire [NUM_HARTS-1:0] tx_busy
 );
@@ -148,6 +154,17 @@ module rbh_st_hold #(
   assign head_data = data_reg[rd_ptr_reg];
   assign count = count_reg;
   assign line_hit = |line_match;
-  assign chk_hit = |chk_match;
+  assign chk_hit = chk_match;
+
+  // Decode slot vectors
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_slot
+      assign slot_head[i] = (rd_ptr_reg == i);
+      assign slot_push[i] = do_push && (wr_ptr_reg == i);
+      assign slot_pop[i]  = do_pop && (rd_ptr_reg == i);
+    end
+  endgenerate
+
+  assign slot_live = live_reg;
 
 endmodule

@@ -2,17 +2,18 @@
 `include "rbh_defs.vh"
 
 module rbh_stpipe #(
-    parameter NUM_HARTS   = 1,
-    parameter SETS        = `RBH_SETS_DEF,
-    parameter WAYS        = `RBH_WAYS_DEF,
-    parameter MSHRS       = `RBH_MSHRS_DEF,
-    parameter WBUF        = `RBH_WBUF_DEF,
-    parameter SMB_ENTRIES = `RBH_SMB_DEF,
-    parameter SET_W       = $clog2(SETS),
-    parameter WAY_W       = $clog2(WAYS),
-    parameter TAG_W       = `RBH_LINE_W - SET_W,
-    parameter MSHR_W      = $clog2(MSHRS),
-    parameter WBUF_W      = $clog2(WBUF)
+    parameter NUM_HARTS    = 1,
+    parameter SETS         = `RBH_SETS_DEF,
+    parameter WAYS         = `RBH_WAYS_DEF,
+    parameter MSHRS        = `RBH_MSHRS_DEF,
+    parameter WBUF         = `RBH_WBUF_DEF,
+    parameter SMB_ENTRIES  = `RBH_SMB_DEF,
+    parameter HOLD_ENTRIES = 4,
+    parameter SET_W        = $clog2(SETS),
+    parameter WAY_W        = $clog2(WAYS),
+    parameter TAG_W        = `RBH_LINE_W - SET_W,
+    parameter MSHR_W       = $clog2(MSHRS),
+    parameter WBUF_W       = $clog2(WBUF)
 ) (
     input wire clk,
     input wire rst_n,
@@ -84,10 +85,21 @@ module rbh_stpipe #(
 
     // load pipe checks
     input  wire                     ldchk_valid,
+    input  wire                     ldchk_fresh,
     input  wire [  `RBH_HART_W-1:0] ldchk_hart,
     input  wire [   `RBH_DWA_W-1:0] ldchk_dwa,
     input  wire [    `RBH_BE_W-1:0] ldchk_be,
+    input  wire [ HOLD_ENTRIES-1:0] ldchk_hold,
     output wire                     ldchk_hit,
+    output wire [ HOLD_ENTRIES-1:0] hold_live,
+    output wire [ HOLD_ENTRIES-1:0] hold_push_slot,
+    output wire [ HOLD_ENTRIES-1:0] hold_pop_slot,
+    output wire                     stblk_valid,
+    output wire [  `RBH_HART_W-1:0] stblk_hart,
+    output wire [   `RBH_DWA_W-1:0] stblk_dwa,
+    output wire [    `RBH_BE_W-1:0] stblk_be,
+    output wire [ HOLD_ENTRIES-1:0] stblk_slot,
+    input  wire                     stblk_hit,
     input  wire                     fwd_valid,
     input  wire [        SET_W-1:0] fwd_set,
     input  wire [`RBH_DW_IDX_W-1:0] fwd_dw,
@@ -150,10 +162,11 @@ module rbh_stpipe #(
     input  wire [            2:0] wk_slot,
 
     // wake-up outcome
-    output wire              wkf_valid,
-    output wire [MSHR_W-1:0] wkf_id,
-    output wire [       2:0] wkf_slot,
-    output wire              wkf_ok,
+    output wire                      wkf_valid,
+    output wire [        MSHR_W-1:0] wkf_id,
+    output wire [               2:0] wkf_slot,
+    output wire                      wkf_ok,
+    output wire [`RBH_WKF_WHY_W-1:0] wkf_why,
 
     // other-hart signature query on a store miss (hit next cycle)
     output wire                   stq_valid,
@@ -172,7 +185,6 @@ module rbh_stpipe #(
   localparam SET_LSB = LINE_LSB;
   localparam TAG_LSB = LINE_LSB + SET_W;
   localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
-  localparam HOLD_ENTRIES = 4;
   localparam HOLD_CNT_W = $clog2(HOLD_ENTRIES + 1);
   localparam RETRY_GAP = 4;
   localparam GAP_W = 3;
@@ -229,82 +241,85 @@ module rbh_stpipe #(
   endfunction
 
   // Stage registers
-  reg                   s1_valid_reg;
-  reg                   s1_retry_reg;
-  reg                   s1_wake_reg;
-  reg                   s1_tx_reg;
-  reg                   s1_uc_reg;
-  reg                   s1_kill_reg;
-  reg                   s1_rsv_reg;
-  reg  [    HART_W-1:0] s1_hart_reg;
-  reg  [    CTAG_W-1:0] s1_ctag_reg;
-  reg  [     DWA_W-1:0] s1_dwa_reg;
-  reg  [      BE_W-1:0] s1_be_reg;
-  reg  [    DATA_W-1:0] s1_data_reg;
-  reg  [    MSHR_W-1:0] s1_wk_id_reg;
-  reg  [           2:0] s1_wk_slot_reg;
+  reg                       s1_valid_reg;
+  reg                       s1_retry_reg;
+  reg                       s1_wake_reg;
+  reg                       s1_tx_reg;
+  reg                       s1_uc_reg;
+  reg                       s1_kill_reg;
+  reg                       s1_rsv_reg;
+  reg  [        HART_W-1:0] s1_hart_reg;
+  reg  [        CTAG_W-1:0] s1_ctag_reg;
+  reg  [         DWA_W-1:0] s1_dwa_reg;
+  reg  [          BE_W-1:0] s1_be_reg;
+  reg  [        DATA_W-1:0] s1_data_reg;
+  reg  [        MSHR_W-1:0] s1_wk_id_reg;
+  reg  [               2:0] s1_wk_slot_reg;
 
-  reg                   s2_valid_reg;
-  reg                   s2_retry_reg;
-  reg                   s2_wake_reg;
-  reg                   s2_tx_reg;
-  reg                   s2_uc_reg;
-  reg                   s2_kill_reg;
-  reg                   s2_rsv_reg;
-  reg                   s2_tag_ok_reg;
-  reg  [    HART_W-1:0] s2_hart_reg;
-  reg  [    CTAG_W-1:0] s2_ctag_reg;
-  reg  [     DWA_W-1:0] s2_dwa_reg;
-  reg  [      BE_W-1:0] s2_be_reg;
-  reg  [    DATA_W-1:0] s2_data_reg;
-  reg  [    MSHR_W-1:0] s2_wk_id_reg;
-  reg  [           2:0] s2_wk_slot_reg;
+  reg                       s2_valid_reg;
+  reg                       s2_retry_reg;
+  reg                       s2_wake_reg;
+  reg                       s2_tx_reg;
+  reg                       s2_uc_reg;
+  reg                       s2_kill_reg;
+  reg                       s2_rsv_reg;
+  reg                       s2_tag_ok_reg;
+  reg  [        HART_W-1:0] s2_hart_reg;
+  reg  [        CTAG_W-1:0] s2_ctag_reg;
+  reg  [         DWA_W-1:0] s2_dwa_reg;
+  reg  [          BE_W-1:0] s2_be_reg;
+  reg  [        DATA_W-1:0] s2_data_reg;
+  reg  [        MSHR_W-1:0] s2_wk_id_reg;
+  reg  [               2:0] s2_wk_slot_reg;
 
-  reg                   s3_resp_reg;
-  reg                   s3_err_reg;
-  reg                   s3_tx_reg;
-  reg                   s3_wake_reg;
-  reg                   s3_wk_ok_reg;
-  reg                   s3_stq_reg;
-  reg  [    HART_W-1:0] s3_hart_reg;
-  reg  [    CTAG_W-1:0] s3_ctag_reg;
-  reg  [    LINE_W-1:0] s3_line_reg;
-  reg  [    MSHR_W-1:0] s3_wk_id_reg;
-  reg  [           2:0] s3_wk_slot_reg;
+  reg                       s3_resp_reg;
+  reg                       s3_err_reg;
+  reg                       s3_tx_reg;
+  reg                       s3_wake_reg;
+  reg                       s3_wk_ok_reg;
+  reg  [`RBH_WKF_WHY_W-1:0] s3_wk_why_reg;
+  reg                       s3_stq_reg;
+  reg  [        HART_W-1:0] s3_hart_reg;
+  reg  [        CTAG_W-1:0] s3_ctag_reg;
+  reg  [        LINE_W-1:0] s3_line_reg;
+  reg  [        MSHR_W-1:0] s3_wk_id_reg;
+  reg  [               2:0] s3_wk_slot_reg;
 
-  reg  [ NUM_HARTS-1:0] rr_reg;
-  reg                   inflight_reg;
-  reg  [     GAP_W-1:0] backoff_reg;
-  reg  [    HART_W-1:0] fwd_hart_reg;
+  reg  [     NUM_HARTS-1:0] rr_reg;
+  reg                       inflight_reg;
+  reg  [         GAP_W-1:0] backoff_reg;
 
   // Clean-copy queue
-  reg  [CC_ENTRIES-1:0] cc_valid_reg;
-  reg  [     SET_W-1:0] cc_set_reg      [0:CC_ENTRIES-1];
-  reg  [     WAY_W-1:0] cc_way_reg      [0:CC_ENTRIES-1];
-  reg  [    WBUF_W-1:0] cc_id_reg       [0:CC_ENTRIES-1];
-  reg  [  CC_PTR_W-1:0] cc_rd_ptr_reg;
-  reg  [  CC_PTR_W-1:0] cc_wr_ptr_reg;
-  reg  [  CC_CNT_W-1:0] cc_count_reg;
-  reg                   cap_valid_reg;
-  reg  [    WBUF_W-1:0] cap_id_reg;
-  reg  [     SET_W-1:0] cap_set_reg;
-  reg  [     WAY_W-1:0] cap_way_reg;
+  reg  [    CC_ENTRIES-1:0] cc_valid_reg;
+  reg  [         SET_W-1:0] cc_set_reg      [0:CC_ENTRIES-1];
+  reg  [         WAY_W-1:0] cc_way_reg      [0:CC_ENTRIES-1];
+  reg  [        WBUF_W-1:0] cc_id_reg       [0:CC_ENTRIES-1];
+  reg  [      CC_PTR_W-1:0] cc_rd_ptr_reg;
+  reg  [      CC_PTR_W-1:0] cc_wr_ptr_reg;
+  reg  [      CC_CNT_W-1:0] cc_count_reg;
+  reg                       cap_valid_reg;
+  reg  [        WBUF_W-1:0] cap_id_reg;
+  reg  [         SET_W-1:0] cap_set_reg;
+  reg  [         WAY_W-1:0] cap_way_reg;
 
   // Submodule outputs
-  wire [ SMB_CNT_W-1:0] smb_used;
-  wire                  smb_cc_busy;
-  wire                  hold_head_valid;
-  wire                  hold_head_dead;
-  wire [    HART_W-1:0] hold_head_hart;
-  wire                  hold_head_tx;
-  wire [    CTAG_W-1:0] hold_head_ctag;
-  wire [     DWA_W-1:0] hold_head_dwa;
-  wire [      BE_W-1:0] hold_head_be;
-  wire [    DATA_W-1:0] hold_head_data;
-  wire [HOLD_CNT_W-1:0] hold_count;
-  wire                  hold_line_hit;
-  wire                  hold_chk_hit;
-  wire [ NUM_HARTS-1:0] hold_tx_busy;
+  wire [     SMB_CNT_W-1:0] smb_used;
+  wire                      smb_cc_busy;
+  wire                      hold_head_valid;
+  wire                      hold_head_dead;
+  wire [        HART_W-1:0] hold_head_hart;
+  wire                      hold_head_tx;
+  wire [        CTAG_W-1:0] hold_head_ctag;
+  wire [         DWA_W-1:0] hold_head_dwa;
+  wire [          BE_W-1:0] hold_head_be;
+  wire [        DATA_W-1:0] hold_head_data;
+  wire [    HOLD_CNT_W-1:0] hold_count;
+  wire                      hold_line_hit;
+  wire [  HOLD_ENTRIES-1:0] hold_chk_hit;
+  wire [  HOLD_ENTRIES-1:0] hold_head_slot;
+  wire [     `RBH_BE_W-1:0] smb_fwd_mask;
+  wire [   `RBH_DATA_W-1:0] smb_fwd_data;
+  wire [     NUM_HARTS-1:0] hold_tx_busy;
 
   genvar h;
 
@@ -515,15 +530,20 @@ module rbh_stpipe #(
   wire s2_live = s2_valid_reg && !s2_kill_now && !s2_uc_reg;
   wire s2_eval = s2_live && s2_tag_ok_reg;
   wire fifo_block = !s2_retry_reg && !s2_wake_reg && hold_line_hit;
+  wire order_block = stblk_hit;
   wire collide = s2_xdet && stq_det;
   wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
   wire cc_block = cc_need && (cc_full || cc_line_pend);
-  wire present = s2_eval && !s2_wake_reg && !fifo_block && !s2_xw;
+  wire present = s2_eval && !s2_wake_reg && !fifo_block && !order_block && !s2_xw;
   wire can_perform = s2_eval && s2_hit && s2_unique && !s2_xw && !cc_block && !collide;
-  wire perform = can_perform && (s2_wake_reg || (!fifo_block && !stm_match));
+  wire perform = can_perform && (s2_wake_reg || (!fifo_block && !order_block && !stm_match));
   wire park = present && stm_park;
   wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
   wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
+
+  // Name why a woken store failed
+  wire [`RBH_WKF_WHY_W-1:0] wake_why = !s2_eval ? `RBH_WKF_RETRY :
+      !s2_hit ? `RBH_WKF_ABSENT : !s2_unique ? `RBH_WKF_SHARED : `RBH_WKF_RETRY;
 
   // S2 outputs to arrays, MSHRs, wbuf and signatures
   assign st_st_set = s2_set;
@@ -608,6 +628,7 @@ module rbh_stpipe #(
     s3_err_reg     <= err_resp;
     s3_tx_reg      <= s2_tx_reg;
     s3_wk_ok_reg   <= perform || !s2_live;
+    s3_wk_why_reg  <= wake_why;
     s3_hart_reg    <= s2_hart_reg;
     s3_ctag_reg    <= s2_ctag_reg;
     s3_line_reg    <= s2_line;
@@ -630,6 +651,7 @@ module rbh_stpipe #(
   assign wkf_id = s3_wk_id_reg;
   assign wkf_slot = s3_wk_slot_reg;
   assign wkf_ok = s3_wk_ok_reg || s3_cut;
+  assign wkf_why = s3_wk_why_reg;
 
   // Round robin, retry slot and backoff
   wire retry_done = s2_valid_reg && s2_retry_reg;
@@ -650,8 +672,6 @@ module rbh_stpipe #(
     end
   end
 
-  always @(posedge clk) fwd_hart_reg <= ldchk_hart;
-
   // Transactional stores not yet performed
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
@@ -663,12 +683,34 @@ module rbh_stpipe #(
     end
   endgenerate
 
-  // Same-hart overlap check for the load in L1
-  wire s1_chk = s1_valid_reg && !s1_kill_reg && !s1_uc_reg && (s1_hart_reg == ldchk_hart) &&
-      (s1_dwa_reg == ldchk_dwa) && |(s1_be_reg & ldchk_be);
-  wire s2_chk = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && (s2_hart_reg == ldchk_hart) &&
-      (s2_dwa_reg == ldchk_dwa) && |(s2_be_reg & ldchk_be);
-  assign ldchk_hit = ldchk_valid && (s1_chk || s2_chk || hold_chk_hit);
+  // Hold younger stores behind older loads still to read
+  // A load that replays must not see a store accepted after it, so such a
+  // store does not perform while the load waits and goes to the hold FIFO.
+  assign stblk_valid = s2_valid_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
+  assign stblk_hart = s2_hart_reg;
+  assign stblk_dwa = s2_dwa_reg;
+  assign stblk_be = s2_be_reg;
+  assign stblk_slot = s2_retry_reg ? hold_head_slot : {HOLD_ENTRIES{1'b0}};
+
+  // Check the load in L2 against older stores of its hart
+  // A fresh load is younger than every held store and than a store seen in S2
+  // for the first time. It takes that store's bytes when it performs now, and
+  // replays when it does not.
+  wire s2_older = ldchk_valid && ldchk_fresh && s2_live && !s2_retry_reg && !s2_wake_reg &&
+      (s2_hart_reg == ldchk_hart) && (s2_dwa_reg == ldchk_dwa) && |(s2_be_reg & ldchk_be);
+  wire held_older = |(hold_chk_hit & ldchk_hold);
+
+  assign ldchk_hit = held_older || (s2_older && !perform);
+
+  // Forward S2 bytes over the merge buffer
+  wire [BE_W-1:0] s2_fwd_mask = {BE_W{s2_older && perform}} & s2_be_reg;
+  genvar fb;
+  generate
+    for (fb = 0; fb < BE_W; fb = fb + 1) begin : g_fwd
+      assign fwd_data[fb*8+:8] = s2_fwd_mask[fb] ? s2_data_reg[fb*8+:8] : smb_fwd_data[fb*8+:8];
+    end
+  endgenerate
+  assign fwd_mask = s2_fwd_mask | smb_fwd_mask;
 
   // Clean-copy queue
   wire cc_head_valid = cc_valid_reg[cc_rd_ptr_reg];
@@ -762,9 +804,9 @@ module rbh_stpipe #(
       .fwd_set        (fwd_set),
       .fwd_dw         (fwd_dw),
       .fwd_way_oh     (fwd_way_oh),
-      .fwd_hart       (fwd_hart_reg),
-      .fwd_mask       (fwd_mask),
-      .fwd_data       (fwd_data),
+      .fwd_hart       (ldchk_hart),
+      .fwd_mask       (smb_fwd_mask),
+      .fwd_data       (smb_fwd_data),
       .snp_drain_valid(snp_drain_valid),
       .snp_drain_set  (snp_drain_set),
       .snp_drain_way  (snp_drain_way),
@@ -807,6 +849,10 @@ module rbh_stpipe #(
       .head_be    (hold_head_be),
       .head_data  (hold_head_data),
       .count      (hold_count),
+      .slot_live  (hold_live),
+      .slot_head  (hold_head_slot),
+      .slot_push  (hold_push_slot),
+      .slot_pop   (hold_pop_slot),
       .abort_point(abort_point),
       .line_q     (s2_line),
       .line_hit   (hold_line_hit),

@@ -77,9 +77,11 @@ module tb_rbh_ldpipe;
   logic [       WAY_W-1:0] ld_upd_way;
   logic [       HARTS-1:0] ld_upd_rset;
   logic                    ldchk_valid;
+  logic                    ldchk_fresh;
   logic [ `RBH_HART_W-1:0] ldchk_hart;
   logic [       DWA_W-1:0] ldchk_dwa;
   logic [             7:0] ldchk_be;
+  logic [             3:0] ldchk_hold;
   logic                    ldchk_hit;
   logic                    fwd_valid;
   logic [       SET_W-1:0] fwd_set;
@@ -153,10 +155,15 @@ module tb_rbh_ldpipe;
       .ld_upd_way   (ld_upd_way),
       .ld_upd_rset  (ld_upd_rset),
       .ldchk_valid  (ldchk_valid),
+      .ldchk_fresh  (ldchk_fresh),
       .ldchk_hart   (ldchk_hart),
       .ldchk_dwa    (ldchk_dwa),
       .ldchk_be     (ldchk_be),
+      .ldchk_hold   (ldchk_hold),
       .ldchk_hit    (ldchk_hit),
+      .hold_live    ('0),
+      .hold_push    ('0),
+      .hold_pop     ('0),
       .fwd_valid    (fwd_valid),
       .fwd_set      (fwd_set),
       .fwd_dw       (fwd_dw),
@@ -184,9 +191,12 @@ module tb_rbh_ldpipe;
       .wkf_id       (wkf_id),
       .wkf_slot     (wkf_slot),
       .wkf_ok       (wkf_ok),
-      .stchk_addr   ('0),
-      .stchk_be     ('0),
-      .stchk_hit    ()
+      .stblk_valid  (1'b0),
+      .stblk_hart   ('0),
+      .stblk_dwa    ('0),
+      .stblk_be     ('0),
+      .stblk_slot   ('0),
+      .stblk_hit    ()
   );
 
   initial clk = 1'b0;
@@ -481,6 +491,7 @@ module tb_rbh_ldpipe;
     logic [WAY_W-1:0] upd_way;
     logic [HARTS-1:0] upd_rset;
     logic chk_valid;
+    logic chk_fresh;
     logic [`RBH_HART_W-1:0] chk_hart;
     logic [DWA_W-1:0] chk_dwa;
     logic [7:0] chk_be;
@@ -531,6 +542,7 @@ module tb_rbh_ldpipe;
     sn.upd_way = ld_upd_way;
     sn.upd_rset = ld_upd_rset;
     sn.chk_valid = ldchk_valid;
+    sn.chk_fresh = ldchk_fresh;
     sn.chk_hart = ldchk_hart;
     sn.chk_dwa = ldchk_dwa;
     sn.chk_be = ldchk_be;
@@ -720,25 +732,16 @@ module tb_rbh_ldpipe;
     bit uc_abort = s.valid && s.uc && s.tx && !s.discard;
     logic [LINE_W-1:0] line = s.dwa[DWA_W-1:3];
     if (!(s.valid && s.discard)) begin
-      if (sn.tag_req !== access || sn.bank_req !== access || sn.chk_valid !== (access && !s.woken))
-        fail($sformatf(
-             "L1 requests tag %b bank %b check %b, expected %b",
-             sn.tag_req,
-             sn.bank_req,
-             sn.chk_valid,
-             access
-             ));
+      if (sn.tag_req !== access || sn.bank_req !== access)
+        fail($sformatf("L1 requests tag %b bank %b, expected %b", sn.tag_req, sn.bank_req, access));
     end
     if (access) begin
       if (sn.tag_set !== line[SET_W-1:0] || sn.bank_set !== line[SET_W-1:0]
           || sn.bank_idx !== s.dwa[2:0])
         fail("L1 set or bank index wrong");
-      if (sn.chk_dwa !== s.dwa || sn.chk_be !== s.be || int'(sn.chk_hart) != s.hart)
-        fail($sformatf("L1 store check fields wrong (dwa %h, expected %h)", sn.chk_dwa, s.dwa));
       if (!sn.tag_gnt || !sn.bank_gnt) n_denied++;
-      if (sn.chk_hit && !s.woken) n_chk_hits++;
     end
-    s.l1_ok = sn.tag_gnt && sn.bank_gnt && !(sn.chk_hit && !s.woken);
+    s.l1_ok = sn.tag_gnt && sn.bank_gnt;
     if (sn.uc_det !== (uc_abort ? HARTS'(1) << s.hart : '0))
       fail($sformatf("uc_det %b, expected %b", sn.uc_det, uc_abort));
     if (uc_abort) begin
@@ -753,13 +756,16 @@ module tb_rbh_ldpipe;
   // Check the L2 lookup, forwarding, R set and MSHR presentation
   task automatic check_l2(ref stage_t s);
     bit look = s.valid && !s.uc && !s.discard && s.l1_ok;
+    bit checked = look && !s.woken;
+    bit blocked = checked && sn.chk_hit;
+    bit go = look && !blocked;
     logic [LINE_W-1:0] line = s.dwa[DWA_W-1:3];
     int set = int'(line[SET_W-1:0]);
     int dw = int'(s.dwa[2:0]);
     int way = look ? find_way(line) : -1;
     bit present = way >= 0;
     bit other_write = present && other_w(s.hart, set, way);
-    bit present_ldm = look && !s.woken;
+    bit present_ldm = go && !s.woken;
     bit parked;
     bit matched;
     bit served;
@@ -767,6 +773,14 @@ module tb_rbh_ldpipe;
     logic [HARTS-1:0] other_harts = ~(HARTS'(1) << s.hart);
     logic [HARTS-1:0] rset;
 
+    if (sn.chk_valid !== checked)
+      fail($sformatf("store check valid %b, expected %b", sn.chk_valid, checked));
+    if (checked) begin
+      if (sn.chk_dwa !== s.dwa || sn.chk_be !== s.be || int'(sn.chk_hart) != s.hart
+          || sn.chk_fresh !== !s.replay)
+        fail($sformatf("L2 store check fields wrong (dwa %h, expected %h)", sn.chk_dwa, s.dwa));
+      if (sn.chk_hit) n_chk_hits++;
+    end
     if (sn.ldm_valid !== present_ldm)
       fail($sformatf("ldm_valid %b, expected %b", sn.ldm_valid, present_ldm));
     if (present_ldm) begin
@@ -791,16 +805,16 @@ module tb_rbh_ldpipe;
           || sn.hit_tx !== s.tx || int'(sn.hit_hart) != s.hart)
         fail("l2_hit fields wrong");
     end
-    if (sn.xhart_det !== (look && other_write ? other_harts : '0))
-      fail($sformatf("xhart_det %b, expected %b", sn.xhart_det, look && other_write));
-    if (look && other_write) begin
+    if (sn.xhart_det !== (go && other_write ? other_harts : '0))
+      fail($sformatf("xhart_det %b, expected %b", sn.xhart_det, go && other_write));
+    if (go && other_write) begin
       n_xhart++;
       if (sn.xhart_line !== line) fail("xhart_line wrong");
     end
 
     parked = present_ldm && sn.ldm_park;
     matched = present_ldm && sn.ldm_match;
-    served = look && present && !other_write && (s.woken || (!matched && !parked));
+    served = go && present && !other_write && (s.woken || (!matched && !parked));
     rset = (s.tx && tx_state[s.hart] == ACTIVE) ? HARTS'(1) << s.hart : '0;
     if (sn.upd_valid !== served)
       fail($sformatf("ld_upd_valid %b, expected %b", sn.upd_valid, served));

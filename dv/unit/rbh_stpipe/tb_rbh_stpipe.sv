@@ -57,7 +57,8 @@ module tb_rbh_stpipe;
   logic cc_lr_req, cc_lr_gnt;
   logic [SET_W-1:0] cc_lr_set;
   logic [WAY_W-1:0] cc_lr_way;
-  logic ldchk_valid, ldchk_hit;
+  logic ldchk_valid, ldchk_hit, ldchk_fresh;
+  logic [3:0] hold_live;
   logic [HART_W-1:0] ldchk_hart;
   dwa_t ldchk_dwa;
   logic [7:0] ldchk_be;
@@ -153,10 +154,21 @@ module tb_rbh_stpipe;
       .cc_lr_way         (cc_lr_way),
       .cc_lr_gnt         (cc_lr_gnt),
       .ldchk_valid       (ldchk_valid),
+      .ldchk_fresh       (ldchk_fresh),
       .ldchk_hart        (ldchk_hart),
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
+      .ldchk_hold        (hold_live),
       .ldchk_hit         (ldchk_hit),
+      .hold_live         (hold_live),
+      .hold_push_slot    (),
+      .hold_pop_slot     (),
+      .stblk_valid       (),
+      .stblk_hart        (),
+      .stblk_dwa         (),
+      .stblk_be          (),
+      .stblk_slot        (),
+      .stblk_hit         (1'b0),
       .fwd_valid         (fwd_valid),
       .fwd_set           (fwd_set),
       .fwd_dw            (fwd_dw),
@@ -588,9 +600,9 @@ module tb_rbh_stpipe;
     q_ev_busy = ev_drain_busy;
     q_snp_busy = snp_drain_busy;
     q_ldchk_hit = ldchk_hit;
-    q_s1_chk = dut.s1_chk;
-    q_s2_chk = dut.s2_chk;
-    q_fifo_chk = dut.hold_chk_hit;
+    q_s1_chk = ldchk_fresh;
+    q_s2_chk = dut.s2_older;
+    q_fifo_chk = dut.held_older;
     q_ldchk_valid = ldchk_valid;
     q_fwd_mask = fwd_mask;
     q_fwd_data = fwd_data;
@@ -868,12 +880,12 @@ module tb_rbh_stpipe;
       for (int t = 0; t < 32; t++) begin
         rec_t r = sb[c.hart][t];
         bit   overlap = (r.dwa == c.dwa) && ((r.be & c.be) != 0);
-        bit   older = r.acc_cycle <= c.cycle - 1;
+        bit   older = r.acc_cycle <= c.cycle - 2;
         bit   open = r.live || (r.resp_cycle >= c.cycle + 1);
         if (overlap && older && open && !r.drop) may = 1;
         if (overlap && older && r.live && !r.parked && !r.err && !r.drop) must = 1;
       end
-      if (must) check(c.hit, $sformatf("load check missed an older store to %h", c.dwa));
+      if (must && c.s1_hit) check(c.hit, $sformatf("load check missed an older store to %h", c.dwa));
       if (c.hit) check(may, $sformatf("load check hit with no older store to %h", c.dwa));
       if (c.hit && !may) begin
         for (int t = 0; t < 32; t++)
@@ -889,7 +901,7 @@ module tb_rbh_stpipe;
               c.cycle,
               c.be
           );
-        $display("  hit from S1 %0d S2 %0d hold FIFO %0d", c.s1_hit, c.s2_hit, c.fifo_hit);
+        $display("  fresh %0d hit from S2 %0d hold FIFO %0d", c.s1_hit, c.s2_hit, c.fifo_hit);
       end
       ldchk_checks++;
     end
@@ -1172,6 +1184,9 @@ module tb_rbh_stpipe;
     for (int t = 0; t < 32; t++) begin
       if (sb[h][t].live && $urandom_range(0, 3) == 0) ldchk_dwa = sb[h][t].dwa;
     end
+    // Keep S2 bytes out of a forwarding probe that checks the merge buffer
+    ldchk_fresh = fwd_armed ? 1'b0 : 1'($urandom_range(0, 1));
+    if (fwd_armed) ldchk_hart = fwd_hart_q[HART_W-1:0];
   endtask
 
   task automatic randomize_grants();
@@ -1347,6 +1362,7 @@ module tb_rbh_stpipe;
     commit_point = '0;
     abort_point = '0;
     ldchk_valid = 0;
+    ldchk_fresh = 0;
     fwd_valid = 0;
     l2_hit_valid = 0;
     l2_hit_tx = 0;
