@@ -82,8 +82,10 @@ Properties
 
 Each property is written as a one-expression assertion on registered history
 in ``dv/formal/rbh_cache_formal.sv``. The same properties are written as
-concurrent SVA in the bound checker ``rbh_cache_sva``, which runs in every
-top-level simulation.
+concurrent SVA in the bound checker ``rtl/sva/rbh_cache_sva.sv``. That checker
+is not yet listed in ``rtl/rbh_sva.f``, because it has not been run in the
+top-level testbenches. Its directory check is the cache-side half only: a line
+becomes unique only in the cycle after a fill granted E or an UpgradeGrant.
 
 Isolation is checked on data. The harness picks one free marker byte that only
 transactional stores of the first transaction may write, and that refill data
@@ -132,13 +134,17 @@ Running the proofs
 
 ``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. Every task
 uses the ``abc bmc3`` engine on the bit-level model. The work folders and logs
-are placed under ``build/formal``. A task that times out, stops with an error
-or finds a counterexample fails the target, and the runner prints the cycle of
+are placed under ``build/formal``. A task that runs past 600 seconds, stops
+with an error or finds a counterexample fails the target, and the runner prints the cycle of
 the counterexample.
 
 Results
 -------
 
-The checks are bounded. No property was proved by induction, because the body
-holds about 5,000 state bits at proof size and the invariants needed for
-induction are not written.
+No complete run of ``make formal`` has been made yet, so no property has a
+result yet. The checks are bounded at depth 30. No property is proved by induction, because the body holds about
+5,000 state bits at proof size and the invariants that induction would need
+are not written.
+
+Single checks at depth 30, made while the harness was written, found a refill
+installed 15 cycles after reset and the first request 10 cycles after reset.

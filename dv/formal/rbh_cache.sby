@@ -12,6 +12,7 @@ reach_writeback reach
 [options]
 mode bmc
 depth 30
+timeout 600
 reach: expect fail
 
 [engines]

@@ -1,0 +1,290 @@
+// Cache body transaction and coherence checks
+`include "rbh_defs.vh"
+
+module rbh_cache_sva #(
+    parameter NUM_HARTS    = 1,
+    parameter SETS         = 128,
+    parameter WAYS         = 8,
+    parameter SMB_ENTRIES  = 8,
+    parameter HOLD_ENTRIES = 4,
+    parameter SET_W        = $clog2(SETS),
+    parameter WAY_W        = $clog2(WAYS),
+    parameter TAG_W        = `RBH_LINE_W - SET_W,
+    parameter LINES        = SETS * WAYS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // transaction points
+    input wire [NUM_HARTS-1:0] commit_point,
+    input wire [NUM_HARTS-1:0] abort_point,
+
+    // line state flops
+    input wire [          LINES-1:0] line_valid,
+    input wire [          LINES-1:0] line_unique,
+    input wire [          LINES-1:0] line_dirty,
+    input wire [NUM_HARTS*LINES-1:0] line_rbits,
+    input wire [NUM_HARTS*LINES-1:0] line_wbits,
+
+    // line reads, tag writes and unique grants
+    input wire             snp_lr_req,
+    input wire             snp_lr_gnt,
+    input wire [SET_W-1:0] snp_lr_set,
+    input wire [WAY_W-1:0] snp_lr_way,
+    input wire             ev_lr_req,
+    input wire             ev_lr_gnt,
+    input wire [SET_W-1:0] ev_lr_set,
+    input wire [WAY_W-1:0] ev_lr_way,
+    input wire             tw_gnt_c,
+    input wire [SET_W-1:0] tw_set,
+    input wire [WAY_W-1:0] tw_way,
+    input wire [TAG_W-1:0] tw_tag,
+    input wire             fill_upd_valid,
+    input wire             fill_upd_unique,
+    input wire [SET_W-1:0] fill_upd_set,
+    input wire [WAY_W-1:0] fill_upd_way,
+    input wire             upg_upd_valid,
+    input wire [SET_W-1:0] upg_upd_set,
+    input wire [WAY_W-1:0] upg_upd_way,
+
+    // merge buffer and hold FIFO entries
+    input wire [ SMB_ENTRIES-1:0] smb_valid,
+    input wire [ SMB_ENTRIES-1:0] smb_tx,
+    input wire [ `RBH_HART_W-1:0] smb_hart [ SMB_ENTRIES],
+    input wire [HOLD_ENTRIES-1:0] hold_live,
+    input wire [HOLD_ENTRIES-1:0] hold_dead,
+    input wire [HOLD_ENTRIES-1:0] hold_tx,
+    input wire [ `RBH_HART_W-1:0] hold_hart[HOLD_ENTRIES],
+
+    // snoops and responses at the port
+    input wire                      s_snp_valid,
+    input wire [ `RBH_SNP_ID_W-1:0] s_snp_id,
+    input wire                      snp_drop,
+    input wire [ `RBH_SNP_ID_W-1:0] snp_drop_id,
+    input wire                      m_rsp_valid,
+    input wire [`RBH_RSPO_OP_W-1:0] m_rsp_op,
+    input wire [ `RBH_SNP_ID_W-1:0] m_rsp_id,
+    input wire                      m_rsp_crd,
+    input wire                      m_dat_valid,
+    input wire                      m_dat_crd
+);
+
+  localparam SNP_IDS = 1 << `RBH_SNP_ID_W;
+  localparam SNP_BOUND = 12;
+  localparam AGE_W = 4;
+  localparam CRD_W = 5;
+
+  // Line indices of the line reads and grants
+  wire [LINES-1:0] snp_lr_line = {{(LINES - 1) {1'b0}}, 1'b1} << {snp_lr_set, snp_lr_way};
+  wire [LINES-1:0] ev_lr_line = {{(LINES - 1) {1'b0}}, 1'b1} << {ev_lr_set, ev_lr_way};
+  wire [LINES-1:0] fill_line = {{(LINES - 1) {1'b0}}, fill_upd_valid && fill_upd_unique} <<
+      {fill_upd_set, fill_upd_way};
+  wire [LINES-1:0] upg_line = {{(LINES - 1) {1'b0}}, upg_upd_valid} << {upg_upd_set, upg_upd_way};
+
+  // Lines in any write set
+  reg [LINES-1:0] any_wbits;
+  integer h;
+
+  always_comb begin
+    any_wbits = '0;
+    for (h = 0; h < NUM_HARTS; h = h + 1) any_wbits = any_wbits | line_wbits[h*LINES+:LINES];
+  end
+
+  // Strong isolation
+  a_snoop_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        snp_lr_req && snp_lr_gnt |-> (snp_lr_line & any_wbits) == '0);
+
+  a_evict_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        ev_lr_req && ev_lr_gnt |-> (ev_lr_line & any_wbits) == '0);
+
+  // Per-hart commit and abort
+  genvar hart;
+
+  generate
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
+      wire [LINES-1:0] hart_rbits = line_rbits[hart*LINES+:LINES];
+      wire [LINES-1:0] hart_wbits = line_wbits[hart*LINES+:LINES];
+      reg [LINES-1:0] wbits_before;
+      reg [SMB_ENTRIES-1:0] smb_mine;
+      reg [HOLD_ENTRIES-1:0] hold_mine;
+      integer e;
+
+      always_ff @(posedge clk) begin
+        wbits_before <= hart_wbits;
+      end
+
+      always_comb begin
+        for (e = 0; e < SMB_ENTRIES; e = e + 1) begin
+          smb_mine[e] = smb_valid[e] && smb_tx[e] && (smb_hart[e] == hart);
+        end
+        for (e = 0; e < HOLD_ENTRIES; e = e + 1) begin
+          hold_mine[e] = hold_live[e] && !hold_dead[e] && hold_tx[e] && (hold_hart[e] == hart);
+        end
+      end
+
+      // Atomic commit
+      a_w_clears_at_points :
+      assert property (@(posedge clk) disable iff (!rst_n)
+            (wbits_before & ~hart_wbits) != '0 |-> $past(
+          commit_point[hart] || abort_point[hart]
+      ));
+
+      a_commit_clears_all_w :
+      assert property (@(posedge clk) disable iff (!rst_n) commit_point[hart] |=> hart_wbits == '0);
+
+      // Abort cleanliness
+      a_abort_leaves_nothing :
+      assert property (@(posedge clk) disable iff (!rst_n)
+            abort_point[hart] |=> (line_valid & wbits_before) == '0 && hart_rbits == '0 &&
+                                  hart_wbits == '0 && smb_mine == '0 && hold_mine == '0);
+    end
+  endgenerate
+
+  // Single writer or multiple readers, cache side
+  reg [TAG_W-1:0] tag_copy[0:LINES-1];
+  reg [LINES-1:0] unique_before;
+  reg [LINES-1:0] granted_before;
+  reg [SETS-1:0] set_alias;
+  integer s;
+  integer w;
+  integer v;
+
+  always_ff @(posedge clk) begin
+    if (tw_gnt_c) tag_copy[{tw_set, tw_way}] <= tw_tag;
+    unique_before  <= line_unique;
+    granted_before <= fill_line | upg_line;
+  end
+
+  always_comb begin
+    set_alias = '0;
+    for (s = 0; s < SETS; s = s + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        for (v = w + 1; v < WAYS; v = v + 1) begin
+          if (line_valid[s*WAYS+w] && line_valid[s*WAYS+v] &&
+              tag_copy[s*WAYS+w] == tag_copy[s*WAYS+v]) begin
+            set_alias[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_dirty_only_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) (line_valid & line_dirty & ~line_unique) == '0);
+
+  a_unique_only_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (line_unique & ~unique_before & ~granted_before) == '0);
+
+  a_line_in_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) set_alias == '0);
+
+  // Home credits on RSP and DAT out
+  reg [CRD_W-1:0] rsp_credits;
+  reg [CRD_W-1:0] dat_credits;
+  wire credits_ok = (rsp_credits != '0) && (dat_credits > 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_credits <= '0;
+      dat_credits <= '0;
+    end else begin
+      rsp_credits <= rsp_credits + m_rsp_crd - m_rsp_valid;
+      dat_credits <= dat_credits + m_dat_crd - m_dat_valid;
+    end
+  end
+
+  // Bounded snoop response
+  reg [SNP_IDS-1:0] snp_open;
+  reg [SNP_IDS-1:0] snp_starved;
+  reg [AGE_W-1:0] snp_age[0:SNP_IDS-1];
+  integer id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_open <= '0;
+    end else begin
+      for (id = 0; id < SNP_IDS; id = id + 1) begin
+        if (s_snp_valid && s_snp_id == id[`RBH_SNP_ID_W-1:0]) begin
+          snp_open[id] <= 1'b1;
+          snp_age[id] <= '0;
+          snp_starved[id] <= !credits_ok;
+        end else begin
+          if (m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == id[`RBH_SNP_ID_W-1:0])
+            snp_open[id] <= 1'b0;
+          if (snp_drop && snp_drop_id == id[`RBH_SNP_ID_W-1:0]) snp_open[id] <= 1'b0;
+          if (snp_age[id] != '1) snp_age[id] <= snp_age[id] + 1'b1;
+          if (!credits_ok) snp_starved[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar sid;
+
+  generate
+    for (sid = 0; sid < SNP_IDS; sid = sid + 1) begin : g_snoop
+      a_snoop_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+            snp_open[sid] && !snp_starved[sid] && credits_ok && snp_age[sid] >= SNP_BOUND |->
+            m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == sid);
+    end
+  endgenerate
+
+endmodule
+
+bind rbh_cache rbh_cache_sva #(
+    .NUM_HARTS   (NUM_HARTS),
+    .SETS        (SETS),
+    .WAYS        (WAYS),
+    .SMB_ENTRIES (SMB_ENTRIES),
+    .HOLD_ENTRIES(HOLD_ENTRIES)
+) u_cache_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .commit_point   (commit_point),
+    .abort_point    (abort_point),
+    .line_valid     (u_arrays.valid_reg),
+    .line_unique    (u_arrays.unique_reg),
+    .line_dirty     (u_arrays.dirty_reg),
+    .line_rbits     (u_arrays.rbits_reg),
+    .line_wbits     (u_arrays.wbits_reg),
+    .snp_lr_req     (snp_lr_req),
+    .snp_lr_gnt     (snp_lr_gnt),
+    .snp_lr_set     (snp_lr_set),
+    .snp_lr_way     (snp_lr_way),
+    .ev_lr_req      (ev_lr_req),
+    .ev_lr_gnt      (ev_lr_gnt),
+    .ev_lr_set      (ev_lr_set),
+    .ev_lr_way      (ev_lr_way),
+    .tw_gnt_c       (tw_gnt[2]),
+    .tw_set         (tw_set),
+    .tw_way         (tw_way),
+    .tw_tag         (tw_tag),
+    .fill_upd_valid (fill_upd_valid),
+    .fill_upd_unique(fill_upd_unique),
+    .fill_upd_set   (fill_upd_set),
+    .fill_upd_way   (fill_upd_way),
+    .upg_upd_valid  (upg_upd_valid),
+    .upg_upd_set    (upg_upd_set),
+    .upg_upd_way    (upg_upd_way),
+    .smb_valid      (u_stpipe.u_smb.valid_reg),
+    .smb_tx         (u_stpipe.u_smb.tx_reg),
+    .smb_hart       (u_stpipe.u_smb.hart_reg),
+    .hold_live      (u_stpipe.u_hold.live_reg),
+    .hold_dead      (u_stpipe.u_hold.dead_reg),
+    .hold_tx        (u_stpipe.u_hold.tx_reg),
+    .hold_hart      (u_stpipe.u_hold.hart_reg),
+    .s_snp_valid    (s_snp_valid),
+    .s_snp_id       (s_snp_id),
+    .snp_drop       (snp_proto_err),
+    .snp_drop_id    (u_snoop.p2_id_reg),
+    .m_rsp_valid    (m_rsp_valid),
+    .m_rsp_op       (m_rsp_op),
+    .m_rsp_id       (m_rsp_id),
+    .m_rsp_crd      (m_rsp_crd),
+    .m_dat_valid    (m_dat_valid),
+    .m_dat_crd      (m_dat_crd)
+);
