@@ -109,9 +109,9 @@ with 1,035,659 states and the pipeline model in three runs of 128,622,
   explored and 241,000 still queued at the limit). The pipeline model runs
   one set with cuts listed in `doc/interface.rst`. On a fully loaded machine
   its third run took 330 s and exceeded the limit of `make model`.
-- In the two-hart build, when hart 1 made the last store transfer alone, hart
-  1 still wins the next cycle in which both harts present a store, against
-  the round-robin rule (`smt2_round_robin`).
+- In the two-hart build, when hart 1 made the last load or store transfer
+  alone, hart 1 still wins the next cycle in which both harts present one,
+  against the round-robin rule (`smt2_round_robin`).
 - An MSHR entry takes at most five requests in its lifetime, because freed
   slots are not reused, and misses are allocated one at a time (at least three
   cycles each).
