@@ -34,3 +34,7 @@ export PLACE_DENSITY  = 0.55
 # Keep the large units as their own modules so that ABC maps them one at a time
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
+# Map with the ABC area script. On rbh_top_st it halves the Yosys run time
+# (14 instead of 27 CPU minutes) and still meets the clock before placement.
+export ABC_AREA = 1
