@@ -141,10 +141,30 @@ the counterexample.
 Results
 -------
 
-No complete run of ``make formal`` has been made yet, so no property has a
-result yet. The checks are bounded at depth 30. No property is proved by induction, because the body holds about
-5,000 state bits at proof size and the invariants that induction would need
-are not written.
+The checks are bounded at depth 30. No property is proved by induction,
+because the body holds about 5,000 state bits at proof size and the invariants
+that induction would need are not written. The table gives the one run made so
+far, with the harness before the last change to ``abort`` (which now reads a
+write-back-buffer entry only once its line data has arrived).
 
-Single checks at depth 30, made while the harness was written, found a refill
-installed 15 cycles after reset and the first request 10 cycles after reset.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+   * - ``reach_commit``
+     - Commit point with W lines reached in cycle 21.
+   * - ``commit``
+     - Counterexample in cycle 20 (``commit_w_clears``), not yet analysed.
+   * - ``snoop``
+     - Counterexample in cycle 24 (``snoop_response_bound`` of snoop ID 0),
+       not yet analysed.
+   * - ``abort``
+     - Counterexample in cycle 21 (``abort_wbuf_clean`` of entry 0), found
+       before the entry's data-valid condition was added.
+   * - ``isolation``, ``swmr``, ``reach_abort``, ``reach_snoop``,
+       ``reach_writeback``
+     - Not finished when this was written.
+
+Until each counterexample is classified as a design or harness fault, ``make
+formal`` fails.

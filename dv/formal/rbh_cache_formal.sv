@@ -264,6 +264,7 @@ module rbh_cache_formal (
   wire [3:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
   wire [3:0] hold_tx = u_cache.u_stpipe.u_hold.tx_reg;
   wire [WBUF-1:0] wbuf_valid = u_cache.u_wbuf.valid_reg;
+  wire [WBUF-1:0] wbuf_data_valid = u_cache.u_wbuf.data_valid_reg;
   wire [WBUF*`RBH_LINE_BITS-1:0] wbuf_data = u_cache.u_wbuf.data_reg;
 
   // Track the core's view of its transaction
@@ -412,7 +413,7 @@ module rbh_cache_formal (
   generate
     for (entry = 0; entry < WBUF; entry = entry + 1) begin : g_wbuf
       always @* begin
-        if (rst_n && abort_past && wbuf_valid[entry] && !commit_seen) begin
+        if (rst_n && abort_past && wbuf_valid[entry] && wbuf_data_valid[entry] && !commit_seen) begin
           abort_wbuf_clean :
           assert (!has_secret(wbuf_data[entry*`RBH_LINE_BITS+:`RBH_LINE_BITS], LINE_BYTES, secret));
         end
