@@ -155,7 +155,10 @@ write-back-buffer entry only once its line data has arrived).
    * - ``reach_commit``
      - Commit point with W lines reached in cycle 21.
    * - ``commit``
-     - Counterexample in cycle 20 (``commit_w_clears``), not yet analysed.
+     - Counterexample in cycle 20 (``commit_w_clears``). A transactional store
+       still in the store pipe at the abort sets its W bit at S2 while the hart
+       is aborted. The W bit of an invalid line then clears in a cycle that is
+       neither a commit nor an abort point. This is a design fault.
    * - ``snoop``
      - Counterexample in cycle 24 (``snoop_response_bound`` of snoop ID 0),
        not yet analysed.
