@@ -165,9 +165,12 @@ write-back-buffer entry only once its line data has arrived).
    * - ``abort``
      - Counterexample in cycle 21 (``abort_wbuf_clean`` of entry 0), found
        before the entry's data-valid condition was added.
-   * - ``isolation``, ``swmr``, ``reach_abort``, ``reach_snoop``,
-       ``reach_writeback``
-     - Not finished when this was written.
+   * - ``reach_abort``
+     - Abort point with W lines reached in cycle 19.
+   * - ``reach_snoop``, ``reach_writeback``
+     - Snoop data beat and WriteBack data beat reached in cycle 24.
+   * - ``isolation``, ``swmr``
+     - Not finished when this was written (no counterexample up to cycle 22).
 
 Until each counterexample is classified as a design or harness fault, ``make
 formal`` fails.
