@@ -170,7 +170,8 @@ write-back-buffer entry only once its line data has arrived).
    * - ``reach_snoop``, ``reach_writeback``
      - Snoop data beat and WriteBack data beat reached in cycle 24.
    * - ``isolation``, ``swmr``
-     - Not finished when this was written (no counterexample up to cycle 22).
+     - Not finished when this was written (no counterexample up to cycle 22
+       for isolation and 16 for swmr).
 
 Until each counterexample is classified as a design or harness fault, ``make
 formal`` fails.
