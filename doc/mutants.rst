@@ -346,7 +346,8 @@ All 30 rows ran with four in parallel in 904 s of wall-clock time on a shared
 After the later change to the MSHRs, every row
 still finds its old text (``run.sh -n``), so no row has left the table and no
 row was added. The results above are those of the last full run. Rows of units
-changed since then have not been run again.
+changed since then have not all been run again. Rows m02, m03, m04, m08, m12
+and m18 ran again on the changed MSHRs and are killed.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
