@@ -11,3 +11,4 @@ rtl/sva/rbh_txctl_sva.sv
 rtl/sva/rbh_victim_sva.sv
 rtl/sva/rbh_wbuf_sva.sv
 rtl/sva/rbh_cover.sv
+rtl/sva/rbh_cache_sva.sv

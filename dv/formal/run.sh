@@ -36,6 +36,9 @@ cp dv/formal/rbh_cache.sby "$build/rbh_cache.sby"
 # Report each task, a reach task passes when its event is found
 pass=0
 fail=0
+xfail=0
+xpass=0
+known=dv/known_failures.lst
 for task in $tasks; do
   dir=$build/rbh_cache_$task
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
@@ -44,7 +47,15 @@ for task in $tasks; do
     reach_*) want=FAIL; good="event reached in cycle $frame" ;;
     *) want=PASS; good="no counterexample up to depth $depth" ;;
   esac
-  if [ "$status" = "$want" ]; then
+  if grep -q "^formal $task " "$known" 2>/dev/null; then
+    if [ "$status" = "$want" ]; then
+      xpass=$((xpass + 1))
+      echo "formal: $task XPASS (listed as known failure, $good)"
+    else
+      xfail=$((xfail + 1))
+      echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame})"
+    fi
+  elif [ "$status" = "$want" ]; then
     pass=$((pass + 1))
     echo "formal: $task PASS ($good)"
   else
@@ -56,5 +67,5 @@ for task in $tasks; do
   fi
 done
 
-echo "formal: $pass passed, $fail failed"
+echo "formal: $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
 [ "$fail" -eq 0 ]

@@ -111,8 +111,9 @@ module rbh_cache_sva #(
       reg [HOLD_ENTRIES-1:0] hold_mine;
       integer e;
 
+      // Forget the bits that reset clears
       always_ff @(posedge clk) begin
-        wbits_before <= hart_wbits;
+        wbits_before <= rst_n ? hart_wbits : '0;
       end
 
       always_comb begin

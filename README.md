@@ -53,7 +53,7 @@ review in `doc/design_review.rst`.
 
 ## Building and testing
 
-Test command: `make -j4 lint test elab mutants`.
+Test command: `make -j6 lint test elab mutants coverage formal`.
 
 | Target | What it does |
 |---|---|
