@@ -14,7 +14,7 @@ SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
               --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -78,7 +78,7 @@ soak:
 	@JOBS=$(JOBS) BUILD=$(BUILD) sh dv/soak.sh
 
 # Synthesis and layout (outside CI)
-synth pnr:
+synth pnr gatesim:
 	$(MAKE) -C syn $@
 
 clean:

@@ -13,6 +13,7 @@ reach_writeback reach
 mode bmc
 depth 30
 timeout 600
+aigsmt none
 reach: expect fail
 
 [engines]

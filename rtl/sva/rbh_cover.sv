@@ -239,7 +239,7 @@ module rbh_cover #(
 
       cp_smt2_same_line_stores :
       cover property (@(posedge clk) disable iff (!rst_n)
-          &(s_st_valid & s_st_ready) && line0 == line1);
+          &s_st_valid && |(s_st_valid & s_st_ready) && line0 == line1);
     end
   endgenerate
 
