@@ -1489,12 +1489,12 @@ What the pipeline model decided
 Writing and running the model fixed these rules. The first three
 counterexamples are kept as directed tests.
 
-- A store is not accepted while a load of its hart to overlapping bytes is in
-  L1, L2 or the replay queue. The model found a load that replayed and was
-  then passed by a younger store to its line, so it returned the younger
-  store's value (test ``model_store_passes_replayed_load``). Note that this
-  ready rule can cost a cycle of store throughput when a store follows a load
-  of the same doubleword within two cycles.
+- A younger store must never perform ahead of an older replaying load of its
+  hart to overlapping bytes. The model found a load that replayed and was then
+  passed by a younger store to its line, so it returned the younger store's
+  value (test ``model_store_passes_replayed_load``). The model holds such a
+  store at the port. The RTL instead sends it from S2 to the hold FIFO until
+  the load has read its data, so the port does not stall.
 - An MSHR wakes a slot only when no older slot of the entry is in flight,
   except that a load can follow older loads in flight. The model found a woken
   store performed ahead of an older woken load that had lost its bank and gone

@@ -286,12 +286,6 @@ nearest line with the same text.
      - negate-rhs
      - rbh_mshr
      - killed
-   * - m22
-     - ``rtl/rbh_ldpipe.v:362``
-     - data
-     - negate-rhs
-     - rbh_ldpipe
-     - killed
    * - m23
      - ``rtl/rbh_wbuf.v:270``
      - data
@@ -340,14 +334,18 @@ nearest line with the same text.
      - negate-rhs
      - rbh_stpipe
      - killed
+   * - m31
+     - ``rtl/rbh_arrays.v:253``
+     - data
+     - negate-rhs
+     - rbh_arrays
+     - killed
 
-All 30 rows ran with four in parallel in 904 s of wall-clock time on a shared
-8-core machine. Of the 30 rows, 28 are killed and two survivors are waived.
-After the later change to the MSHRs, every row
-still finds its old text (``run.sh -n``), so no row has left the table and no
-row was added. The results above are those of the last full run. Rows of units
-changed since then have not all been run again. Rows m02, m03, m04, m08, m12
-and m18 ran again on the changed MSHRs and are killed.
+The last full run was the one of ``make mutants`` in CI on the current tree,
+with four rows in parallel beside the other CI targets. Of the 30 rows, 28 are
+killed and two survivors are waived. Row m22 had lost its line to the change
+of the load pipe's store check, so it left the table, and the draw script
+added row m31 in its place before that row was first run.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back

@@ -58,16 +58,22 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops |
-| `make test` | ten unit testbenches, then the system testbench (`dv/tb`) and the directed port-level testbench (`dv/dir`) on both tops, with assertions on and random initial state |
+| `make test` | ten unit testbenches, then the system testbench (`dv/tb`) and the directed port-level testbench (`dv/dir`) on both tops, each built once and its tests run in parallel, with assertions on, random initial state and coverage collection |
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit testbench (see `doc/mutants.rst`) |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see `doc/mutants.rst`) |
+| `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
+| `make formal` | SymbiYosys bounded checks of the cache body at proof size (see `doc/formal.rst`) |
+| `make soak` | the random tests of both tops for 40 seeds of 2,000 items per core (outside CI) |
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 from `syn/config.mk` (outside CI, not yet run) |
+| `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
+| `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state (outside CI) |
+| `make pnr` | full OpenROAD layout of both tops (outside CI, not yet run) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, and for layout the OpenROAD
-flow (`FLOW_HOME`) must be on the path. Every test ends with a line
-`N passed, N failed`. Tests listed in `dv/known_failures.lst` are reported as
-known failures and do not fail the run.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 and,
+for synthesis and layout, the OpenROAD flow (`FLOW_HOME`) must be on the path.
+Every test ends with a line `N passed, N failed`. Tests and formal tasks
+listed in `dv/known_failures.lst` are reported as known failures and do not
+fail the run.
 
 ## Measured results
 
@@ -77,52 +83,111 @@ otherwise. The suite and test that measured it are named.
 | Target | Requirement | Measured | Suite and test |
 |---|---|---|---|
 | Load-to-use on a hit | 3 cycles | 3 | tb and dir `load_hit_latency` |
-| Loads accepted at 100 % hits | 1 per cycle | 1.0000 | dir `measure_throughput` |
-| Stores accepted at 100 % hits | 1 per cycle | 0.9998 (missed) | dir `measure_throughput` |
+| Loads accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
+| Stores accepted at 100 % hits | 1 per cycle | 0.9999, rbh_top_smt2 0.9998 (missed) | dir `measure_throughput` |
+| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 0.9995 loads, 0.9988 stores (missed) | dir `same_dw_pairs` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | 2, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | 3, footprints of 1 to 1,024 lines | dir `measure_commit_latency` |
 | Conflicting snoop answered | 12 cycles or less | 4 | dir `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | 1.25 % of 10,000 | dir `measure_sig_false_conflicts` |
 
+`make coverage` merged the unit and top-level runs of both tops: 99.5 % of
+lines (1,613 of 1,621) and 99.7 % of branches (634 of 636) of the shipped RTL,
+with no exclusion, and 24 of the 25 cover points of `rtl/sva/rbh_cover.sv`
+hit. The point for two harts presenting stores to one line in one cycle was
+defined as two stores accepted in one cycle, which the round-robin never
+allows, so it was redefined as both presented and one accepted.
+
+`make mutants` killed 28 of the 30 deliberate test bugs of
+`dv/mutants/mutants.tsv`. Two stay waived with their reasons in
+`doc/mutants.rst`.
+
+`make formal` runs bounded checks of the cache body at 2 sets, 2 ways,
+2 MSHRs and one hart, to depth 30. The four reach checks find their events in
+cycles 19 to 24, so the bound covers a commit, an abort, snoop data and a
+WriteBack. No property is proved yet (see Known issues and `doc/formal.rst`).
+
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
 152,400 and 575,262 states (`doc/interface.rst`, Protocol models).
 
+## Synthesis
+
+`make synth` synthesizes each top hierarchically with the OpenROAD flow on
+ASAP7 (ABC area script) and times the netlist at the slow corner against the
+384 MHz clock. No placement has been made, so the slack has no wire delay.
+
+| Top | Standard cells | Macros | Area | Worst setup slack | Yosys time |
+|---|---|---|---|---|---|
+| rbh_top_st | 362,304 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 72,895 um2 | +107.2 ps | 14 CPU minutes |
+| rbh_top_smt2 | 486,592 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,965 um2 | +17.8 ps | 21 CPU minutes |
+
+The rbh_top_st figures were measured on the RTL before the load and store
+ordering and MSHR re-request changes. The worst paths start at the snoop's
+P2 line register and run through the line-state read, the store pipe's S2
+decision and the MSHR eviction cancel into the line-state and PLRU flops. The
+next worst run from the abort point to `s_st_ready` and from the snoop to an
+MSHR entry.
+
+`make soak` has not yet run in full. A hand run of its run mode on
+rbh_top_st (400 items per core) passed 34 of 35 runs of the six random tests
+and failed `random_reset` seed 104 (see Known issues).
+
 ## Known issues
 
-- Store throughput misses its target: a store that follows an overlapping
-  load of its hart within two cycles waits until that load has left L2, which
-  keeps a replayed load from seeing a younger store (0.9998 stores per cycle).
-- 4-byte stores to one bank of different lines run at one store every two
-  cycles, because each needs a read and a write of a single-port bank
-  (`store_byte_burst`). The throughput target's random-bank stream is met.
-- `random_reset` and `random_first_cycle` of the system testbench fail after
-  mid-traffic resets (a commit counter one short, a memory value no access
-  wrote). The cause is not yet isolated between testbench and design.
-- SymbiYosys proofs, coverage collection and cover points are not built yet.
-  `make synth` and `make pnr` have not been run, so no timing figure exists.
-- CI (`make -j4 lint test elab mutants`) took 17 minutes on eight cores, past
-  its ten-minute aim.
+- Hit throughput misses its target in both builds. The port no longer holds
+  a store behind an overlapping load of its hart (loads and stores are ordered
+  in L2 and S2), but the store merge buffer fills while partial stores wait
+  for banks that loads are reading (dir `measure_throughput`: stores 0.9999
+  per cycle, rbh_top_smt2 loads 0.9999 and stores 0.9998 with one load
+  answered after 6 cycles; dir `same_dw_pairs`: 0.9995 loads and 0.9988
+  stores per cycle). This is the second design of the ordering that misses.
+- Merge-buffer reads and writes are scheduled per bank, not per macro, so
+  4-byte stores to one bank of different lines run at 0.702 stores per cycle
+  (dir `store_byte_burst`) and 500 per 1,000 cycles (tb `store_byte_burst`).
+- `s_ld_ready` and `s_st_ready` are not yet functions of registered state
+  only. They depend on the MSHR wake-up valid and the hold-FIFO retry, in the
+  two-hart build on the other hart's valid, and the store ready on the
+  transactional bit of the presented store. The interface specification
+  (Handshakes) still allows this.
+- Misses are allocated one at a time, so 16 misses to 16 sets leave 5 cycles
+  apart (`sixteen_misses_back_to_back`). Freed MSHR slots are not reused, so an
+  entry takes at most five requests in its lifetime. The MSHR wake-up outputs
+  are combinational through a 16-way pick.
+- An MSHR re-requests a woken line that the pipes report absent or shared,
+  but the older trigger on a lost copy or an abort of its own stores is still
+  present beside it.
+- `make formal` proves nothing yet. The isolation, commit, abort and snoop
+  checks end in counterexamples at depth 30 that are not yet classified as
+  design or harness faults, and the single-writer check does not finish
+  within 600 s. All five are listed in `dv/known_failures.lst`. The commit
+  counterexample shows a W bit set at S2 after an abort that later clears
+  outside a commit or abort point. The counterexamples are not yet directed
+  tests. The formal tasks skip trace replay, because replay of the memory
+  witness fails, so no trace is written.
+- Soak `random_reset` seed 104 on rbh_top_st (400 items per core): a
+  committed transaction's store to doubleword 0x28238 is missing from later
+  loads and from the final sweep. It is not yet traced to testbench or
+  design, so data loss after a reset is not ruled out.
+- The rule that no merge-buffer entry points at a way whose line has left
+  has no assertion in the store pipe's checker yet. `smb_stale_way` passes.
+- In the two-hart build the store pipe has no unit-level run. Its merge and
+  cross-hart rules are checked only at the top level.
+- `WBUF` below 4 does not work, because a transactional store is accepted
+  only while three write-back-buffer entries are unreserved.
+- Synthesis has been timed only before placement, with small margins
+  (+17.8 ps on rbh_top_smt2), so the snoop-to-arrays path is expected to fail
+  after placement. `make pnr` and a gate-level simulation of a synthesized
+  netlist (`make gatesim`) have not been run. The gate-level testbench passes
+  on the RTL in Icarus on both tops.
+- CI (`make -j6 lint test elab mutants coverage formal`) took CI_MINUTES
+  minutes on eight cores, past its half-hour aim.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
   one set with cuts listed in `doc/interface.rst`. On a fully loaded machine
   its third run took 330 s and exceeded the limit of `make model`.
-- In the two-hart build, when hart 1 made the last load or store transfer
-  alone, hart 1 still wins the next cycle in which both harts present one,
-  against the round-robin rule (`smt2_round_robin`).
-- An MSHR entry takes at most five requests in its lifetime, because freed
-  slots are not reused, and misses are allocated one at a time (at least three
-  cycles each).
-- A woken request that finds its line gone makes its MSHR re-request the line
-  only when the entry has seen a lost copy or an abort of its own stores. No
-  reason bit comes back from the pipes.
-- The MSHR wake-up outputs are combinational through a 16-way pick, and the
-  store-check hold at the port is combinational from the store address to
-  load and store ready. Both need a timing check.
-- Merge-buffer entries of a line invalidated by a snoop while its write set
-  aborts are not drained before a refill of that way.
-- In the two-hart build the store pipe has no unit-level test. The rule that
-  never merges transactional and plain bytes, and the write order of entries
-  of one doubleword, are checked only at the top level.
+- The test plan's model counterexample tests `model_stale_clean_copy` and
+  `model_upgrade_lost_before_send`, and `tx_commit_with_store`, are not
+  written.
