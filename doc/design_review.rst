@@ -116,18 +116,24 @@ First review
        footprints of 1 to 1,024 lines). In dir st the store is accepted with
        TCOMMIT and pushes a clean copy, a SnpShared is accepted in the same
        cycle and a load miss allocates one cycle before.
+       ``tx_commit_with_store`` passes in dir st and dir smt2. It stores
+       with TCOMMIT to a clean, a dirty and a write-set line while a plain
+       miss evicts from the same full set 0 to 10 cycles earlier and a
+       SnpShared to another line of the set arrives within 2 cycles.
    * - DR-10
      - Partial stores on single-port RAMs: a read in S1 meets the previous
        store's write in S2, so byte stores run at one every two cycles.
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
-     - Not met. ``measure_throughput`` reaches one load but 0.9998 stores per
-       cycle, and ``same_dw_pairs`` 0.9995 loads and 0.9988 stores per cycle,
-       because a store waits while an overlapping older load of its hart is
-       in L2. Same-doubleword byte bursts reach one store per cycle in
-       ``store_byte_burst`` (tb st), whose strided 4-byte stores run at half
-       rate. All three are known failures.
+     - Not met. In dir st ``measure_throughput`` reaches 1.0000 loads and
+       0.9999 stores per cycle, and ``same_dw_pairs`` 0.9995 loads and
+       0.9988 stores per cycle, because the merge buffer fills while partial
+       stores wait for their bank behind loads. Same-doubleword byte bursts
+       reach one store per cycle in ``store_byte_burst``, whose strided
+       4-byte stores run at one store every two cycles in tb st and 0.702
+       per cycle in dir st. All three are known failures on the tops where
+       they miss.
 
 Second review
 -------------
@@ -182,9 +188,9 @@ Second review
        data is always sent, with final state S if a signature hits.
      - ``snoop_absent_wbuf_data`` passes in dir st. The message model covers
        it and passes. It also showed that a clean copy must stop answering
-       snoops at its commit point (``model_stale_clean_copy``, not written as
-       an RTL test), and the pipeline model that it must answer again after
-       an abort.
+       snoops at its commit point, and the pipeline model that it must
+       answer again after an abort. ``model_stale_clean_copy`` and
+       ``model_clean_copy_after_abort`` pass in dir st and dir smt2.
    * - SR-5
      - Plain stores that follow TCOMMIT are performed before the commit point
        and stay visible when the transaction then aborts.

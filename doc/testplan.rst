@@ -45,6 +45,16 @@ Reset, port basics and registers
        middle of random traffic with misses, snoops and a live transaction.
      - Quiet outputs in reset, reset values afterwards, and a clean run of
        new traffic after reset.
+   * - ``reset_in_flight``
+     - Resets for 1 and 3 cycles while a WriteBack waits for DAT-out credits
+       or for its acknowledgment, a SnpResp waits for an RSP-out credit,
+       snoop data waits for DAT-out credits, the second refill beat is on
+       the wire, or the refill has just completed. A load, a store and a
+       TBEGIN are presented in the first cycle after reset, a transactional
+       store in the next.
+     - Quiet outputs in reset, no message of the old traffic after it, all
+       cache credits granted within 8 cycles. The line in flight is read
+       again, the transaction commits, and memory matches the model.
    * - ``load_hit_latency``
      - Warms lines, then issues loads with every byte-enable pattern class.
      - Response exactly 3 cycles after acceptance. Bytes outside ``be`` zero.
@@ -180,6 +190,15 @@ Coherence
        explicit abort.
      - Accepted at ``E`` - 3 or later: answered as absent or with the clean
        copy, no second abort.
+   * - ``snoop_event_cycle_sets``
+     - SnpShared and SnpInvalidate to a line of the read set and of the
+       write set, accepted at every offset from ``E`` - 6 to ``E`` + 1 of a
+       commit and of an explicit abort.
+     - A conflicting snoop at ``E`` - 4 or earlier aborts the transaction
+       (cause conflict when its request arrives no later than TABORT).
+       Otherwise exactly one event in its placed cycle. Answers as the snoop
+       table gives for the state the snoop sees, with committed data from a
+       committed write set.
    * - ``smb_stale_way``
      - Stores to a line queue in the store merge buffer behind loads, once
        all transactional and once plain stores followed by transactional
@@ -207,7 +226,8 @@ Coherence
      - ERR bit 2, no SnpResp, credit returned.
    * - ``credit_grants``
      - Counts the cache's credit pulses after reset and while messages come
-       and go, and starves each home credit in turn.
+       and go, and starves the RSP-out, DAT-out and REQ credits in turn with
+       two credits granted by the home.
      - 4 SNP, 4 RSP-in and 4 DAT-in credits outstanding at most, re-granted
        as specified. Nothing is sent without a credit.
 
@@ -301,9 +321,20 @@ Transactions
        the same ID, every read gets its CompAck, every plain access
        completes, and nothing hangs.
    * - ``tx_commit_with_store``
-     - A transactional store accepted in the TCOMMIT cycle, with a snoop and
-       an allocation competing for its tag lookup.
-     - Commit point at most 3 cycles after TCOMMIT.
+     - A transactional store accepted in the TCOMMIT cycle to a clean line,
+       a dirty line and a write-set line. A plain miss in the same full set
+       is accepted 0 to 10 cycles before it, and a SnpShared to another line
+       of the set 2 cycles before to 2 cycles after it.
+     - Commit point at most 3 cycles after TCOMMIT. The clean copy holds the
+       data from before TBEGIN. Committed data in loads and memory.
+   * - ``tx_abort_store_in_pipe``
+     - A transactional store to a clean, dirty, write-set or absent line.
+       A TABORT, an interrupt or a conflicting snoop to a read-set line
+       makes its abort request arrive from 3 cycles before to 4 cycles after
+       the store is accepted.
+     - No store response from the abort point on. A snoop in the next
+       transaction finds no W bit and carries only the data from before the
+       store. Loads and memory never show the store's bytes.
 
 Two-hart build
 ~~~~~~~~~~~~~~
@@ -342,6 +373,12 @@ Two-hart build
        transactional.
      - The stores are accepted in different cycles, and the second one's hart
        wins.
+   * - ``smt2_same_line_store_states``
+     - As ``smt2_same_line_stores`` on an absent, shared, clean and dirty
+       line, to one doubleword with overlapping bytes and to two
+       doublewords, plain and transactional.
+     - As above. Loads of both harts and memory hold the second store's
+       bytes over the first one's, or only the winner's after an abort.
    * - ``smt2_woken_line_invalid``
      - Stores of both harts parked in one MSHR, hart 1's woken store aborts
        hart 0 and replays on the invalidated line.
@@ -376,8 +413,8 @@ Each counterexample found by the protocol models is kept as a directed test.
      - A load of X replays (it loses its bank to a refill beat, or an older
        store to X is still in S1), and a younger store to X is presented in
        each of the next four cycles.
-     - The store is not accepted while the load is in L1, L2 or the replay
-       queue. The load returns the value from before the store.
+     - The load returns the value from before the store, and the store is
+       performed after it.
    * - ``model_woken_store_passes_load``
      - A load and then a store to X park in one MSHR. After the refill the
        woken load loses its bank and goes back to its slot.
@@ -478,7 +515,7 @@ Requirement corner cases
    * - Corner case
      - Tests
    * - A snoop arrives in the commit cycle
-     - ``snoop_commit_cycle``
+     - ``snoop_commit_cycle``, ``snoop_event_cycle_sets``
    * - A refill arrives for a miss whose transaction has already aborted
      - ``tx_refill_after_abort``
    * - A first transactional store hits a pre-transaction dirty line while
@@ -488,7 +525,7 @@ Requirement corner cases
        on that set
      - ``tx_capacity_abort``
    * - In the two-hart build, both harts store to one line in the same cycle
-     - ``smt2_same_line_stores``
+     - ``smt2_same_line_stores``, ``smt2_same_line_store_states``
 
 Cover points
 ------------

@@ -177,6 +177,8 @@ module tb_dir;
   `include "dir_tests_coherence.svh"
   `include "dir_tests_txn.svh"
   `include "dir_tests_smt2.svh"
+  `include "dir_tests_model.svh"
+  `include "dir_tests_race.svh"
 
   // Pick the test
   bit started = 1'b0;
@@ -253,6 +255,17 @@ module tb_dir;
   `DIR_TEST(smb_stale_way)
   `DIR_TEST(same_dw_pairs)
   `DIR_TEST(sixteen_misses_back_to_back)
+  `DIR_TEST(model_stale_clean_copy)
+  `DIR_TEST(model_upgrade_lost_before_send)
+  `DIR_TEST(model_store_passes_replayed_load)
+  `DIR_TEST(model_woken_store_passes_load)
+  `DIR_TEST(model_clean_copy_after_abort)
+  `DIR_TEST(tx_commit_with_store)
+  `DIR_TEST(tx_clean_copy_push)
+  `DIR_TEST(credit_grants)
+  `DIR_TEST(snoop_event_cycle_sets)
+  `DIR_TEST(reset_in_flight)
+  `DIR_TEST(tx_abort_store_in_pipe)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
@@ -260,11 +273,12 @@ module tb_dir;
   `DIR_TEST(smt2_signature_store_hit)
   `DIR_TEST(smt2_round_robin)
   `DIR_TEST(smt2_woken_line_invalid)
+  `DIR_TEST(smt2_same_line_store_states)
 `else
   initial begin
     wait (started);
     if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit",
-                          "smt2_round_robin", "smt2_woken_line_invalid"}) begin
+                          "smt2_round_robin", "smt2_woken_line_invalid", "smt2_same_line_store_states"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();

@@ -177,6 +177,11 @@ and failed `random_reset` seed 104 (see Known issues).
   design, so data loss after a reset is not ruled out.
 - The rule that no merge-buffer entry points at a way whose line has left
   has no assertion in the store pipe's checker yet. `smb_stale_way` passes.
+- A store to a shared line whose Upgrade waits behind a write-back of that
+  line, and whose copy a SnpInvalidate takes meanwhile, is requested with
+  ReadUnique instead of the Upgrade that the interface specification
+  requires (dir `model_upgrade_lost_before_send`). Its data and the store
+  are correct.
 - In the two-hart build the store pipe has no unit-level run. Its merge and
   cross-hart rules are checked only at the top level.
 - `WBUF` below 4 does not work, because a transactional store is accepted
