@@ -2,7 +2,16 @@
 `include "rbh_defs.vh"
 
 module rbh_top_st #(
-    parameter NUM_HARTS = 1
+    parameter NUM_HARTS = 1,
+    parameter SETS = `RBH_SETS_DEF,
+    parameter WAYS = `RBH_WAYS_DEF,
+    parameter MSHRS = `RBH_MSHRS_DEF,
+    parameter WBUF = `RBH_WBUF_DEF,
+    parameter SIG_BITS = `RBH_SIG_BITS_DEF,
+    parameter SNP_CREDITS = `RBH_SNP_CREDITS_DEF,
+    parameter SMB_ENTRIES = `RBH_SMB_DEF,
+    parameter RFB_BEATS = `RBH_RFB_BEATS_DEF,
+    parameter RSP_CREDITS = `RBH_RSP_CREDITS_DEF
 ) (
     input wire clk,
     input wire rst_n,
@@ -92,7 +101,16 @@ module rbh_top_st #(
 );
 
   rbh_cache #(
-      .NUM_HARTS(NUM_HARTS)
+      .NUM_HARTS(NUM_HARTS),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .MSHRS(MSHRS),
+      .WBUF(WBUF),
+      .SIG_BITS(SIG_BITS),
+      .SNP_CREDITS(SNP_CREDITS),
+      .SMB_ENTRIES(SMB_ENTRIES),
+      .RFB_BEATS(RFB_BEATS),
+      .RSP_CREDITS(RSP_CREDITS)
   ) u_cache (
       .clk          (clk),
       .rst_n        (rst_n),

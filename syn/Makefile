@@ -23,27 +23,35 @@ synth: check-flow
 	    RUN_SCRIPT=$(REPO_ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=timing_summary || exit 1; \
 	done
 
-# Full layout of each top
+# Lay out each top at the reduced size, check the result and simulate its netlist
+PNR_SIZE  ?= small
+
 pnr: check-flow
-	@for top in $(TOPS); do \
-	  echo "pnr: $$top"; \
-	  mkdir -p $(BUILD)/$$top && cd $(BUILD)/$$top && \
-	  $(FLOW) TOP=$$top WORK_HOME=$(BUILD)/$$top finish || exit 1; \
-	done
+	@status=0; for top in $(TOPS); do \
+	  work=$(BUILD)/$$top-$(PNR_SIZE); \
+	  echo "pnr: $$top at size $(PNR_SIZE)"; \
+	  mkdir -p $$work && cd $$work && \
+	  $(FLOW) TOP=$$top SIZE=$(PNR_SIZE) WORK_HOME=$$work finish && \
+	  $(FLOW) TOP=$$top SIZE=$(PNR_SIZE) WORK_HOME=$$work run \
+	    RUN_SCRIPT=$(REPO_ROOT)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report && \
+	  python3 $(REPO_ROOT)/syn/check_layout.py $$work $$top && \
+	  $(MAKE) -C $(REPO_ROOT)/syn gatesim GATE_TOP=$$top GATE_WORK=$$work || status=1; \
+	done; exit $$status
 
 # Simulate the synthesized netlist of one top in Icarus from an unknown state
-GATE_NETLIST := $(BUILD)/$(GATE_TOP)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+GATE_WORK    ?= $(BUILD)/$(GATE_TOP)
+GATE_NETLIST := $(GATE_WORK)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_DEFINES := $(if $(filter rbh_top_smt2,$(GATE_TOP)),-DRBH_GATE_SMT2)
 
 gatesim: check-flow
 	@test -f $(GATE_NETLIST) || { echo "gatesim: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
-	@echo "gatesim: compiling $(GATE_TOP) netlist"
+	@echo "gatesim: compiling $(GATE_NETLIST)"
 	@iverilog -g2012 $(GATE_DEFINES) -I $(REPO_ROOT)/rtl/include -s tb_gate \
-	  -o $(BUILD)/$(GATE_TOP)/gatesim.vvp $(REPO_ROOT)/dv/gate/tb_gate.sv \
+	  -o $(GATE_WORK)/gatesim.vvp $(REPO_ROOT)/dv/gate/tb_gate.sv \
 	  $(REPO_ROOT)/dv/gate/rbh_fakeram7.v $(GATE_NETLIST) \
 	  $(wildcard $(CELLS)/asap7sc7p5t_*_RVT_*.v) $(CELLS)/empty.v \
-	  2> $(BUILD)/$(GATE_TOP)/gatesim_compile.log || \
-	  { cat $(BUILD)/$(GATE_TOP)/gatesim_compile.log; exit 1; }
+	  2> $(GATE_WORK)/gatesim_compile.log || \
+	  { cat $(GATE_WORK)/gatesim_compile.log; exit 1; }
 	@echo "gatesim: running"
-	@vvp -n $(BUILD)/$(GATE_TOP)/gatesim.vvp | tee $(BUILD)/$(GATE_TOP)/gatesim.log
-	@grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/$(GATE_TOP)/gatesim.log
+	@vvp -n $(GATE_WORK)/gatesim.vvp | tee $(GATE_WORK)/gatesim.log
+	@grep -q "^[0-9]* passed, 0 failed$$" $(GATE_WORK)/gatesim.log

@@ -10,6 +10,14 @@ export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 export VERILOG_DEFINES = -DRBH_SYNTH_MACROS
 export SDC_FILE       = $(REPO_ROOT)/syn/constraints.sdc
 
+# Cache size: full for the shipped build, small for layout runs
+export SIZE          ?= full
+ifeq ($(SIZE),small)
+export VERILOG_TOP_PARAMS = SETS 2 WAYS 2 MSHRS 2 WBUF 2 SIG_BITS 16
+else ifneq ($(SIZE),full)
+$(error SIZE must be full or small)
+endif
+
 # Front end and synthesis options
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS     = -noabc

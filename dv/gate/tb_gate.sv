@@ -103,7 +103,17 @@ module tb_gate;
   wire                              s_apb_pslverr;
   wire                              m_irq;
 
+`ifdef RBH_GATE_SMALL
+  `RBH_GATE_TOP #(
+      .SETS    (2),
+      .WAYS    (2),
+      .MSHRS   (2),
+      .WBUF    (2),
+      .SIG_BITS(16)
+  ) u_dut (
+`else
   `RBH_GATE_TOP u_dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_ld_valid   (s_ld_valid),

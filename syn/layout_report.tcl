@@ -1,0 +1,67 @@
+# Layout figures of one routed top
+source $::env(SCRIPTS_DIR)/load.tcl
+
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set block [ord::get_db_block]
+puts "layout: top $::env(DESIGN_NAME)"
+
+# Count placed standard cells and their area
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isCore] && ![$master isFiller] && ![$master isEndCap] } {
+    if { [string match "TAPCELL*" [$master getName]] || [string match "DECAP*" [$master getName]] } {
+      continue
+    }
+    incr cells
+    set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] * \
+      [ord::dbu_to_microns [$master getHeight]] }]
+  }
+}
+puts [format "layout: placed cells %d" $cells]
+puts [format "layout: cell area %.1f um2" $area]
+set die [$block getDieArea]
+puts [format "layout: die %.1f x %.1f um" [ord::dbu_to_microns [$die dx]] \
+  [ord::dbu_to_microns [$die dy]]]
+
+# Find signal nets with pins to connect but no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] ne "SIGNAL" } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins > 1 && [$net getWire] eq "NULL" } {
+    incr unrouted
+    if { $unrouted <= 10 } {
+      puts "layout: unrouted net [$net getName]"
+    }
+  }
+}
+puts "layout: unrouted nets $unrouted"
+
+# Report setup and hold at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
+      -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      puts "layout: no $check path at corner $corner"
+      continue
+    }
+
+    # Read the path before the next query, which frees it
+    set path [lindex $paths 0]
+    set slack [get_property $path slack]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set worst [sta::worst_slack -corner $corner -$delay]
+    set tns [sta::total_negative_slack -corner $corner -$delay]
+    puts [format "layout: %s %s worst slack %.1f ps tns %.1f ps" $check $corner $worst $tns]
+    puts [format "layout: %s %s worst path %.1f ps %s -> %s" $check $corner $slack $start $end]
+  }
+}
