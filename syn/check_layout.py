@@ -19,8 +19,8 @@ def read(path):
     return path.read_text(errors="replace")
 
 
-def find(pattern, text, what, last=False):
-    matches = re.findall(pattern, text, re.MULTILINE)
+def find(pattern, text, what, last=False, flags=0):
+    matches = re.findall(pattern, text, re.MULTILINE | flags)
     if not matches:
         raise Failure(f"cannot read {what}")
     return matches[-1] if last else matches[0]
@@ -44,7 +44,8 @@ def main():
     try:
         # Read cells and area after synthesis
         stat = read(reports / "synth_stat.txt")
-        hierarchy = find(r"=== design hierarchy ===(.*)\Z", stat, "synth_stat.txt hierarchy")
+        hierarchy = find(r"=== design hierarchy ===(.*)\Z", stat, "synth_stat.txt hierarchy",
+                         flags=re.DOTALL)
         cells = int(find(r"^\s*(\d+)\s+\S+\s+cells$", hierarchy, "synthesized cell count"))
         area = float(find(rf"Chip area for top module '\\{top}': ([0-9.]+)", stat,
                           "synthesized area"))
