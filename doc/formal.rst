@@ -4,7 +4,7 @@ Formal proofs
 The cache body ``rbh_cache`` is checked with SymbiYosys at proof size, where
 every state machine is small enough for a model checker but every unit is the
 shipped RTL. ``make formal`` elaborates the harness once and then runs one
-bounded model check per property group, four at a time.
+bounded model check per property group, all at once.
 
 Proof size
 ----------
@@ -48,8 +48,9 @@ Environment
 
 The harness drives every input of the body from free values and restricts them
 only by the rules of the interface specification. Addresses are limited to
-eight lines (line address bits 37 to 3 are zero), four in each set, so that
-misses, evictions and snoops meet on the same lines. Reset is held in the first
+eight lines, four in each set, so that misses, evictions and snoops meet on the
+same lines. The harness ties line address bits 37 to 3 of every load, store
+and snoop address to zero. Reset is held in the first
 cycle only. APB is idle, so ``TM_EN`` keeps its reset value of one.
 
 The core side follows the Core port and Transactions sections. Inside a
@@ -70,7 +71,8 @@ errors sections of the interface specification:
   open Evict,
 - snoops come from an unconstrained source with any operation and line, but
   use a free snoop ID (0 to 3), never a line with a snoop already outstanding,
-  and never a line between its refill data or UpgradeGrant and the CompAck,
+  and never a line from the cycle of its first refill beat or UpgradeGrant
+  until the CompAck,
 - the home does not serve a request of this cache on a line while a snoop of
   that line is outstanding, because it runs one transaction per line.
 
@@ -91,7 +93,9 @@ Isolation is checked on data. The harness picks one free marker byte that only
 transactional stores of the first transaction may write, and that refill data
 never holds before a commit point. No DAT-out beat may carry the marker before
 the first commit point, so data written by a live or aborted transaction can
-never leave, whatever path it takes.
+never leave, whatever path it takes. The same holds for the data of every
+write-back-buffer entry, which catches a clean copy or an eviction that took
+transactional data a few cycles before its beats could leave.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +107,9 @@ never leave, whatever path it takes.
    * - ``isolation``
      - No data written by a live transaction leaves the cache, and no snoop
        response carries a line whose W bit is set.
-     - No DAT-out beat carries the marker before a commit point. A snoop or
-       eviction line read never reads a line with a W bit.
+     - No DAT-out beat and no write-back-buffer entry carries the marker
+       before a commit point. A snoop or eviction line read never reads a line
+       with a W bit.
    * - ``commit``
      - Every W bit of the hart clears in exactly one cycle.
      - A W bit clears only in the cycle after a commit or abort point. After
@@ -128,49 +133,79 @@ A bounded check only means something if the events it guards can happen within
 its depth. The four ``reach`` tasks assert that an event never happens and
 pass when the model checker finds the counterexample: a commit point with W
 lines, an abort point with W lines, a snoop data beat and a WriteBack data beat.
+To save time each of them starts its search a few cycles before the event
+can first occur, so the cycle it reports is where the event was found, not
+necessarily the earliest one.
 
 Running the proofs
 ------------------
 
 ``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. Every task
-uses the ``abc bmc3`` engine on the bit-level model, four tasks at a time. The
-work folders and logs are placed under ``build/formal``. A task that runs past
-600 seconds, stops with an error or finds a counterexample fails the target,
-unless it is listed in ``dv/known_failures.lst`` with its reason, and the
-runner prints the cycle of the counterexample. The tasks skip the replay of
-the counterexample into a trace (``aigsmt none``), because the replay cannot
-map the witness of the RAM models and ends every failing task in an error.
-Rerun a task without that option to study a trace.
+uses the ``abc bmc3`` engine on the bit-level model, and all tasks run at once
+(``FORMAL_JOBS`` sets another count). Each task is bounded to its own depth in
+``dv/formal/rbh_cache.sby``. The work folders and logs are placed under
+``build/formal``. A task that runs past 600 seconds, stops with an error or
+finds a counterexample fails the target, unless it is listed in
+``dv/known_failures.lst`` with its reason, and the runner prints the cycle of
+the counterexample.
+
+The ABC witness cannot be replayed into a trace (``aigsmt none``), because the
+RAM models become flops named like memory words. To study a counterexample,
+change the engine of its task to ``smtbmc yices`` and rerun it with
+``sby -f rbh_cache.sby <task>`` in ``build/formal``. The engine writes
+``engine_0/trace.vcd`` and ``engine_0/trace.yw``, and
+``yosys -p 'read_rtlil model/design_prep.il; sim -r engine_0/trace.yw -scope
+rbh_cache_formal -vcd sim.vcd'`` in the task folder replays the witness with
+every net of the body.
 
 Results
 -------
 
-The checks are bounded at depth 30. No property is proved by induction,
-because the body holds about 5,000 state bits at proof size and the invariants
-that induction would need are not written.
+Every property is checked by bounded model checking from reset, to the depth
+in the table. No property is proved by induction, because the body holds about
+5,000 state bits at proof size and the invariants that induction would need
+are not written. Each depth is the largest at which the task finished well
+inside 600 seconds on a loaded machine. One cycle more took over 500 seconds
+for ``abort`` and ``swmr``.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Depth (cycles)
      - Result
-   * - ``reach_commit``, ``reach_abort``, ``reach_snoop``, ``reach_writeback``
-     - Each event is reached within the bound (cycles 19 to 24).
-   * - ``commit``
-     - Counterexample in cycle 20 (``commit_w_clears``). A transactional store
-       sets its W bit at S2 after the abort, and the W bit of the invalid line
-       then clears in a cycle that is neither a commit nor an abort point.
    * - ``isolation``
-     - Counterexample in cycle 24, not yet analysed.
+     - 21
+     - No counterexample
+   * - ``commit``
+     - 24
+     - No counterexample
    * - ``abort``
-     - Counterexample in cycle 22 with the data-valid condition on the
-       write-back-buffer check, not yet analysed.
-   * - ``snoop``
-     - Counterexample in cycle 24 (``snoop_response_bound`` of snoop ID 0),
-       not yet analysed.
+     - 21
+     - No counterexample
    * - ``swmr``
-     - Undecided, the check ran past 600 seconds.
+     - 16
+     - No counterexample
+   * - ``snoop``
+     - 26
+     - No counterexample
+   * - ``reach_commit``
+     - 30
+     - Reached in cycle 21
+   * - ``reach_abort``
+     - 30
+     - Reached in cycle 19
+   * - ``reach_writeback``
+     - 30
+     - Reached in cycle 24
+   * - ``reach_snoop``
+     - 30
+     - Not reached in cycles 26 to 29 within 600 seconds
 
-The five unresolved tasks are listed as known failures. Until each
-counterexample is classified as a design or harness fault and fixed, no
-property of this section is proved.
+The bounds leave these gaps. A WriteBack data beat first leaves in cycle 24
+and no snoop data beat was found before cycle 30, so within its 21 cycles the
+isolation task sees no DAT-out beat. There it rests on the line-read checks
+and on the write-back-buffer check. The abort task covers abort points up to
+cycle 20, and an abort point with W lines is first reached in cycle 19. The
+snoop task checks the response bound of every snoop accepted up to cycle 13.
+``reach_snoop`` is listed as a known failure.

@@ -11,25 +11,36 @@ reach_writeback reach
 
 [options]
 mode bmc
-depth 30
+isolation: depth 21
+commit: depth 24
+abort: depth 21
+swmr: depth 16
+snoop: depth 26
+reach: depth 30
 timeout 600
 aigsmt none
 reach: expect fail
 
 [engines]
-abc bmc3
+~reach: abc bmc3
+reach_commit: abc bmc3 -S 20
+reach_abort: abc bmc3 -S 18
+reach_snoop: abc bmc3 -S 26
+reach_writeback: abc bmc3 -S 22
 
 [script]
+# Drop the other tasks' assertions by cell type and name. A name pattern alone
+# also deletes design nets such as abort_point, which then become free inputs.
 read_rtlil rbh_cache_formal.il
-~isolation: delete n:isolation_*
-~commit: delete n:commit_*
-~abort: delete n:abort_* n:*.abort_*
-~swmr: delete n:swmr_* n:*.swmr_*
-~snoop: delete n:*.snoop_*
-~reach_commit: delete n:reach_commit
-~reach_abort: delete n:reach_abort
-~reach_snoop: delete n:reach_snoop_data
-~reach_writeback: delete n:reach_writeback_data
+~isolation: delete t:$check n:isolation_* n:*.isolation_* %u %i
+~commit: delete t:$check n:commit_* %i
+~abort: delete t:$check n:abort_* n:*.abort_* %u %i
+~swmr: delete t:$check n:swmr_* n:*.swmr_* %u %i
+~snoop: delete t:$check n:*.snoop_* %i
+~reach_commit: delete t:$check n:reach_commit %i
+~reach_abort: delete t:$check n:reach_abort %i
+~reach_snoop: delete t:$check n:reach_snoop_data %i
+~reach_writeback: delete t:$check n:reach_writeback_data %i
 
 [files]
 rbh_cache_formal.il

@@ -59,6 +59,13 @@ module rbh_cache_formal (
   localparam LINE_BYTES = `RBH_LINE_BITS / 8;
   localparam [1:0] DIR_E = 2'd2;
 
+  localparam ADDR_LOW_W = `RBH_LINE_OFF_W + LINE_IDX_W;
+
+  // Tie the address bits above the eight lines to zero
+  wire [  `RBH_PA_W-1:0] ld_addr = {{(`RBH_PA_W - ADDR_LOW_W) {1'b0}}, s_ld_addr[ADDR_LOW_W-1:0]};
+  wire [  `RBH_PA_W-1:0] st_addr = {{(`RBH_PA_W - ADDR_LOW_W) {1'b0}}, s_st_addr[ADDR_LOW_W-1:0]};
+  wire [`RBH_LINE_W-1:0] snp_addr = {{(`RBH_LINE_W - LINE_IDX_W) {1'b0}}, s_snp_addr[LINE_IDX_W-1:0]};
+
   wire                      s_ld_ready;
   wire                      m_ldr_valid;
   wire [   `RBH_CTAG_W-1:0] m_ldr_tag;
@@ -110,7 +117,7 @@ module rbh_cache_formal (
       .rst_n        (rst_n),
       .s_ld_valid   (s_ld_valid),
       .s_ld_ready   (s_ld_ready),
-      .s_ld_addr    (s_ld_addr),
+      .s_ld_addr    (ld_addr),
       .s_ld_be      (s_ld_be),
       .s_ld_tag     (s_ld_tag),
       .s_ld_tx      (s_ld_tx),
@@ -121,7 +128,7 @@ module rbh_cache_formal (
       .m_ldr_err    (m_ldr_err),
       .s_st_valid   (s_st_valid),
       .s_st_ready   (s_st_ready),
-      .s_st_addr    (s_st_addr),
+      .s_st_addr    (st_addr),
       .s_st_be      (s_st_be),
       .s_st_tag     (s_st_tag),
       .s_st_data    (s_st_data),
@@ -147,7 +154,7 @@ module rbh_cache_formal (
       .m_req_crd    (m_req_crd),
       .s_snp_valid  (s_snp_valid),
       .s_snp_op     (s_snp_op),
-      .s_snp_addr   (s_snp_addr),
+      .s_snp_addr   (snp_addr),
       .s_snp_id     (s_snp_id),
       .s_snp_crd    (s_snp_crd),
       .m_rsp_valid  (m_rsp_valid),
@@ -217,7 +224,7 @@ module rbh_cache_formal (
       .m_dat_crd    (m_dat_crd),
       .s_snp_valid  (s_snp_valid),
       .s_snp_op     (s_snp_op),
-      .s_snp_addr   (s_snp_addr),
+      .s_snp_addr   (snp_addr),
       .s_snp_id     (s_snp_id),
       .s_snp_crd    (s_snp_crd),
       .s_rsp_valid  (s_rsp_valid),
@@ -318,13 +325,11 @@ module rbh_cache_formal (
   always @* begin
     if (rst_n) begin
       if (s_ld_valid) begin
-        assume (s_ld_addr[`RBH_PA_W-1:`RBH_LINE_OFF_W+LINE_IDX_W] == 0);
         assume (s_ld_tag == {{(`RBH_CTAG_W - 1) {1'b0}}, in_tx});
         assume (!in_tx || s_ld_tx);
         assume (tx_loads_reg != 3'd7);
       end
       if (s_st_valid) begin
-        assume (s_st_addr[`RBH_PA_W-1:`RBH_LINE_OFF_W+LINE_IDX_W] == 0);
         assume (!in_tx || s_st_tx);
         for (lane = 0; lane < `RBH_BE_W; lane = lane + 1) begin
           if (s_st_be[lane] && s_st_data[lane*8+:8] == secret) begin
@@ -412,11 +417,12 @@ module rbh_cache_formal (
 
   generate
     for (entry = 0; entry < WBUF; entry = entry + 1) begin : g_wbuf
+      wire held = rst_n && wbuf_valid[entry] && wbuf_data_valid[entry] && !commit_seen;
+      wire marked = has_secret(wbuf_data[entry*`RBH_LINE_BITS+:`RBH_LINE_BITS], LINE_BYTES, secret);
+
       always @* begin
-        if (rst_n && abort_past && wbuf_valid[entry] && wbuf_data_valid[entry] && !commit_seen) begin
-          abort_wbuf_clean :
-          assert (!has_secret(wbuf_data[entry*`RBH_LINE_BITS+:`RBH_LINE_BITS], LINE_BYTES, secret));
-        end
+        if (held) isolation_wbuf_clean : assert (!marked);
+        if (held && abort_past) abort_wbuf_clean : assert (!marked);
       end
     end
   endgenerate

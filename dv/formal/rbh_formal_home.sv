@@ -122,6 +122,12 @@ module rbh_formal_home #(
     for (i = 0; i < MSHRS; i = i + 1) begin
       if (rd_valid[i] && rd_served[i]) line_granted[rd_line[i]] = 1'b1;
     end
+
+    // A refill beat or UpgradeGrant sent in this cycle already opens the window
+    if (s_dat_valid && dat_in_entry < MSHRS) line_granted[rd_line[dat_in_entry]] = 1'b1;
+    if (s_rsp_valid && s_rsp_op == `RBH_RSPI_UPG_GRANT && rsp_in_entry < MSHRS) begin
+      line_granted[rd_line[rsp_in_entry]] = 1'b1;
+    end
   end
 
   // Snoops keep to credits, free IDs and one per line
@@ -130,7 +136,6 @@ module rbh_formal_home #(
       assume (snp_in_cnt != 0);
       assume (s_snp_id < SNP_IDS);
       assume (!snp_busy[snp_in_slot]);
-      assume (s_snp_addr[`RBH_LINE_W-1:LINE_IDX_W] == 0);
       assume (!line_snooped[snp_in_line]);
       assume (!line_granted[snp_in_line]);
     end

@@ -2,15 +2,14 @@
 # SymbiYosys proofs of the cache body
 # usage: run.sh <build dir>
 build=${1:-build/formal}
-jobs=${FORMAL_JOBS:-4}
 tasks="isolation commit abort swmr snoop reach_commit reach_abort reach_snoop reach_writeback"
+jobs=${FORMAL_JOBS:-$(echo $tasks | wc -w)}
 
 for tool in yosys sby yosys-abc; do
   command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
 mkdir -p "$build"
 harness="dv/formal/rbh_formal_home.sv dv/formal/rbh_cache_formal.sv"
-depth=$(sed -n 's/^depth \([0-9]*\)$/\1/p' dv/formal/rbh_cache.sby | head -1)
 
 # Elaborate the harness once, every task then keeps only its own assertions
 echo "formal: elaborate the harness at proof size"
@@ -28,8 +27,8 @@ if ! yosys -q -l "$build/elaborate.log" -p "
   exit 1
 fi
 
-# Run the tasks, bounded to the depth of the task file
-echo "formal: run $(echo $tasks | wc -w) tasks, $jobs at a time, bounded to depth $depth"
+# Run the tasks, each bounded to its depth in the task file
+echo "formal: run $(echo $tasks | wc -w) tasks, $jobs at a time"
 cp dv/formal/rbh_cache.sby "$build/rbh_cache.sby"
 (cd "$build" && sby -f -j "$jobs" --prefix rbh_cache rbh_cache.sby $tasks) > "$build/sby.log" 2>&1
 
@@ -43,6 +42,9 @@ for task in $tasks; do
   dir=$build/rbh_cache_$task
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$dir/engine_0/logfile.txt" 2>/dev/null | head -1)
+  group=$task
+  case $task in reach_*) group=reach ;; esac
+  depth=$(sed -n "s/^$group: depth \([0-9]*\)$/\1/p" dv/formal/rbh_cache.sby)
   case $task in
     reach_*) want=FAIL; good="event reached in cycle $frame" ;;
     *) want=PASS; good="no counterexample up to depth $depth" ;;

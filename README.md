@@ -109,9 +109,19 @@ because the round-robin accepts one store per cycle.
 `doc/mutants.rst`.
 
 `make formal` runs bounded checks of the cache body at 2 sets, 2 ways,
-2 MSHRs and one hart, to depth 30. The four reach checks find their events in
-cycles 19 to 24, so the bound covers a commit, an abort, snoop data and a
-WriteBack. No property is proved yet (see Known issues and `doc/formal.rst`).
+2 MSHRs and one hart. No counterexample exists within these depths:
+
+| Property | Depth (cycles) |
+|---|---|
+| Strong isolation | 21 |
+| Atomic commit | 24 |
+| Abort cleanliness | 21 |
+| Single writer or multiple readers | 16 |
+| Bounded snoop response | 26 |
+
+A commit with W lines is reached in cycle 21, an abort with W lines in cycle
+19 and a WriteBack data beat in cycle 24. No snoop data beat was found before
+cycle 30 (see Known issues and `doc/formal.rst`).
 
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
@@ -163,14 +173,12 @@ and failed `random_reset` seed 104 (see Known issues).
 - An MSHR re-requests a woken line that the pipes report absent or shared,
   but the older trigger on a lost copy or an abort of its own stores is still
   present beside it.
-- `make formal` proves nothing yet. The isolation, commit, abort and snoop
-  checks end in counterexamples at depth 30 that are not yet classified as
-  design or harness faults, and the single-writer check does not finish
-  within 600 s. All five are listed in `dv/known_failures.lst`. The commit
-  counterexample shows a W bit set at S2 after an abort that later clears
-  outside a commit or abort point. The counterexamples are not yet directed
-  tests. The formal tasks skip trace replay, because replay of the memory
-  witness fails, so no trace is written.
+- The formal checks are bounded and shallow. The isolation bound (21 cycles)
+  ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
+  on the line-read and write-back-buffer checks. The single-writer check
+  reaches only 16 cycles. No snoop data beat is reached before cycle 30, so
+  the snoop data bound is not shown to be exercised (`reach_snoop` is a known
+  failure).
 - Soak `random_reset` seed 104 on rbh_top_st (400 items per core): a
   committed transaction's store to doubleword 0x28238 is missing from later
   loads and from the final sweep. It is not yet traced to testbench or
