@@ -207,6 +207,3 @@ and failed `random_reset` seed 104 (see Known issues).
   explored and 241,000 still queued at the limit). The pipeline model runs
   one set with cuts listed in `doc/interface.rst`. On a fully loaded machine
   its third run took 330 s and exceeded the limit of `make model`.
-- The test plan's model counterexample tests `model_stale_clean_copy` and
-  `model_upgrade_lost_before_send`, and `tx_commit_with_store`, are not
-  written.
