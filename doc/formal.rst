@@ -144,19 +144,22 @@ Running the proofs
 uses the ``abc bmc3`` engine on the bit-level model, and all tasks run at once
 (``FORMAL_JOBS`` sets another count). Each task is bounded to its own depth in
 ``dv/formal/rbh_cache.sby``. The work folders and logs are placed under
-``build/formal``. A task that runs past 600 seconds, stops with an error or
-finds a counterexample fails the target, unless it is listed in
-``dv/known_failures.lst`` with its reason, and the runner prints the cycle of
-the counterexample.
+``build/formal``. A task that runs past its time limit (600 seconds, 300 for
+``reach_snoop``), stops with an error or finds a counterexample fails the
+target, unless it is listed in ``dv/known_failures.lst`` with its reason, and
+the runner prints the cycle of the counterexample. On a machine loaded by
+other jobs the whole target took 11 minutes, about half of it to elaborate the
+harness and to build the model of each task.
 
 The ABC witness cannot be replayed into a trace (``aigsmt none``), because the
 RAM models become flops named like memory words. To study a counterexample,
 change the engine of its task to ``smtbmc yices`` and rerun it with
 ``sby -f rbh_cache.sby <task>`` in ``build/formal``. The engine writes
-``engine_0/trace.vcd`` and ``engine_0/trace.yw``, and
-``yosys -p 'read_rtlil model/design_prep.il; sim -r engine_0/trace.yw -scope
-rbh_cache_formal -vcd sim.vcd'`` in the task folder replays the witness with
-every net of the body.
+``engine_0/trace.vcd`` and the witness ``engine_0/trace.yw``. This command,
+run in the task folder, replays the witness with every net of the body::
+
+   yosys -p 'read_rtlil model/design_prep.il; sim -r engine_0/trace.yw -scope rbh_cache_formal -vcd sim.vcd'
+
 
 Results
 -------
@@ -200,10 +203,11 @@ for ``abort`` and ``swmr``.
      - Reached in cycle 24
    * - ``reach_snoop``
      - 30
-     - Not reached in cycles 26 to 29 within 600 seconds
+     - None up to cycle 25. The search from cycle 26 on does not end within
+       its time limit.
 
 The bounds leave these gaps. A WriteBack data beat first leaves in cycle 24
-and no snoop data beat was found before cycle 30, so within its 21 cycles the
+and a snoop data beat not before cycle 26, so within its 21 cycles the
 isolation task sees no DAT-out beat. There it rests on the line-read checks
 and on the write-back-buffer check. The abort task covers abort points up to
 cycle 20, and an abort point with W lines is first reached in cycle 19. The

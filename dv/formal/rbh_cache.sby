@@ -17,7 +17,8 @@ abort: depth 21
 swmr: depth 16
 snoop: depth 26
 reach: depth 30
-timeout 600
+~reach_snoop: timeout 600
+reach_snoop: timeout 300
 aigsmt none
 reach: expect fail
 

@@ -120,8 +120,9 @@ because the round-robin accepts one store per cycle.
 | Bounded snoop response | 26 |
 
 A commit with W lines is reached in cycle 21, an abort with W lines in cycle
-19 and a WriteBack data beat in cycle 24. No snoop data beat was found before
-cycle 30 (see Known issues and `doc/formal.rst`).
+19 and a WriteBack data beat in cycle 24. No snoop data beat exists up to
+cycle 25, and none was found later within the time limit (see Known issues
+and `doc/formal.rst`).
 
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
@@ -176,9 +177,9 @@ and failed `random_reset` seed 104 (see Known issues).
 - The formal checks are bounded and shallow. The isolation bound (21 cycles)
   ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
   on the line-read and write-back-buffer checks. The single-writer check
-  reaches only 16 cycles. No snoop data beat is reached before cycle 30, so
-  the snoop data bound is not shown to be exercised (`reach_snoop` is a known
-  failure).
+  reaches only 16 cycles. No snoop data beat was reached within the time
+  limit, so the snoop data bound is not shown to be exercised (`reach_snoop`
+  is a known failure).
 - Soak `random_reset` seed 104 on rbh_top_st (400 items per core): a
   committed transaction's store to doubleword 0x28238 is missing from later
   loads and from the final sweep. It is not yet traced to testbench or
