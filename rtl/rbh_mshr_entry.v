@@ -445,6 +445,9 @@ module rbh_mshr_entry #(
           got_resp_next = 1'b1;
         end else if (fill_done) begin
           phase_next = PH_WAKE;
+          // Forget a copy lost before the data, because the fill is current.
+          // A stale loss would read the line again over stores woken since.
+          lost_next  = 1'b0;
         end
       end
       PH_WAKE: begin

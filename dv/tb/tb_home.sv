@@ -117,6 +117,8 @@ module tb_home
   int credit_limit[3] = '{4, 4, 8};
   bit logging = 1;
   bit debug = 0;
+  bit tracing = 0;
+  line_t trace_line;
   bit hold_line[line_t];
   bit hold_data[line_t];
 
@@ -191,7 +193,14 @@ module tb_home
   initial begin
     if (rng == null) rng = new(1);
     debug = $test$plusargs("debug");
+    tracing = $value$plusargs("trace_line=%h", trace_line);
   end
+
+  // Print what happened to the traced line
+  function automatic void trace(line_t line, string what, line_data_t value);
+    if (!tracing || line != trace_line) return;
+    note($sformatf("trace 0x%010h: %s, memory %h", line, what, value));
+  endfunction
 
   function automatic line_data_t read_memory(line_t line);
     if (memory.exists(line)) return memory[line];
@@ -355,6 +364,8 @@ module tb_home
       if (!targets[p]) continue;
       s = ids[p];
       if (snoop_has_data[p][s]) memory[line] = snoop_data[p][s];
+      trace(line, $sformatf("port %0d SnpResp state %0d data %0d", p, snoop_state[p][s],
+                            snoop_has_data[p][s]), read_memory(line));
       if (op == `RBH_SNP_INVALIDATE && snoop_state[p][s] != `RBH_ST_I)
         fail($sformatf("home: port %0d answered SnpInvalidate 0x%010h with state %0d", p, line,
                        snoop_state[p][s]));
@@ -376,6 +387,7 @@ module tb_home
     beat_queue[port].push_back('{txn: txn, beat: 1'b0, state: state, data: value[255:0]});
     beat_queue[port].push_back('{txn: txn, beat: 1'b1, state: state, data: value[511:256]});
     log_message(port, LOG_DATA, int'(state), line, int'(txn), int'(state), 1);
+    trace(line, $sformatf("refill to port %0d txn %0d state %0d", port, txn, state), value);
     while (txn_acks[port][txn] == acks) `HOME_STEP(ep)
   endtask
 
@@ -434,6 +446,9 @@ module tb_home
           memory[line] = wb_data[port][txn];
           if (op == `RBH_REQ_WB_RELEASE) drop_holder(line, port);
         end
+        trace(line, $sformatf("port %0d WriteBack op %0d txn %0d %s, data %h", port, op, txn,
+                              owner[line] == port ? "kept" : "dropped", wb_data[port][txn]),
+              read_memory(line));
         wb_beats[port][txn] = 0;
         wb_req_edge[port][txn] = NEVER;
         txn_busy[port][txn] = 0;
@@ -526,6 +541,9 @@ module tb_home
 
   function automatic void release_snoop(int port, int id);
     if (snoop_has_data[port][id]) memory[snoop_line[port][id]] = snoop_data[port][id];
+    trace(snoop_line[port][id], $sformatf("port %0d SnpResp state %0d data %0d", port,
+                                          snoop_state[port][id], snoop_has_data[port][id]),
+          read_memory(snoop_line[port][id]));
     if (snoop_state[port][id] == `RBH_ST_S) add_sharer(snoop_line[port][id], port);
     else drop_holder(snoop_line[port][id], port);
     snoop_busy[port][id] = 0;
@@ -545,6 +563,7 @@ module tb_home
     value = read_memory(line);
     for (int i = 0; i < 8; i++) if (be[i]) value[dw*64+i*8+:8] = data[i*8+:8];
     memory[line] = value;
+    trace(line, $sformatf("remote store dw %0d be %02h", dw, be), value);
     write = scoreboard.add_write({line, 6'(dw * 8)}, be, data, cycle, cycle, source);
     ticket_serve[line]++;
   endtask

@@ -324,6 +324,104 @@
     report_core_stats();
   endtask
 
+  // Race stimulus of random_races
+  bit races_on;
+  int race_posts;
+  int race_resets[3];
+  string race_point_names[3] = '{"WriteBack beat", "SnpResp", "commit or abort event"};
+
+  // Wait for a cache to send a WriteBack beat or a SnpResp, or for a transaction to end
+  task automatic wait_race_point(int kind, output bit seen);
+    seen = 0;
+    for (int waited = 0; waited < 4000 && !seen; waited++) begin
+      @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        case (kind)
+          0: seen |= dat_valid[c] && dat_src[c] == `RBH_DATO_SRC_WB;
+          1: seen |= rsp_valid[c] && rsp_op[c] == `RBH_RSPO_SNP_RESP;
+          default: seen |= (|c_evt_commit[c]) || (|c_evt_abort[c]);
+        endcase
+      end
+    end
+  endtask
+
+  // Snoop the committing cache or store through the home as a TCOMMIT is accepted
+  task automatic race_commits(tb_rng rng, int percent);
+    while (races_on) begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      for (int c = 0; c < 2; c++) begin
+        for (int h = 0; h < HARTS; h++) begin
+          tb_core k = cores[c*2+h];
+          line_t line;
+          if (!c_cmd_valid[c][h] || !c_cmd_ready[c][h] ||
+              c_cmd_op[c][h*`RBH_CMD_W+:`RBH_CMD_W] != `RBH_CMD_TCOMMIT || !rng.chance(percent))
+            continue;
+
+          // Aim at a line the transaction touched
+          line = k.pool[rng.range(0, k.pool.size() - 1)];
+          if (k.attempt_accesses.size() > 0)
+            line = line_t'(k.attempt_accesses[rng.range(0, k.attempt_accesses.size() - 1)].addr >> 6);
+          if (rng.chance(60))
+            void'(u_home.post(0, c, rng.chance(50), line, 0, 0, 0, AGENT_SOURCE + 4));
+          else
+            void'(u_home.post(1, 0, 0, line, rng.range(1, 7), 8'(rng.next()) | 8'h01, rng.wide(),
+                              AGENT_SOURCE + 4));
+          race_posts++;
+        end
+      end
+    end
+  endtask
+
+  // Random traffic on few lines, snoops and stores at commits, resets at write-backs and snoop
+  // answers
+  task automatic test_random_races(int items, bit resets);
+    tb_rng rng = new(64'(seed) ^ 64'h5241_4345);
+    setup_pool(2, 10, 2);
+    u_home.latency_max = 2;
+    foreach (cores[i]) if (cores[i] != null) begin
+      cores[i].tx_percent = 75;
+      cores[i].fallback_after = 6;
+      cores[i].irq_per_1000 = 1;
+    end
+    race_posts = 0;
+    race_resets = '{0, 0, 0};
+    reset_system();
+    note("races: traffic started");
+    races_on = 1;
+    fork
+      race_commits(rng, 40);
+    join_none
+    if (resets) begin
+      for (int phase = 0; phase < 24; phase++) begin
+        fork
+          run_everyone(items / 8, items / 2, 2);
+          begin
+            int kind = phase % 3;
+            bit seen;
+            edges(rng.range(60, 400));
+            wait_race_point(kind, seen);
+            if (seen) race_resets[kind]++;
+            note($sformatf("races: reset %0d at a %s (%0d)", phase + 1, race_point_names[kind], seen));
+            reset_system(rng.range(1, 3), rng.chance(50));
+          end
+        join
+      end
+      note("races: last phase after the resets");
+    end
+    run_everyone(items, items * 2, 2);
+    races_on = 0;
+    final_checks();
+    sweep_pool();
+    report_core_stats();
+    note($sformatf("races: %0d snoops and stores at TCOMMIT, resets at %0d WriteBack beats, %0d SnpResps, %0d transaction ends",
+                   race_posts, race_resets[0], race_resets[1], race_resets[2]));
+    expect_true(race_posts > 0, "races: no snoop or store met a TCOMMIT");
+    if (resets)
+      foreach (race_resets[kind])
+        expect_true(race_resets[kind] > 0, $sformatf("races: no reset at a %s", race_point_names[kind]));
+  endtask
+
   // Drop messages the caches must reject and check their ERR bits
   task automatic inject_errors(int span);
     bit [31:0] value;
@@ -1804,6 +1902,94 @@
     final_checks();
   endtask
 
+  // Count woken requests of cache 0 that come back without completing
+  int wake_failures;
+
+  task automatic count_wake_failures();
+    forever begin
+      @(posedge clk);
+      if (gen_cache[0].u_cache.u_cache.wklf_valid && !gen_cache[0].u_cache.u_cache.wklf_ok)
+        wake_failures++;
+      if (gen_cache[0].u_cache.u_cache.wksf_valid && !gen_cache[0].u_cache.u_cache.wksf_ok)
+        wake_failures++;
+    end
+  endtask
+
+  // A lost Upgrade answered with data wakes a store and loads while a snoop line read takes
+  // the banks, so some woken request retries. The stores must survive.
+  task automatic test_upgrade_lost_copy_wake();
+    tb_access stores[$];
+    tb_access loads[$];
+    tb_access a;
+    int id;
+    int reached = 0;
+    int failures;
+    bit committed;
+    bit [63:0] value;
+    line_t line = make_line(24, 3610);
+    line_t dirty = make_line(29, 3620);
+    longint start;
+    reset_system();
+    u_home.latency_max = 0;
+    u_home.send_gap_percent = 0;
+    u_home.credit_gap_percent = 0;
+    fork
+      count_wake_failures();
+    join_none
+
+    for (int round = 0; round < 32; round++) begin
+      bit tx = round[0];
+      bit [63:0] data = 64'h5A5A_0000_0000_0000 | 64'(round);
+      int delay = round / 2;
+
+      // Share the line, own a dirty line for the snoop read
+      agent_load(0, byte_addr(line, 0), 8'hFF, value);
+      read_line(core(0), line);
+      own_line(core(0), dirty);
+
+      // Park a store and three loads behind the Upgrade, then take the shared copy
+      u_home.hold_line[line] = 1;
+      start = cycle;
+      if (tx) tbegin(core(0));
+      stores = {};
+      loads = {};
+      stores.push_back(core(0).issue(1, byte_addr(line, 2), 8'hA5, data, tx, 0));
+      wait_log(0, 0, `RBH_REQ_UPGRADE, line, start);
+      for (int dw = 4; dw < 7; dw++) loads.push_back(core(0).issue(0, byte_addr(line, dw), 8'hFF, 0, tx, 0));
+      stores.push_back(core(0).issue(1, byte_addr(line, 7), 8'hFF, ~data, tx, 0));
+      edges(6);
+      snoop_now(0, `RBH_SNP_INVALIDATE, line, id);
+      u_home.release_snoop(0, id);
+
+      // Release the Upgrade and read the dirty line while the woken requests run
+      u_home.hold_line[line] = 0;
+      wait_log(0, 5, -1, line, start);
+      failures = wake_failures;
+      edges(delay);
+      id = u_home.snoop_now(0, `RBH_SNP_SHARED, dirty);
+      foreach (stores[i]) core(0).wait_access(stores[i]);
+      foreach (loads[i]) core(0).wait_access(loads[i]);
+      while (!u_home.snoop_done(0, id)) edges(1);
+      u_home.release_snoop(0, id);
+      if (tx) tcommit(core(0), committed);
+      else committed = 1;
+
+      // Count rounds where a woken request retried after the data
+      if (wake_failures > failures) reached++;
+
+      // Read back through an agent, which checks against the reference model
+      agent_load(1, byte_addr(line, 2), 8'hFF, value);
+      agent_load(1, byte_addr(line, 7), 8'hFF, value);
+      if (committed) begin
+        expect_true(value == ~data, $sformatf("lost copy wake: round %0d store of dw 7 lost", round));
+      end
+    end
+    note($sformatf("lost copy wake: %0d of 32 rounds retried a woken request after the data",
+                   reached));
+    expect_true(reached > 0, "lost copy wake: no woken request retried after the data");
+    final_checks();
+  endtask
+
   // Two-hart cross checks: loads on the other hart's W lines
   task automatic test_smt2_load_hits_other_w();
     tb_access a;
@@ -1932,6 +2118,7 @@
       "miss_refill_basic": test_smoke();
       "upgrade_grant": test_upgrade();
       "upgrade_lost_copy": test_upgrade_lost_copy();
+      "upgrade_lost_copy_wake": test_upgrade_lost_copy_wake();
       "upgrade_wake_order": test_dr5();
       "two_misses_one_set": test_dr4();
       "secondary_miss_overflow": test_secondary_miss_overflow();
@@ -1967,6 +2154,8 @@
       "random_proto_errors": test_random(random_items(120), 1, 1, 0);
       "random_reset": test_random(random_items(100), 0, 0, 1);
       "random_first_cycle": test_random(random_items(100), 0, 0, 2);
+      "random_races": test_random_races(random_items(100), 0);
+      "random_races_reset": test_random_races(random_items(100), 1);
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();

@@ -135,9 +135,14 @@ decision and the MSHR eviction cancel into the line-state and PLRU flops. The
 next worst run from the abort point to `s_st_ready` and from the snoop to an
 MSHR entry.
 
-`make soak` has not yet run in full. A hand run of its run mode on
-rbh_top_st (400 items per core) passed 34 of 35 runs of the six random tests
-and failed `random_reset` seed 104 (see Known issues).
+`make soak` has not yet run in full. Its run mode was run by hand on
+rbh_top_st with 1,000 items per core: seeds 101 to 108 of `random_mixed`,
+`random_reset`, `random_first_cycle`, `random_backpressure` and
+`random_credit_starvation` and seeds 101 to 104 of `random_proto_errors`
+passed (44 runs). An earlier run found a lost committed store in
+`random_reset` seed 104 (400 items). An MSHR entry kept a shared copy's loss
+past the Upgrade's data and read the line again over its woken stores. It is
+fixed, and `upgrade_lost_copy_wake` reaches it.
 
 ## Known issues
 
@@ -171,10 +176,6 @@ and failed `random_reset` seed 104 (see Known issues).
   outside a commit or abort point. The counterexamples are not yet directed
   tests. The formal tasks skip trace replay, because replay of the memory
   witness fails, so no trace is written.
-- Soak `random_reset` seed 104 on rbh_top_st (400 items per core): a
-  committed transaction's store to doubleword 0x28238 is missing from later
-  loads and from the final sweep. It is not yet traced to testbench or
-  design, so data loss after a reset is not ruled out.
 - The rule that no merge-buffer entry points at a way whose line has left
   has no assertion in the store pipe's checker yet. `smb_stale_way` passes.
 - In the two-hart build the store pipe has no unit-level run. Its merge and
