@@ -1,7 +1,7 @@
 // Tests from formal counterexamples
 
 // Abort while transactional stores to an owned line are in the store pipe
-task automatic abort_store_run(int offset, int cause, bit dirty);
+task automatic abort_in_flight_run(int offset, int cause, bit dirty);
   logic [37:0] x = ln(700 + offset, 80 + 2 * cause + dirty);
   logic [37:0] y = ln(720 + offset, 80 + 2 * cause + dirty);
   abort_rec_t r;
@@ -46,7 +46,7 @@ endtask
 task automatic test_formal_abort_store_in_flight();
   for (int cause = 0; cause < 3; cause++)
     for (int dirty = 0; dirty < 2; dirty++)
-      for (int offset = 0; offset <= 6; offset++) abort_store_run(offset, cause, dirty);
+      for (int offset = 0; offset <= 6; offset++) abort_in_flight_run(offset, cause, dirty);
 endtask
 
 `DIR_TEST(formal_abort_store_in_flight)
