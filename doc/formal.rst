@@ -209,7 +209,8 @@ for ``abort`` and ``swmr``.
 The bounds leave these gaps. A WriteBack data beat first leaves in cycle 24
 and a snoop data beat not before cycle 26, so within its 21 cycles the
 isolation task sees no DAT-out beat. There it rests on the line-read checks
-and on the write-back-buffer check. The abort task covers abort points up to
+and on the write-back-buffer check, and no reach task shows that a
+write-back-buffer entry receives data within that bound. The abort task covers abort points up to
 cycle 20, and an abort point with W lines is first reached in cycle 19. The
 snoop task checks the response bound of every snoop accepted up to cycle 13.
 ``reach_snoop`` is listed as a known failure.
