@@ -8,7 +8,7 @@ FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO_ROOT)/syn/con
 CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TOP  ?= rbh_top_st
 
-.PHONY: synth pnr gatesim check-flow
+.PHONY: synth pnr gatesim gatesim-top check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "syn: FLOW_HOME is not set"; exit 1; }
@@ -35,7 +35,13 @@ pnr: check-flow
 	  $(FLOW) TOP=$$top SIZE=$(PNR_SIZE) WORK_HOME=$$work run \
 	    RUN_SCRIPT=$(REPO_ROOT)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report && \
 	  python3 $(REPO_ROOT)/syn/check_layout.py $$work $$top && \
-	  $(MAKE) -C $(REPO_ROOT)/syn gatesim GATE_TOP=$$top GATE_WORK=$$work || status=1; \
+	  $(MAKE) -C $(REPO_ROOT)/syn gatesim-top GATE_TOP=$$top GATE_WORK=$$work || status=1; \
+	done; exit $$status
+
+# Simulate the full-size netlist of each top from make synth
+gatesim: check-flow
+	@status=0; for top in $(TOPS); do \
+	  $(MAKE) -C $(REPO_ROOT)/syn gatesim-top GATE_TOP=$$top || status=1; \
 	done; exit $$status
 
 # Simulate the synthesized netlist of one top in Icarus from an unknown state
@@ -43,7 +49,7 @@ GATE_WORK    ?= $(BUILD)/$(GATE_TOP)
 GATE_NETLIST := $(GATE_WORK)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
 GATE_DEFINES := $(if $(filter rbh_top_smt2,$(GATE_TOP)),-DRBH_GATE_SMT2)
 
-gatesim: check-flow
+gatesim-top: check-flow
 	@test -f $(GATE_NETLIST) || { echo "gatesim: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@echo "gatesim: compiling $(GATE_NETLIST)"
 	@iverilog -g2012 $(GATE_DEFINES) -I $(REPO_ROOT)/rtl/include -s tb_gate \

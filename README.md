@@ -72,7 +72,7 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state (outside CI) |
-| `make pnr` | full OpenROAD layout of both tops (outside CI, not yet run) |
+| `make pnr` | OpenROAD layout of both tops at the small size, its checks and the gate-level test of each small netlist (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 and,
 for synthesis and layout, the OpenROAD flow (`FLOW_HOME`) must be on the path.
