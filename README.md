@@ -109,9 +109,20 @@ because the round-robin accepts one store per cycle.
 `doc/mutants.rst`.
 
 `make formal` runs bounded checks of the cache body at 2 sets, 2 ways,
-2 MSHRs and one hart, to depth 30. The four reach checks find their events in
-cycles 19 to 24, so the bound covers a commit, an abort, snoop data and a
-WriteBack. No property is proved yet (see Known issues and `doc/formal.rst`).
+2 MSHRs and one hart. No counterexample exists within these depths:
+
+| Property | Depth (cycles) |
+|---|---|
+| Strong isolation | 21 |
+| Atomic commit | 24 |
+| Abort cleanliness | 21 |
+| Single writer or multiple readers | 16 |
+| Bounded snoop response | 26 |
+
+A commit with W lines is reached in cycle 21, an abort with W lines in cycle
+19 and a WriteBack data beat in cycle 24. No snoop data beat exists up to
+cycle 25, and none was found later within the time limit (see Known issues
+and `doc/formal.rst`).
 
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
@@ -135,9 +146,14 @@ decision and the MSHR eviction cancel into the line-state and PLRU flops. The
 next worst run from the abort point to `s_st_ready` and from the snoop to an
 MSHR entry.
 
-`make soak` has not yet run in full. A hand run of its run mode on
-rbh_top_st (400 items per core) passed 34 of 35 runs of the six random tests
-and failed `random_reset` seed 104 (see Known issues).
+`make soak` has not yet run in full. Its run mode was run by hand on
+rbh_top_st with 1,000 items per core: seeds 101 to 108 of `random_mixed`,
+`random_reset`, `random_first_cycle`, `random_backpressure` and
+`random_credit_starvation` and seeds 101 to 104 of `random_proto_errors`
+passed (44 runs). An earlier run found a lost committed store in
+`random_reset` seed 104 (400 items). An MSHR entry kept a shared copy's loss
+past the Upgrade's data and read the line again over its woken stores. It is
+fixed, and `upgrade_lost_copy_wake` reaches it.
 
 ## Known issues
 
@@ -163,20 +179,19 @@ and failed `random_reset` seed 104 (see Known issues).
 - An MSHR re-requests a woken line that the pipes report absent or shared,
   but the older trigger on a lost copy or an abort of its own stores is still
   present beside it.
-- `make formal` proves nothing yet. The isolation, commit, abort and snoop
-  checks end in counterexamples at depth 30 that are not yet classified as
-  design or harness faults, and the single-writer check does not finish
-  within 600 s. All five are listed in `dv/known_failures.lst`. The commit
-  counterexample shows a W bit set at S2 after an abort that later clears
-  outside a commit or abort point. The counterexamples are not yet directed
-  tests. The formal tasks skip trace replay, because replay of the memory
-  witness fails, so no trace is written.
-- Soak `random_reset` seed 104 on rbh_top_st (400 items per core): a
-  committed transaction's store to doubleword 0x28238 is missing from later
-  loads and from the final sweep. It is not yet traced to testbench or
-  design, so data loss after a reset is not ruled out.
+- The formal checks are bounded and shallow. The isolation bound (21 cycles)
+  ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
+  on the line-read and write-back-buffer checks. The single-writer check
+  reaches only 16 cycles. No snoop data beat was reached within the time
+  limit, so the snoop data bound is not shown to be exercised (`reach_snoop`
+  is a known failure).
 - The rule that no merge-buffer entry points at a way whose line has left
   has no assertion in the store pipe's checker yet. `smb_stale_way` passes.
+- A store to a shared line whose Upgrade waits behind a write-back of that
+  line, and whose copy a SnpInvalidate takes meanwhile, is requested with
+  ReadUnique instead of the Upgrade that the interface specification
+  requires (dir `model_upgrade_lost_before_send`). Its data and the store
+  are correct.
 - In the two-hart build the store pipe has no unit-level run. Its merge and
   cross-hart rules are checked only at the top level.
 - `WBUF` below 4 does not work, because a transactional store is accepted
@@ -194,6 +209,3 @@ and failed `random_reset` seed 104 (see Known issues).
   explored and 241,000 still queued at the limit). The pipeline model runs
   one set with cuts listed in `doc/interface.rst`. On a fully loaded machine
   its third run took 330 s and exceeded the limit of `make model`.
-- The test plan's model counterexample tests `model_stale_clean_copy` and
-  `model_upgrade_lost_before_send`, and `tx_commit_with_store`, are not
-  written.
