@@ -85,10 +85,15 @@ These rules settle every case where two pipes touch one line in one cycle.
   L2 is setting (``l2_hit_*`` with ``l2_hit_tx``) as already set.
 - Load R bits seen by stores (two harts). A store in S2 treats a transactional
   load of the other hart in L2 on the same set and way as a set R bit.
-- Eviction yields to hits. An allocation whose victim set and way equal the
-  L2 hit, the S2 hit (``s2_hit_*``, the store's ``st_upd``) or the P2 hit of
-  the same cycle is cancelled and retried, so no hit is performed on a line
-  that is leaving.
+- Eviction yields to hits. An eviction is cancelled and retried when its
+  victim line is the line of the load in L2, of the store in S2 (not a
+  wake-up) or of the snoop in P2, in the eviction cycle or in the
+  victim-choice cycle. The MSHRs compare line addresses from the stage
+  registers (``ld_tag_req`` one cycle late with ``ldm_line``, ``stblk_valid``
+  with ``stm_line``, ``ssq_*`` one cycle late), not hit ways, so the late hit
+  and perform decisions never reach the allocation. A victim in an invalid
+  way is never cancelled, and woken requests never touch a victim because
+  their way is held.
 - Commit and abort points. A snoop in P2 in the commit-point cycle of hart
   ``h`` ignores that hart's R and W bits and signature. A snoop in P2 in the
   abort-point cycle of hart ``h`` treats that hart's W lines as already
@@ -208,7 +213,13 @@ pipe then raises ``wb_rsv_req`` for it. The store keeps the reservation until
 S2, where it either allocates its clean-copy entry (``cc_alloc_valid``, which
 consumes the reservation) or releases it (``wb_rsv_rel``). A store discarded
 by an abort releases its reservation. ``wbe_ready`` for victim entries is
-high only while unreserved free entries remain.
+high only while at least two free entries are unreserved.
+
+Both builds have eight write-back-buffer entries, which IDs 16 to 23 name on
+the coherence port. The proofs build ``rbh_cache`` with four. ``WBUF`` must be
+4 to 8, and the bound checker of the buffer flags any other size at
+elaboration, because below four the reservations of stores in S0 to S2 can
+keep a victim from its two entries.
 
 Misses, wake-ups and MSHR slots
 -------------------------------

@@ -800,15 +800,6 @@ module rbh_cache #(
       .stq_hit           (stq_hit)
   );
 
-  // S2 hits that cancel an eviction, performed or parked for an Upgrade
-  wire             s2_hit_valid;
-  wire [SET_W-1:0] s2_hit_set;
-  wire [WAY_W-1:0] s2_hit_way;
-
-  assign s2_hit_valid = st_upd_valid | (stm_valid & stm_shared);
-  assign s2_hit_set   = st_upd_valid ? st_upd_set : stm_line[SET_W-1:0];
-  assign s2_hit_way   = st_upd_valid ? st_upd_way : stm_way;
-
   // miss handling
   rbh_mshr #(
       .NUM_HARTS(NUM_HARTS),
@@ -834,15 +825,10 @@ module rbh_cache #(
       .stm_acc           (stm_acc),
       .stm_match         (stm_match),
       .stm_park          (stm_park),
-      .l2_hit_valid      (l2_hit_valid),
-      .l2_hit_set        (l2_hit_set),
-      .l2_hit_way        (l2_hit_way),
-      .s2_hit_valid      (s2_hit_valid),
-      .s2_hit_set        (s2_hit_set),
-      .s2_hit_way        (s2_hit_way),
-      .p2_hit_valid      (p2_hit_valid),
-      .p2_hit_set        (p2_hit_set),
-      .p2_hit_way        (p2_hit_way),
+      .ld_l1_valid       (ld_tag_req),
+      .st_s2_valid       (stblk_valid),
+      .snp_p1_valid      (ssq_valid),
+      .snp_p1_line       (ssq_line),
       .vic_set           (vic_set),
       .vic_excl          (vic_excl),
       .cc_lock_mask      (cc_lock_mask | snp_lock_mask),

@@ -35,16 +35,13 @@ module rbh_mshr_alloc #(
     output wire              tag_done,
     output wire [MSHR_W-1:0] tag_id,
 
-    // same-cycle hits
-    input wire             l2_hit_valid,
-    input wire [SET_W-1:0] l2_hit_set,
-    input wire [WAY_W-1:0] l2_hit_way,
-    input wire             s2_hit_valid,
-    input wire [SET_W-1:0] s2_hit_set,
-    input wire [WAY_W-1:0] s2_hit_way,
-    input wire             p2_hit_valid,
-    input wire [SET_W-1:0] p2_hit_set,
-    input wire [WAY_W-1:0] p2_hit_way,
+    // pipe stages that can hit the victim
+    input wire                   ld_l1_valid,
+    input wire [`RBH_LINE_W-1:0] ld_l2_line,
+    input wire                   st_s2_valid,
+    input wire [`RBH_LINE_W-1:0] st_s2_line,
+    input wire                   snp_p1_valid,
+    input wire [`RBH_LINE_W-1:0] snp_p1_line,
 
     // victim choice
     output wire [      SET_W-1:0] vic_set,
@@ -171,24 +168,57 @@ module rbh_mshr_alloc #(
     end
   end
 
-  // Hits that cancel the victim
-  function hit_on;
-    input [SET_W-1:0] set;
-    input [WAY_W-1:0] way;
-    begin
-      hit_on = (l2_hit_valid && l2_hit_set == set && l2_hit_way == way) ||
-                (s2_hit_valid && s2_hit_set == set && s2_hit_way == way) ||
-                (p2_hit_valid && p2_hit_set == set && p2_hit_way == way);
-    end
-  endfunction
+  // Track the pipe stages that can touch the victim line
+  // The eviction is checked against the line addresses held in the L2, S2 and
+  // P2 stage registers, in this cycle and in the victim-choice cycle, rather
+  // than against their hit ways. The hit ways come late from the state read
+  // and would put the eviction behind the store and snoop decisions.
+  reg              l2_busy_reg;
+  reg              l3_busy_reg;
+  reg [LINE_W-1:0] l3_line_reg;
+  reg              s3_busy_reg;
+  reg [LINE_W-1:0] s3_line_reg;
+  reg              p2_busy_reg;
+  reg [LINE_W-1:0] p2_line_reg;
+  reg              p3_busy_reg;
+  reg [LINE_W-1:0] p3_line_reg;
 
-  wire v_cancel = hit_on(v_set_reg, vic_way);
-  wire v_ok = v_valid_reg && vic_found && !vic_capacity && !v_cancel;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l2_busy_reg <= 1'b0;
+      l3_busy_reg <= 1'b0;
+      s3_busy_reg <= 1'b0;
+      p2_busy_reg <= 1'b0;
+      p3_busy_reg <= 1'b0;
+    end else begin
+      l2_busy_reg <= ld_l1_valid;
+      l3_busy_reg <= l2_busy_reg;
+      s3_busy_reg <= st_s2_valid;
+      p2_busy_reg <= snp_p1_valid;
+      p3_busy_reg <= p2_busy_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    l3_line_reg <= ld_l2_line;
+    s3_line_reg <= st_s2_line;
+    p2_line_reg <= snp_p1_line;
+    p3_line_reg <= p2_line_reg;
+  end
+
+  wire v_ok = v_valid_reg && vic_found && !vic_capacity;
   wire v_fail = v_valid_reg && !v_ok;
+
+  // Cancel an eviction whose line a pipe stage holds
+  // An invalid way cannot be hit, so its allocation never yields.
+  wire [LINE_W-1:0] e_line = {e_tag_reg, e_set_reg};
+  wire e_touched = (l2_busy_reg && ld_l2_line == e_line) || (l3_busy_reg && l3_line_reg == e_line) ||
+      (st_s2_valid && st_s2_line == e_line) || (s3_busy_reg && s3_line_reg == e_line) ||
+      (p2_busy_reg && p2_line_reg == e_line) || (p3_busy_reg && p3_line_reg == e_line);
 
   wire e_dirty = e_kind_reg == `RBH_VK_WB_RELEASE || e_kind_reg == `RBH_VK_WB_KEEP;
   wire e_needs_wb = e_dirty || e_kind_reg == `RBH_VK_EVICT;
-  wire e_cancel = e_valid_reg && hit_on(e_set_reg, e_way_reg);
+  wire e_cancel = e_valid_reg && e_kind_reg != `RBH_VK_NONE && e_touched;
   wire e_go = e_valid_reg && !e_cancel && (!e_needs_wb || wbe_ready) &&
         (!e_dirty || (!ev_drain_busy && ev_lr_gnt));
 
@@ -303,10 +333,10 @@ module rbh_mshr_alloc #(
 
   assign wbe_valid       = e_go && e_needs_wb;
   assign wbe_kind        = e_kind_reg;
-  assign wbe_line        = {e_tag_reg, e_set_reg};
+  assign wbe_line        = e_line;
   assign wbe_cap_valid   = cap_valid_reg;
   assign wbe_cap_id      = cap_id_reg;
   assign sig_ins_valid   = e_go ? e_sig_reg : {NUM_HARTS{1'b0}};
-  assign sig_ins_line    = {e_tag_reg, e_set_reg};
+  assign sig_ins_line    = e_line;
 
 endmodule

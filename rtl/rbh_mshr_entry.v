@@ -116,8 +116,6 @@ module rbh_mshr_entry #(
   reg                               lost_next;
   reg                               rereq_reg;
   reg                               rereq_next;
-  reg     [          NUM_HARTS-1:0] txst_reg;
-  reg     [          NUM_HARTS-1:0] txst_next;
   reg                               got_resp_reg;
   reg                               got_resp_next;
   reg                               tags_ok_reg;
@@ -206,7 +204,6 @@ module rbh_mshr_entry #(
     fly_next   = fly_reg;
     acc_next   = acc_reg;
     rereq_next = rereq_reg;
-    txst_next  = txst_reg;
     base       = create ? {PTR_W{1'b0}} : ptr_reg;
     ld_pos     = base + {{(PTR_W - 1) {1'b0}}, park_st};
 
@@ -227,8 +224,8 @@ module rbh_mshr_entry #(
         if ((ld_ret && ld_ret_slot == k[2:0] && ld_ret_ok) ||
                     (st_ret && st_ret_slot == k[2:0] && st_ret_ok) || slot_abort[k]) begin
           live_next[k] = 1'b0;
-        end else if (phase_reg == PH_WAKE && (lost_reg ||
-                     (ld_ret && ld_ret_slot == k[2:0] && ld_ret_why != `RBH_WKF_RETRY) ||
+        end else if (phase_reg == PH_WAKE &&
+                     ((ld_ret && ld_ret_slot == k[2:0] && ld_ret_why != `RBH_WKF_RETRY) ||
                       (st_ret && st_ret_slot == k[2:0] && st_ret_why != `RBH_WKF_RETRY))) begin
           rereq_next = 1'b1;
         end
@@ -254,17 +251,6 @@ module rbh_mshr_entry #(
     end
 
     ptr_next = ld_pos + {{(PTR_W - 1) {1'b0}}, park_ld};
-
-    // Note performed transactional stores, whose line an abort removes
-    if (st_ret && st_ret_ok) begin
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        for (h = 0; h < NUM_HARTS; h = h + 1) begin
-          if (st_ret_slot == k[2:0] && slot_tx[k] && slot_hart[k] == h[0]) begin
-            txst_next[h] = 1'b1;
-          end
-        end
-      end
-    end
   end
 
   // Find wake-up candidates
@@ -329,12 +315,6 @@ module rbh_mshr_entry #(
     upg_mark_next = upg_mark_reg;
     unique_next   = unique_reg;
     lost_next     = lost_reg || snl;
-
-    for (h = 0; h < NUM_HARTS; h = h + 1) begin
-      if (abort_point[h] && txst_next[h]) begin
-        lost_next = 1'b1;
-      end
-    end
     got_resp_next = got_resp_reg;
     tags_ok_next  = tags_ok_reg;
 
@@ -459,7 +439,7 @@ module rbh_mshr_entry #(
           end else begin
             phase_next = PH_REQ;
             lost_next  = snl;
-            if (rereq_reg || lost_reg) begin
+            if (rereq_reg) begin
               op_next       = live_store ? `RBH_REQ_READ_UNIQUE : `RBH_REQ_READ_SHARED;
               upg_mark_next = 1'b0;
             end else begin
@@ -486,7 +466,6 @@ module rbh_mshr_entry #(
       unique_reg   <= 1'b0;
       lost_reg     <= 1'b0;
       rereq_reg    <= 1'b0;
-      txst_reg     <= {NUM_HARTS{1'b0}};
       got_resp_reg <= 1'b0;
       tags_ok_reg  <= 1'b0;
       tag_busy_reg <= 1'b0;
@@ -537,12 +516,8 @@ module rbh_mshr_entry #(
 
       if (req_sent) begin
         beats_reg <= 2'd0;
-        txst_reg  <= {NUM_HARTS{1'b0}};
-      end else begin
-        txst_reg <= txst_next;
-        if (beat_rcv) begin
-          beats_reg <= beats_reg + 2'd1;
-        end
+      end else if (beat_rcv) begin
+        beats_reg <= beats_reg + 2'd1;
       end
     end
   end

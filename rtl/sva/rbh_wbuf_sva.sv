@@ -32,6 +32,13 @@ module rbh_wbuf_sva #(
     input wire [  WBUF-1:0] exp_evict_ack
 );
 
+  // Check the buffer size
+  // IDs 16 to 23 name at most eight entries. Below four, the reservations of
+  // stores in S0 to S2 can keep a victim from its two unreserved entries.
+  if (WBUF < 4 || WBUF > 8) begin : g_size
+    $fatal(1, "rbh_wbuf: WBUF must be 4 to 8, not %0d", WBUF);
+  end
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> rst_n || (!wreq_valid && !wdat_valid && !wbe_ready && !wb_rsv_ok));

@@ -36,9 +36,8 @@ module tb_rbh_mshr;
     logic [WAY_W-1:0] stm_way;
     logic [LINE_W-1:0] stm_line;
     logic [ACC_W-1:0] stm_acc;
-    logic l2_hit_valid, s2_hit_valid, p2_hit_valid;
-    logic [SET_W-1:0] l2_hit_set, s2_hit_set, p2_hit_set;
-    logic [WAY_W-1:0] l2_hit_way, s2_hit_way, p2_hit_way;
+    logic ld_l1_valid, st_s2_valid, snp_p1_valid;
+    logic [LINE_W-1:0] snp_p1_line;
     logic [SET_W-1:0] vic_set;
     logic [WAYS-1:0] vic_excl, cc_lock_mask;
     logic vt_req, vt_gnt;
@@ -174,6 +173,12 @@ module tb_rbh_mshr;
     int take_line = 0;
     int take_kind = 0;
     int rerequests = 0;
+
+    // Pipe stage occupants, this cycle and the previous one
+    bit ld_plan = 0, l2_plan = 0, l2_busy = 0, p2_busy = 0;
+    bit [LINE_W-1:0] p2_line;
+    bit prev_l2 = 0, prev_s2 = 0, prev_p2 = 0;
+    bit [LINE_W-1:0] prev_l2_line, prev_s2_line, prev_p2_line;
 
     bit verbose = 0;
     int passed = 0, failed = 0;
@@ -420,6 +425,19 @@ module tb_rbh_mshr;
         upds.delete();
     endtask
 
+    // The pipes park a store before every younger load of its line
+    function automatic bit older_store_waits(input int seq);
+        foreach (stq[i]) if (stq[i] < seq && reqs[stq[i]].line == reqs[seq].line) return 1;
+        return 0;
+    endfunction
+
+    // A line of a random way in the victim-choice or eviction set
+    function automatic bit [LINE_W-1:0] aim_line();
+        int set = $urandom_range(1) ? int'(vic_set) : int'(alloc_upd_set);
+        int w = $urandom_range(WAYS - 1);
+        return {m_tag[0][set][w], SET_W'(set)};
+    endfunction
+
     task automatic drive();
         int s;
         // Random grants and stalls
@@ -431,16 +449,15 @@ module tb_rbh_mshr;
         g_drain = $urandom_range(99) < p_drain;
         if (p_notfound > 0) p_notfound--;
 
-        // Hits aimed at the victim set to force cancellations
-        l2_hit_valid = $urandom_range(99) < p_hit;
-        l2_hit_set = vic_set;
-        l2_hit_way = WAY_W'($urandom_range(WAYS - 1));
-        s2_hit_valid = $urandom_range(99) < p_hit;
-        s2_hit_set = alloc_upd_set;
-        s2_hit_way = WAY_W'($urandom_range(WAYS - 1));
-        p2_hit_valid = 1'b0;
-        p2_hit_set = '0;
-        p2_hit_way = '0;
+        // Advance the load and snoop stages, aim new ones at the allocation sets
+        l2_busy = ld_l1_valid;
+        l2_plan = ld_plan;
+        p2_busy = snp_p1_valid;
+        p2_line = snp_p1_line;
+        ld_plan = $urandom_range(99) < 60;
+        ld_l1_valid = ld_plan || $urandom_range(99) < p_hit;
+        snp_p1_valid = $urandom_range(99) < p_hit;
+        snp_p1_line = aim_line();
 
         // Abort point
         abort_now = (abort_at == cycle);
@@ -452,7 +469,8 @@ module tb_rbh_mshr;
         ldm_line = '0;
         ldm_acc = '0;
         ld_present = -1;
-        if (ldq.size() > 0 && $urandom_range(99) < 60) begin
+        if (l2_busy) ldm_line = aim_line();
+        if (ldq.size() > 0 && l2_plan && !older_store_waits(ldq[0])) begin
             ld_present = ldq[0];
             ldm_valid = 1'b1;
             ldm_line = reqs[ld_present].line;
@@ -466,10 +484,13 @@ module tb_rbh_mshr;
         stm_line = '0;
         stm_acc = '0;
         st_present = -1;
+        st_s2_valid = $urandom_range(99) < p_hit;
+        if (st_s2_valid) stm_line = aim_line();
         if (stq.size() > 0 && $urandom_range(99) < 60) begin
             int w;
             st_present = stq[0];
             stm_valid = 1'b1;
+            st_s2_valid = 1'b1;
             stm_line = reqs[st_present].line;
             w = find_way(stm_line);
             stm_miss = w < 0;
@@ -761,10 +782,19 @@ module tb_rbh_mshr;
         end
 
         // Array updates
+        if (alloc_upd_valid && m_valid[alloc_upd_set][alloc_upd_way]) begin
+            bit [LINE_W-1:0] v = {m_tag[0][alloc_upd_set][alloc_upd_way], alloc_upd_set};
+            check(!(l2_busy && ldm_line == v) && !(st_s2_valid && stm_line == v) && !(p2_busy && p2_line == v) &&
+                  !(prev_l2 && prev_l2_line == v) && !(prev_s2 && prev_s2_line == v) &&
+                  !(prev_p2 && prev_p2_line == v), "no eviction of a line in L2, S2 or P2 now or in the cycle before");
+        end
+        prev_l2 = l2_busy;
+        prev_l2_line = ldm_line;
+        prev_s2 = st_s2_valid;
+        prev_s2_line = stm_line;
+        prev_p2 = p2_busy;
+        prev_p2_line = p2_line;
         if (alloc_upd_valid) begin
-            check(!(l2_hit_valid && l2_hit_set == alloc_upd_set && l2_hit_way == alloc_upd_way) &&
-                  !(s2_hit_valid && s2_hit_set == alloc_upd_set && s2_hit_way == alloc_upd_way),
-                  "no eviction of a line hit in the same cycle");
             upds.push_back('{0, int'(alloc_upd_set), int'(alloc_upd_way), 1'b0, '0});
             if (wbe_valid) begin
                 check(wbe_ready, "victim entry only when the wbuf is ready");
@@ -930,6 +960,10 @@ module tb_rbh_mshr;
         rst_n = 1'b0;
         ldm_valid = 0;
         stm_valid = 0;
+        ld_l1_valid = 0;
+        st_s2_valid = 0;
+        snp_p1_valid = 0;
+        snp_p1_line = '0;
         wklf_valid = 0;
         wksf_valid = 0;
         rfd_valid = 0;
