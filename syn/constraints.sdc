@@ -8,10 +8,12 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets: the core, home node and APB launch from and capture into flops
 # Their flops sit behind a clock tree like ours, so the budgets are timed
-# against a virtual clock with the tree's insertion delay as source latency.
-# Without it every input would need about 500 ps of hold buffers once our
-# tree is built. Before the tree exists, clk gets the same ideal latency.
-set port_latency 450
+# against a virtual clock with an insertion delay as source latency. Without
+# it every input would need about 500 ps of hold buffers once our tree is
+# built. The value lies between our tree's delay at the fast and the slow
+# corner, so that hold can be met at both. Before the tree exists, clk gets
+# the same ideal latency.
+set port_latency 350
 create_clock -name clk_ports -period $clk_period
 set_clock_latency -source $port_latency [get_clocks clk_ports]
 set_clock_latency $port_latency [get_clocks clk]
