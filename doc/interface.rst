@@ -223,13 +223,42 @@ Handshakes
 ~~~~~~~~~~
 
 A request is transferred in a cycle in which valid and ready are both high.
-Ready may depend on valid and on the payload of the same cycle (a
-transactional store needs a write-back-buffer reservation, and in the two-hart
-build the harts are arbitrated). Valid must not depend on ready. The core may
-withdraw a request that has not been transferred, and it may change the
-payload while valid is low. It must withdraw every request that follows an
-aborted transaction before it sends TACK, because a transactional request
-presented after TACK is performed as a plain one.
+Every ready output is driven from flops of the cache and from ``rst_n`` only,
+so it never depends on a valid or a payload of the same cycle. Valid must not
+depend on ready either. The core may withdraw a request that has not been
+transferred, and it may change the payload while valid is low. It must
+withdraw every request that follows an aborted transaction before it sends
+TACK, because a transactional request presented after TACK is performed as a
+plain one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Output
+     - Driven from
+   * - ``s_ld_ready``
+     - The load pipe's port-open register, its hart-turn register, the
+       hart's port-hold register and ``rst_n``. The port is open in a cycle
+       when, at the end of the previous one, the replay queue and the
+       wake-up skid register were left empty.
+   * - ``s_st_ready``
+     - The store pipe's port-open register, its hart-turn register, the
+       hart's port-hold register and ``rst_n``. The port is open when the
+       merge buffer and the hold FIFO have room for every store in flight
+       plus one, and no wake-up or hold-FIFO retry was left waiting.
+   * - ``s_cmd_ready``
+     - The hart's port-hold register, its transaction state and ``rst_n``.
+
+A load or store whose ready was high is taken ahead of wake-ups, replays and
+hold-FIFO retries, which then close the port for the next cycle. In the
+two-hart build at most one hart sees each ready high in a cycle. The turn
+passes to the other hart when that hart presented a request in the previous
+cycle and either the turn's holder was accepted or did not present one, so the
+two harts alternate while both present requests. The store port also stays
+closed while fewer than three write-back-buffer entries are free of
+reservations, because every transactional store reserves one entry in its
+acceptance cycle for a possible clean copy.
 
 Responses have no ready and last one cycle. There is one load response and one
 store response per hart at most in any cycle. Every accepted load and store
@@ -1006,11 +1035,13 @@ The two harts share the arrays, MSHRs, write-back buffer, store merge buffer
 and coherence port. Each hart has its own core port, transaction state, R and
 W bits, signature, TM_EN bit and per-hart registers.
 
-At most one load and one store are accepted per cycle in total. When both
-harts present a load (or a store) that the cache can accept, the hart that did
-not have the most recent transfer on that channel goes first. After reset hart
-0 goes first. Ready of one hart may therefore depend on the valid of the
-other.
+At most one load and one store are accepted per cycle in total. Each of the
+two channels keeps a turn, and only the hart that holds it can see ready high.
+The turn passes to the other hart at the end of a cycle in which the other
+hart presented a request and the holder either transferred one or presented
+none. After reset hart 0 holds both turns. While both harts present requests
+they alternate, and a hart that starts presenting while the other one streams
+is accepted one cycle later.
 
 Accesses of one hart check the other hart's sets, requester-wins:
 

@@ -80,7 +80,11 @@ These rules settle every case where two pipes touch one line in one cycle.
 
 - Snoop before store. A store in S2 whose hit way equals the snoop's P2 hit
   (``p2_hit_*``) treats the line as invalid when ``p2_hit_inv`` is set and as
-  shared otherwise.
+  shared otherwise. The P2 hit comes late in the cycle, so the store pipe
+  takes its way from the tag match alone and applies the P2 hit as the last
+  term of its perform decision (``st_upd_valid``). The way it reports
+  (``st_upd_way``, ``stm_way``) is therefore the matching way even in a cycle
+  in which the snoop takes the line.
 - Load R bits seen by snoops. A snoop in P2 treats the R bit that the load in
   L2 is setting (``l2_hit_*`` with ``l2_hit_tx``) as already set.
 - Load R bits seen by stores (two harts). A store in S2 treats a transactional
@@ -154,14 +158,24 @@ RAM ports and arbitration
        ``st_tag_commit_prio``, store, allocation tag write
    * - Tag copy C
      - snoop, allocation tag write
-   * - Data bank ``b``
+   * - Data macro (bank ``b``, way ``w``)
      - snoop line read, refill beat, eviction or clean-copy line read, aged
-       merge-buffer operation, load, other merge-buffer operation
+       merge-buffer write, aged merge-buffer read, load, other merge-buffer
+       write, other merge-buffer read
+
+Each way of a data bank is its own single-port macro. A load reads all eight
+macros of its bank, and a line read or a refill beat uses one way in each of
+its banks. The merge buffer offers up to one read and one write per bank in a
+cycle, each on its own way, and they are granted per macro, so a partial
+store can read one way while an earlier one writes another way of the same
+bank. Only two operations that need one macro exclude each other, and a load
+is refused while any way of its bank is taken.
 
 A merge-buffer operation is aged when its entry, as the oldest ready entry of
-its bank, was refused the bank six times since its last grant. Only then does
-it outrank a load, so a store stream that leaves banks free never delays a
-load.
+its kind (read or write) in its bank, was refused 14 times since its last
+grant. An aged operation, or an entry whose line is being drained, marks the
+whole bank aged for that cycle. Only then does the merge buffer outrank a
+load, so a store stream that leaves banks free never delays a load.
 
 A line read occupies all eight banks of one way for one cycle, and its 512
 bits appear on ``line_rdata`` in the next cycle. Only one line read is granted
@@ -194,6 +208,30 @@ line that are older than the push. Entries created after the push carry the
 hold flag until the clean-copy read is done. Entries for one doubleword write
 in creation order.
 
+A merge-buffer entry may point at a way whose line has become invalid only
+while a line read of that way is still pending, and no way is refilled while
+an entry still points at it. The store pipe's checker asserts both whenever a
+store in S2 reads the state of an entry's set. Each exit point meets this
+rule as follows:
+
+- An eviction and a snoop that takes data drain the entries of the line
+  before the line read, and the way stays locked until the read is granted.
+- An abort point discards every transactional entry of the hart in the same
+  cycle in which its write-set lines become invalid. The plain entries of such
+  a line that are older than the line's first transactional store are older
+  than its clean-copy push, which drains them before its line read and keeps
+  the way locked until then.
+- A plain store that performs on a write-set line of its own hart has an
+  undefined outcome. Its entry is marked and is discarded at the hart's abort
+  point like a transactional one, and such a store does not perform in the
+  abort-point cycle itself but goes to the hold FIFO.
+- A line with a merge-buffer entry is dirty, so a snoop that invalidates it
+  takes data and drains first, unless the line is in a write set. Then the
+  snoop aborts the hart and the abort point applies.
+
+The hold FIFO holds addresses, not ways, and a store in S2 takes its way from
+the lookup of that cycle, with the snoop of the same cycle applied first.
+
 A clean-copy entry records its hart. From the commit point of that hart the
 entry no longer answers snoops (it is still sent to the home), because the
 array then holds the committed data and a later silent drop of the line must
@@ -203,12 +241,17 @@ entry becomes an ordinary WriteBackKeep, which holds the current data.
 Wbuf reservations
 -----------------
 
-A transactional store is accepted only if ``wb_rsv_ok`` is high, and the store
-pipe then raises ``wb_rsv_req`` for it. The store keeps the reservation until
-S2, where it either allocates its clean-copy entry (``cc_alloc_valid``, which
-consumes the reservation) or releases it (``wb_rsv_rel``). A store discarded
-by an abort releases its reservation. ``wbe_ready`` for victim entries is
-high only while unreserved free entries remain.
+The store port opens for a cycle only if ``wb_rsv_room`` was high at the end
+of the previous one. That output promises a reservation in the next cycle,
+whatever the victim and reservation traffic of the current one, so a
+transactional store from the port always gets one. Woken and held
+transactional stores enter S0 only while ``wb_rsv_ok`` is high. The store pipe
+raises ``wb_rsv_req`` for every transactional store that enters S0. The store
+keeps the reservation until S2, where it either allocates its clean-copy entry
+(``cc_alloc_valid``, which consumes the reservation) or releases it
+(``wb_rsv_rel``). A store discarded by an abort releases its reservation.
+``wbe_ready`` for victim entries is high only while unreserved free entries
+remain.
 
 Misses, wake-ups and MSHR slots
 -------------------------------
@@ -253,6 +296,15 @@ to replay, so a replayed load may forward from every merge-buffer entry. The
 hold FIFO keeps acceptance order and a store only waits for older loads, which
 only wait for older stores, so the wait always ends.
 
+Both core ports drive ready from flops only. Each pipe keeps a port-open
+register and, in the two-hart build, a turn register. A request promised a
+slot goes ahead of wake-ups, replays and hold-FIFO retries, and any of those
+that has to wait closes the port for the next cycle. The load pipe opens its
+port only when its wake-up skid register and its replay queue end the cycle
+empty. The store pipe opens its port only when the merge buffer and the hold
+FIFO, as they will be after the cycle, keep room for every store then in S1
+and S2 plus one more, and ``wb_rsv_room`` is high.
+
 A woken load skips the store check, because every older store to its line
 sits in an earlier slot of its entry, which wakes slots in order, or has
 performed. A woken store is never blocked by a replayed load, because it was
@@ -268,11 +320,16 @@ cancels is staged again only after the other ready entries, so every entry
 waiting to send is staged within ``MSHRS`` picks.
 
 Wake-ups are offered one per cycle per pipe, in slot order. The load pipe
-accepts every wake-up (``wkl_valid``) ahead of the replay queue and the port.
-The store pipe accepts one when ``wks_ready`` is high, which guarantees a
-merge-buffer entry. A woken request is in flight until its pipe reports
-``wkf_valid`` in cycle 3 with the MSHR id and slot. ``wkf_ok`` means it
-completed (responded, performed or was discarded). Otherwise it goes back to
+takes every wake-up (``wkl_valid``) ahead of the replay queue, either in the
+cycle it is offered or, when a port load was promised that cycle, one cycle
+later from its skid register. The store pipe accepts one when ``wks_ready`` is
+high, which guarantees a merge-buffer entry. A woken request is in flight
+until its pipe reports ``wkf_valid`` in cycle 3 after it entered the pipe,
+with the MSHR id and slot. ``wkf_ok`` means it completed (responded, performed
+or was discarded). Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY``
+for a lost port, a cross-hart or ordering conflict, or a clean copy that
+cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line was not found,
+``RBH_WKF_SHARED`` when a store found it shared) and the request goes back to
 its slot and is woken again later. A woken request never enters the replay
 queue or the hold FIFO. When a woken request comes back with ``RBH_WKF_ABSENT`` or
 ``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight

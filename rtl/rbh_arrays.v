@@ -49,15 +49,18 @@ module rbh_arrays #(
     output wire                        ld_bank_gnt,
     output wire [WAYS*`RBH_DATA_W-1:0] ld_bank_rdata,
 
-    // store merge buffer, one operation per bank
-    input  wire [            `RBH_BANKS-1:0] smb_req,
+    // store merge buffer, one read and one write per bank on different ways
     input  wire [            `RBH_BANKS-1:0] smb_aged,
-    input  wire [            `RBH_BANKS-1:0] smb_we,
-    input  wire [      `RBH_BANKS*SET_W-1:0] smb_set,
-    input  wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
-    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
-    output wire [            `RBH_BANKS-1:0] smb_gnt,
+    input  wire [            `RBH_BANKS-1:0] smb_rd_req,
+    input  wire [      `RBH_BANKS*SET_W-1:0] smb_rd_set,
+    input  wire [      `RBH_BANKS*WAY_W-1:0] smb_rd_way,
+    output wire [            `RBH_BANKS-1:0] smb_rd_gnt,
     output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
+    input  wire [            `RBH_BANKS-1:0] smb_wr_req,
+    input  wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set,
+    input  wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way,
+    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    output wire [            `RBH_BANKS-1:0] smb_wr_gnt,
 
     // whole-line reads: snoop, eviction, clean copy
     input  wire                      snp_lr_req,
@@ -274,50 +277,76 @@ module rbh_arrays #(
   assign rf_banks = rf_gnt ? (rf_beat ? BEAT1_BANKS : BEAT0_BANKS) : {BANKS{1'b0}};
   assign rf_way_dec = WAY_ONE << rf_way;
 
-  // Grant the load and merge-buffer operations per bank
+  // Grant the load per bank
+  // A load reads every way of its bank, so a line read or refill beat on any
+  // way of that bank, or an aged merge-buffer operation there, keeps it out.
   wire [BANKS-1:0] upper_busy;
   wire [BANKS-1:0] ld_bank_dec;
   wire [BANKS-1:0] ld_banks;
+  wire [BANKS-1:0] smb_any;
 
   assign upper_busy = {BANKS{lr_gnt}} | rf_banks;
   assign ld_bank_dec = BANK_ONE << ld_bank_idx;
-  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_req & smb_aged)));
+  assign smb_any = smb_rd_req | smb_wr_req;
+  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_any & smb_aged)));
   assign ld_banks = ld_bank_gnt ? ld_bank_dec : {BANKS{1'b0}};
-  assign smb_gnt = smb_req & ~upper_busy & (smb_aged | ~({BANKS{ld_bank_req}} & ld_bank_dec));
 
   // Build data RAMs per bank and way
+  // Each way of a bank is its own macro. Merge-buffer operations are granted
+  // per macro, the write ahead of the read when both name one way.
   wire [BANKS*WAYS*DATA_W-1:0] data_rdata;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [ SET_W-1:0] bank_addr;
-      wire [DATA_W-1:0] bank_wdata;
-      wire [  WAYS-1:0] smb_way_dec;
-      wire [  WAYS-1:0] bank_read;
-      wire [  WAYS-1:0] bank_write;
+      wire [SET_W-1:0] rd_set;
+      wire [SET_W-1:0] wr_set;
+      wire [ WAYS-1:0] rd_way_dec;
+      wire [ WAYS-1:0] wr_way_dec;
+      wire [ WAYS-1:0] upper_ways;
+      wire             smb_turn;
+      wire [ WAYS-1:0] lr_here;
+      wire [ WAYS-1:0] rf_here;
+      wire [ WAYS-1:0] wr_here;
+      wire [ WAYS-1:0] rd_here;
 
-      assign bank_addr = lr_gnt ? lr_set :
-                         rf_banks[bank] ? rf_set :
-                         smb_gnt[bank] ? smb_set[bank*SET_W+:SET_W] : ld_bank_set;
-      assign bank_wdata = rf_banks[bank] ? rf_wdata[(bank%BEAT_BANKS)*DATA_W+:DATA_W] :
-                                           smb_wdata[bank*DATA_W+:DATA_W];
-      assign smb_way_dec = WAY_ONE << smb_way[bank*WAY_W+:WAY_W];
-      assign bank_read = ({WAYS{lr_gnt}} & lr_way_dec) |
-                         ({WAYS{smb_gnt[bank] & ~smb_we[bank]}} & smb_way_dec) |
-                         {WAYS{ld_banks[bank]}};
-      assign bank_write = ({WAYS{rf_banks[bank]}} & rf_way_dec) |
-                          ({WAYS{smb_gnt[bank] & smb_we[bank]}} & smb_way_dec);
+      assign rd_set = smb_rd_set[bank*SET_W+:SET_W];
+      assign wr_set = smb_wr_set[bank*SET_W+:SET_W];
+      assign rd_way_dec = WAY_ONE << smb_rd_way[bank*WAY_W+:WAY_W];
+      assign wr_way_dec = WAY_ONE << smb_wr_way[bank*WAY_W+:WAY_W];
+      assign lr_here = {WAYS{lr_gnt}} & lr_way_dec;
+      assign rf_here = {WAYS{rf_banks[bank]}} & rf_way_dec;
+      assign upper_ways = lr_here | rf_here;
+
+      // Grant the merge-buffer read and write
+      assign smb_turn = smb_aged[bank] | ~(ld_bank_req & ld_bank_dec[bank]);
+      assign smb_wr_gnt[bank] = smb_wr_req[bank] & smb_turn & ~|(wr_way_dec & upper_ways);
+      assign smb_rd_gnt[bank] = smb_rd_req[bank] & smb_turn &
+          ~|(rd_way_dec & (upper_ways | {WAYS{smb_wr_gnt[bank]}} & wr_way_dec));
+      assign wr_here = {WAYS{smb_wr_gnt[bank]}} & wr_way_dec;
+      assign rd_here = {WAYS{smb_rd_gnt[bank]}} & rd_way_dec;
 
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        wire [ SET_W-1:0] macro_addr;
+        wire              macro_read;
+        wire              macro_write;
+        wire [DATA_W-1:0] macro_wdata;
+
+        assign macro_addr = lr_here[way] ? lr_set : rf_here[way] ? rf_set :
+                            wr_here[way] ? wr_set : rd_here[way] ? rd_set : ld_bank_set;
+        assign macro_read = lr_here[way] | rd_here[way] | ld_banks[bank];
+        assign macro_write = rf_here[way] | wr_here[way];
+        assign macro_wdata = rf_here[way] ? rf_wdata[(bank%BEAT_BANKS)*DATA_W+:DATA_W] :
+                                            smb_wdata[bank*DATA_W+:DATA_W];
+
         rbh_ram_sp #(
             .DEPTH(SETS),
             .WIDTH(DATA_W)
         ) u_data_ram (
             .clk  (clk),
-            .ce   (bank_read[way] | bank_write[way]),
-            .we   (bank_write[way]),
-            .addr (bank_addr),
-            .wdata(bank_wdata),
+            .ce   (macro_read | macro_write),
+            .we   (macro_write),
+            .addr (macro_addr),
+            .wdata(macro_wdata),
             .rdata(data_rdata[(bank*WAYS+way)*DATA_W+:DATA_W])
         );
       end
@@ -336,7 +365,7 @@ module rbh_arrays #(
       lr_way_reg <= {WAY_W{1'b0}};
     end else begin
       ld_bank_idx_reg <= ld_bank_idx;
-      smb_way_reg <= smb_way;
+      smb_way_reg <= smb_rd_way;
       lr_way_reg <= lr_way;
     end
   end

@@ -162,14 +162,17 @@ module rbh_cache #(
   wire [         `RBH_DW_IDX_W-1:0] ld_bank_idx;
   wire                              ld_bank_gnt;
   wire [      WAYS*`RBH_DATA_W-1:0] ld_bank_rdata;
-  wire [            `RBH_BANKS-1:0] smb_req;
   wire [            `RBH_BANKS-1:0] smb_aged;
-  wire [            `RBH_BANKS-1:0] smb_we;
-  wire [      `RBH_BANKS*SET_W-1:0] smb_set;
-  wire [      `RBH_BANKS*WAY_W-1:0] smb_way;
-  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata;
-  wire [            `RBH_BANKS-1:0] smb_gnt;
+  wire [            `RBH_BANKS-1:0] smb_rd_req;
+  wire [      `RBH_BANKS*SET_W-1:0] smb_rd_set;
+  wire [      `RBH_BANKS*WAY_W-1:0] smb_rd_way;
+  wire [            `RBH_BANKS-1:0] smb_rd_gnt;
   wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata;
+  wire [            `RBH_BANKS-1:0] smb_wr_req;
+  wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set;
+  wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way;
+  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata;
+  wire [            `RBH_BANKS-1:0] smb_wr_gnt;
   wire                              snp_lr_req;
   wire [                 SET_W-1:0] snp_lr_set;
   wire [                 WAY_W-1:0] snp_lr_way;
@@ -306,6 +309,7 @@ module rbh_cache #(
   // write-back buffer
   wire                              wb_rsv_req;
   wire                              wb_rsv_ok;
+  wire                              wb_rsv_room;
   wire                              wb_rsv_rel;
   wire                              cc_alloc_valid;
   wire [           `RBH_LINE_W-1:0] cc_alloc_line;
@@ -475,14 +479,17 @@ module rbh_cache #(
       .ld_bank_idx       (ld_bank_idx),
       .ld_bank_gnt       (ld_bank_gnt),
       .ld_bank_rdata     (ld_bank_rdata),
-      .smb_req           (smb_req),
       .smb_aged          (smb_aged),
-      .smb_we            (smb_we),
-      .smb_set           (smb_set),
-      .smb_way           (smb_way),
-      .smb_wdata         (smb_wdata),
-      .smb_gnt           (smb_gnt),
+      .smb_rd_req        (smb_rd_req),
+      .smb_rd_set        (smb_rd_set),
+      .smb_rd_way        (smb_rd_way),
+      .smb_rd_gnt        (smb_rd_gnt),
       .smb_rdata         (smb_rdata),
+      .smb_wr_req        (smb_wr_req),
+      .smb_wr_set        (smb_wr_set),
+      .smb_wr_way        (smb_wr_way),
+      .smb_wdata         (smb_wdata),
+      .smb_wr_gnt        (smb_wr_gnt),
       .snp_lr_req        (snp_lr_req),
       .snp_lr_set        (snp_lr_set),
       .snp_lr_way        (snp_lr_way),
@@ -714,14 +721,17 @@ module rbh_cache #(
       .st_upd_set        (st_upd_set),
       .st_upd_way        (st_upd_way),
       .st_upd_wset       (st_upd_wset),
-      .smb_req           (smb_req),
       .smb_aged          (smb_aged),
-      .smb_we            (smb_we),
-      .smb_set           (smb_set),
-      .smb_way           (smb_way),
-      .smb_wdata         (smb_wdata),
-      .smb_gnt           (smb_gnt),
+      .smb_rd_req        (smb_rd_req),
+      .smb_rd_set        (smb_rd_set),
+      .smb_rd_way        (smb_rd_way),
+      .smb_rd_gnt        (smb_rd_gnt),
       .smb_rdata         (smb_rdata),
+      .smb_wr_req        (smb_wr_req),
+      .smb_wr_set        (smb_wr_set),
+      .smb_wr_way        (smb_wr_way),
+      .smb_wdata         (smb_wdata),
+      .smb_wr_gnt        (smb_wr_gnt),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -769,6 +779,7 @@ module rbh_cache #(
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
       .wb_rsv_ok         (wb_rsv_ok),
+      .wb_rsv_room       (wb_rsv_room),
       .wb_rsv_rel        (wb_rsv_rel),
       .cc_alloc_valid    (cc_alloc_valid),
       .cc_alloc_line     (cc_alloc_line),
@@ -965,6 +976,7 @@ module rbh_cache #(
       .abort_point   (abort_point),
       .wb_rsv_req    (wb_rsv_req),
       .wb_rsv_ok     (wb_rsv_ok),
+      .wb_rsv_room   (wb_rsv_room),
       .wb_rsv_rel    (wb_rsv_rel),
       .cc_alloc_valid(cc_alloc_valid),
       .cc_alloc_line (cc_alloc_line),

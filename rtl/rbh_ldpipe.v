@@ -138,8 +138,8 @@ module rbh_ldpipe #(
   localparam REPLAY_DEPTH = 4;
   localparam REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam REPLAY_W = CTAG_W + DWA_W + BE_W;
-  localparam integer LAST_HART_NUMBER = NUM_HARTS - 1;
-  localparam [HART_W-1:0] LAST_HART = LAST_HART_NUMBER[HART_W-1:0];
+  localparam ACC_W = `RBH_ACC_W;
+  localparam [REPLAY_COUNT_W-1:0] REPLAY_FULL = REPLAY_DEPTH;
 
   function [NUM_HARTS-1:0] hart_onehot;
     input [HART_W-1:0] hart;
@@ -206,7 +206,13 @@ module rbh_ldpipe #(
   reg [MSHR_W-1:0] l3_mshr_id_reg;
   reg [SLOT_W-1:0] l3_slot_reg;
 
-  reg [HART_W-1:0] priority_hart_reg;
+  reg open_reg;
+  wire [NUM_HARTS-1:0] turn;
+  reg skid_valid_reg;
+  reg [LINE_W-1:0] skid_line_reg;
+  reg [ACC_W-1:0] skid_acc_reg;
+  reg [MSHR_W-1:0] skid_id_reg;
+  reg [SLOT_W-1:0] skid_slot_reg;
 
   // Match a store in S2 against older loads still to read
   // A replayed load in L1 or L2 is older than any store first seen in S2 now,
@@ -266,39 +272,71 @@ module rbh_ldpipe #(
       .probe_hit    (queue_blocks)
   );
 
-  // Pick the L0 source, wake-up first
-  assign replay_pop  = ~wk_valid & queue_head_valid;
-  assign replay_take = replay_pop & queue_head_live;
-
   // Admit port loads
-  // Every load in L1 and L2 that may still replay holds a claim on a free
-  // queue entry, so the pipe never has to stall on a full queue.
-  wire [          1:0] pending_loads;
-  wire                 queue_room;
-  wire                 port_open;
-  wire [NUM_HARTS-1:0] hart_open;
-  wire [NUM_HARTS-1:0] contender;
-  wire [NUM_HARTS-1:0] priority_oh;
-  wire [NUM_HARTS-1:0] port_accept;
-
-  assign pending_loads = {1'b0, l1_valid_reg & ~l1_woken_reg}
-                         + {1'b0, l2_valid_reg & ~l2_woken_reg};
-  assign queue_room = (queue_free > {{(REPLAY_COUNT_W - 2) {1'b0}}, pending_loads});
-  assign port_open = rst_n & ~wk_valid & ~replay_take & queue_room;
-  assign hart_open = {NUM_HARTS{port_open}} & ~port_hold;
-  assign contender = s_ld_valid & hart_open;
-  assign priority_oh = hart_onehot(priority_hart_reg);
+  // Ready comes from flops only. A load promised a slot in the previous cycle
+  // goes ahead of wake-ups and replays. A wake-up that meets it waits one
+  // cycle in the skid register, and the port stays closed until the skid
+  // register and the replay queue are empty, so the queue always has room for
+  // every load in L0 to L2.
+  wire [NUM_HARTS-1:0] port_accept = s_ld_valid & s_ld_ready;
+  wire                 port_take = |port_accept;
 
   genvar h;
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_ready
-      localparam integer HART_INDEX = h;
-      wire [NUM_HARTS-1:0] others = ~hart_onehot(HART_INDEX[HART_W-1:0]);
-      assign s_ld_ready[h] = hart_open[h] & (priority_oh[h] | ~(|(contender & others)));
+      assign s_ld_ready[h] = rst_n & open_reg & turn[h] & ~port_hold[h];
     end
   endgenerate
 
-  assign port_accept = s_ld_valid & s_ld_ready;
+  // Pick the L0 source
+  wire              wake_valid = skid_valid_reg | wk_valid;
+  wire [LINE_W-1:0] wake_line = skid_valid_reg ? skid_line_reg : wk_line;
+  wire [ ACC_W-1:0] wake_acc = skid_valid_reg ? skid_acc_reg : wk_acc;
+  wire [MSHR_W-1:0] wake_id = skid_valid_reg ? skid_id_reg : wk_id;
+  wire [SLOT_W-1:0] wake_slot = skid_valid_reg ? skid_slot_reg : wk_slot;
+  wire              wake_go = ~port_take & wake_valid;
+  wire              skid_next = wk_valid & (port_take | skid_valid_reg);
+
+  assign replay_pop  = ~port_take & ~wake_go & queue_head_valid;
+  assign replay_take = replay_pop & queue_head_live;
+
+  // Open the port when nothing else waits for L0
+  wire [REPLAY_COUNT_W-1:0] queue_used = REPLAY_FULL - queue_free;
+  wire [REPLAY_COUNT_W-1:0] queue_used_next = queue_used
+      + {{(REPLAY_COUNT_W - 1) {1'b0}}, queue_push}
+      - {{(REPLAY_COUNT_W - 1) {1'b0}}, replay_pop};
+  wire open_next = ~skid_next & (queue_used_next == {REPLAY_COUNT_W{1'b0}});
+
+  // Pass the turn to another presenting hart
+  rbh_port_turn #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presenting(s_ld_valid & ~port_hold),
+      .take      (port_take),
+      .turn      (turn)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg       <= 1'b1;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      open_reg       <= open_next;
+      skid_valid_reg <= skid_next;
+    end
+  end
+
+  // Capture a wake-up that has to wait
+  always @(posedge clk) begin
+    if (wk_valid) begin
+      skid_line_reg <= wk_line;
+      skid_acc_reg  <= wk_acc;
+      skid_id_reg   <= wk_id;
+      skid_slot_reg <= wk_slot;
+    end
+  end
 
   // Select the accepted port request
   reg     [ DWA_W-1:0] port_dwa;
@@ -306,7 +344,6 @@ module rbh_ldpipe #(
   reg     [CTAG_W-1:0] port_core_tag;
   reg                  port_tx;
   reg                  port_uc;
-  wire                 port_take = |port_accept;
   wire    [HART_W-1:0] port_hart = hart_number(port_accept);
   wire                 port_in_tx = |(port_accept & (tx_active | tx_aborted));
   integer              port_index;
@@ -332,46 +369,36 @@ module rbh_ldpipe #(
   // Wake-ups of this pipe carry loads only, so the store flag and data are
   // never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 wake_unused = &{1'b0, wk_acc[`RBH_ACC_STORE], wk_acc[`RBH_ACC_DATA]};
+  wire wake_unused = &{1'b0, wake_acc[`RBH_ACC_STORE], wake_acc[`RBH_ACC_DATA], port_hart};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Merge the three L0 sources
   // A transactional load of an idle hart is performed as a plain load, so
   // its tx flag is cleared here.
-  wire                 wake_hart = wk_acc[`RBH_ACC_HART];
-  wire                 l0_valid = wk_valid | replay_take | port_take;
+  wire wake_hart = wake_acc[`RBH_ACC_HART];
+  wire l0_valid = wake_go | replay_take | port_take;
   wire [NUM_HARTS-1:0] l0_hart_oh;
-  wire                 l0_tx;
-  wire                 l0_uc;
-  wire [   CTAG_W-1:0] l0_core_tag;
-  wire [    DWA_W-1:0] l0_dwa;
-  wire [     BE_W-1:0] l0_be;
-  wire                 l0_discard;
+  wire l0_tx;
+  wire l0_uc;
+  wire [CTAG_W-1:0] l0_core_tag;
+  wire [DWA_W-1:0] l0_dwa;
+  wire [BE_W-1:0] l0_be;
+  wire l0_discard;
 
-  assign l0_hart_oh = wk_valid ? hart_onehot(
+  assign l0_hart_oh = port_take ? port_accept : wake_go ? hart_onehot(
       wake_hart
-  ) : replay_take ? queue_head_hart_oh : port_accept;
-  assign l0_tx       = wk_valid ? wk_acc[`RBH_ACC_TX]
-                       : replay_take ? queue_head_tx : (port_tx & port_in_tx);
-  assign l0_uc = ~wk_valid & ~replay_take & port_uc;
-  assign l0_core_tag = wk_valid ? wk_acc[`RBH_ACC_TAG]
-                       : replay_take ? queue_head_data[REPLAY_W-1-:CTAG_W] : port_core_tag;
-  assign l0_dwa      = wk_valid ? {wk_line, wk_acc[`RBH_ACC_DW]}
-                       : replay_take ? queue_head_data[BE_W+:DWA_W] : port_dwa;
-  assign l0_be = wk_valid ? wk_acc[`RBH_ACC_BE] : replay_take ? queue_head_data[BE_W-1:0] : port_be;
+  ) : queue_head_hart_oh;
+  assign l0_tx = port_take ? (port_tx & port_in_tx) : wake_go ? wake_acc[`RBH_ACC_TX] : queue_head_tx;
+  assign l0_uc = port_take & port_uc;
+  assign l0_core_tag = port_take ? port_core_tag : wake_go ? wake_acc[`RBH_ACC_TAG]
+      : queue_head_data[REPLAY_W-1-:CTAG_W];
+  assign l0_dwa = port_take ? port_dwa : wake_go ? {wake_line, wake_acc[`RBH_ACC_DW]}
+      : queue_head_data[BE_W+:DWA_W];
+  assign l0_be = port_take ? port_be : wake_go ? wake_acc[`RBH_ACC_BE] : queue_head_data[BE_W-1:0];
   assign l0_discard = l0_tx & (|(l0_hart_oh & (tx_aborted | abort_point)));
 
   // Carry the mask of older held stores, fresh loads have none yet
-  wire [HOLD_W-1:0] l0_hold = (replay_take & ~wk_valid) ? queue_head_hold : {HOLD_W{1'b0}};
-
-  // Rotate the hart priority
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      priority_hart_reg <= {HART_W{1'b0}};
-    end else if (port_take) begin
-      priority_hart_reg <= (port_hart == LAST_HART) ? {HART_W{1'b0}} : port_hart + 1'b1;
-    end
-  end
+  wire [HOLD_W-1:0] l0_hold = replay_take ? queue_head_hold : {HOLD_W{1'b0}};
 
   // Register L0 into L1
   always @(posedge clk) begin
@@ -382,8 +409,8 @@ module rbh_ldpipe #(
       l1_hold_reg  <= {HOLD_W{1'b0}};
     end else begin
       l1_valid_reg <= l0_valid;
-      l1_woken_reg <= wk_valid;
-      l1_fresh_reg <= ~wk_valid & ~replay_take & port_take;
+      l1_woken_reg <= wake_go;
+      l1_fresh_reg <= port_take;
       l1_hold_reg  <= l0_hold & ~hold_pop;
     end
   end
@@ -396,8 +423,8 @@ module rbh_ldpipe #(
     l1_core_tag_reg <= l0_core_tag;
     l1_dwa_reg      <= l0_dwa;
     l1_be_reg       <= l0_be;
-    l1_mshr_id_reg  <= wk_id;
-    l1_slot_reg     <= wk_slot;
+    l1_mshr_id_reg  <= wake_id;
+    l1_slot_reg     <= wake_slot;
   end
 
   // Request the arrays

@@ -23,19 +23,24 @@ module rbh_st_smb #(
     input wire [  `RBH_DATA_W-1:0] fill_data,
     input wire [  `RBH_HART_W-1:0] fill_hart,
     input wire                     fill_tx,
+    input wire                     fill_wset,
     input wire                     fill_hold,
 
     output wire [CNT_W-1:0] used_count,
+    output wire [CNT_W-1:0] used_next,
 
     // bank operations
-    output wire [            `RBH_BANKS-1:0] smb_req,
     output wire [            `RBH_BANKS-1:0] smb_aged,
-    output wire [            `RBH_BANKS-1:0] smb_we,
-    output wire [      `RBH_BANKS*SET_W-1:0] smb_set,
-    output wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
-    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
-    input  wire [            `RBH_BANKS-1:0] smb_gnt,
+    output wire [            `RBH_BANKS-1:0] smb_rd_req,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_rd_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_rd_way,
+    input  wire [            `RBH_BANKS-1:0] smb_rd_gnt,
     input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
+    output wire [            `RBH_BANKS-1:0] smb_wr_req,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    input  wire [            `RBH_BANKS-1:0] smb_wr_gnt,
 
     // load forwarding
     input  wire                     fwd_valid,
@@ -84,6 +89,7 @@ module rbh_st_smb #(
   reg  [       DATA_W-1:0] data_reg     [0:ENTRIES-1];
   reg  [       HART_W-1:0] hart_reg     [0:ENTRIES-1];
   reg  [      ENTRIES-1:0] tx_reg;
+  reg  [      ENTRIES-1:0] wset_reg;
   reg  [      ENTRIES-1:0] hold_reg;
   reg  [      ENTRIES-1:0] tail_reg;
   reg  [      ENTRIES-1:0] rdp_reg;
@@ -110,7 +116,9 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] wr_done;
   wire [      ENTRIES-1:0] rd_start;
   wire [      ENTRIES-1:0] denied;
-  wire [ENTRIES*BANKS-1:0] bank_sel;
+  wire [      ENTRIES-1:0] full;
+  wire [ENTRIES*BANKS-1:0] rd_sel;
+  wire [ENTRIES*BANKS-1:0] wr_sel;
 
   genvar i, b, k;
 
@@ -131,6 +139,7 @@ module rbh_st_smb #(
       assign clr_hit[i] = hold_clr_valid &&
           (set_reg[i] == hold_clr_set) && (way_reg[i] == hold_clr_way);
       assign cand[i] = valid_reg[i] && !hold_reg[i] && !rdp_reg[i] && !blocked[i];
+      assign full[i] = (mask_reg[i] == FULL_MASK);
 
       assign fill_same_dw[i] = valid_reg[i] && (set_reg[i] == fill_set) &&
           (way_reg[i] == fill_way) && (dw_reg[i] == fill_dw);
@@ -141,50 +150,67 @@ module rbh_st_smb #(
       assign fwd_hit[i] = fwd_valid && valid_reg[i] && hart_ok &&
           (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw) && |(way_oh & fwd_way_oh);
 
-      assign discard[i] = valid_reg[i] && tx_reg[i] && abort_point[hart_reg[i]];
-      assign make_plain[i] = tx_reg[i] && commit_point[hart_reg[i]];
+      // A plain store on a line of its own hart's write set has an undefined
+      // outcome. Its entry goes with the line at the abort point, because the
+      // way is free from then on and may be refilled before the entry writes.
+      assign discard[i] = valid_reg[i] && (tx_reg[i] || wset_reg[i]) && abort_point[hart_reg[i]];
+      assign make_plain[i] = commit_point[hart_reg[i]];
     end
   endgenerate
 
-  // Pick the oldest ready entry per bank
+  // Pick the oldest partial entry to read and the oldest full entry to write
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire    [ENTRIES-1:0] bank_cand;
-      wire    [ENTRIES-1:0] pick;
-      reg     [  SET_W-1:0] set_mux;
-      reg     [  WAY_W-1:0] way_mux;
+      wire    [ENTRIES-1:0] rd_cand;
+      wire    [ENTRIES-1:0] wr_cand;
+      wire    [ENTRIES-1:0] rd_pick;
+      wire    [ENTRIES-1:0] wr_pick;
+      reg     [  SET_W-1:0] rd_set_mux;
+      reg     [  WAY_W-1:0] rd_way_mux;
+      reg     [  SET_W-1:0] wr_set_mux;
+      reg     [  WAY_W-1:0] wr_way_mux;
       reg     [ DATA_W-1:0] data_mux;
-      reg                   full_mux;
       integer               n;
 
       localparam [DW_W-1:0] BANK_IDX = b;
 
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
         assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
-        assign pick[i] = bank_cand[i] && !(|(bank_cand & older_reg[i]));
-        assign bank_sel[i*BANKS+b] = pick[i];
+        assign rd_cand[i] = bank_cand[i] && !full[i];
+        assign wr_cand[i] = bank_cand[i] && full[i];
+        assign rd_pick[i] = rd_cand[i] && !(|(rd_cand & older_reg[i]));
+        assign wr_pick[i] = wr_cand[i] && !(|(wr_cand & older_reg[i]));
+        assign rd_sel[i*BANKS+b] = rd_pick[i];
+        assign wr_sel[i*BANKS+b] = wr_pick[i];
       end
 
       always @(*) begin
-        set_mux  = {SET_W{1'b0}};
-        way_mux  = {WAY_W{1'b0}};
-        data_mux = {DATA_W{1'b0}};
-        full_mux = 1'b0;
+        rd_set_mux = {SET_W{1'b0}};
+        rd_way_mux = {WAY_W{1'b0}};
+        wr_set_mux = {SET_W{1'b0}};
+        wr_way_mux = {WAY_W{1'b0}};
+        data_mux   = {DATA_W{1'b0}};
         for (n = 0; n < ENTRIES; n = n + 1) begin
-          if (pick[n]) begin
-            set_mux  = set_mux | set_reg[n];
-            way_mux  = way_mux | way_reg[n];
-            data_mux = data_mux | data_reg[n];
-            full_mux = full_mux | (mask_reg[n] == FULL_MASK);
+          if (rd_pick[n]) begin
+            rd_set_mux = rd_set_mux | set_reg[n];
+            rd_way_mux = rd_way_mux | way_reg[n];
+          end
+          if (wr_pick[n]) begin
+            wr_set_mux = wr_set_mux | set_reg[n];
+            wr_way_mux = wr_way_mux | way_reg[n];
+            data_mux   = data_mux | data_reg[n];
           end
         end
       end
 
-      assign smb_req[b] = |bank_cand;
-      assign smb_aged[b] = |(bank_cand & urgent) | |(pick & aged);
-      assign smb_we[b] = full_mux;
-      assign smb_set[b*SET_W+:SET_W] = set_mux;
-      assign smb_way[b*WAY_W+:WAY_W] = way_mux;
+      assign smb_aged[b] = |(bank_cand & urgent) | |((rd_pick | wr_pick) & aged);
+      assign smb_rd_req[b] = |rd_cand;
+      assign smb_rd_set[b*SET_W+:SET_W] = rd_set_mux;
+      assign smb_rd_way[b*WAY_W+:WAY_W] = rd_way_mux;
+      assign smb_wr_req[b] = |wr_cand;
+      assign smb_wr_set[b*SET_W+:SET_W] = wr_set_mux;
+      assign smb_wr_way[b*WAY_W+:WAY_W] = wr_way_mux;
       assign smb_wdata[b*DATA_W+:DATA_W] = data_mux;
     end
   endgenerate
@@ -192,10 +218,11 @@ module rbh_st_smb #(
   // Granted operations
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_grant
-      wire [BANKS-1:0] sel = bank_sel[i*BANKS+:BANKS];
-      assign wr_done[i]  = |(sel & smb_gnt & smb_we);
-      assign rd_start[i] = |(sel & smb_gnt & ~smb_we);
-      assign denied[i]   = |(sel & ~smb_gnt);
+      wire [BANKS-1:0] rd_here = rd_sel[i*BANKS+:BANKS];
+      wire [BANKS-1:0] wr_here = wr_sel[i*BANKS+:BANKS];
+      assign wr_done[i]  = |(wr_here & smb_wr_gnt);
+      assign rd_start[i] = |(rd_here & smb_rd_gnt);
+      assign denied[i]   = |(wr_here & ~smb_wr_gnt) || |(rd_here & ~smb_rd_gnt);
     end
   endgenerate
 
@@ -246,6 +273,7 @@ module rbh_st_smb #(
         if (!rst_n) begin
           valid_reg[i] <= 1'b0;
           tx_reg[i]    <= 1'b0;
+          wset_reg[i]  <= 1'b0;
           hold_reg[i]  <= 1'b0;
           tail_reg[i]  <= 1'b0;
           rdp_reg[i]   <= 1'b0;
@@ -255,6 +283,7 @@ module rbh_st_smb #(
         end else if (fill_new[i]) begin
           valid_reg[i] <= 1'b1;
           tx_reg[i] <= fill_tx;
+          wset_reg[i] <= fill_wset && !fill_tx && !commit_point[fill_hart];
           hold_reg[i]  <= fill_hold && !(hold_clr_valid && (hold_clr_set == fill_set) &&
                                          (hold_clr_way == fill_way));
           tail_reg[i] <= 1'b1;
@@ -264,7 +293,12 @@ module rbh_st_smb #(
           dep_reg[i] <= fill_same_dw;
         end else begin
           if (discard[i] || (wr_done[i] && !fill_into[i])) valid_reg[i] <= 1'b0;
-          if (make_plain[i]) tx_reg[i] <= 1'b0;
+          if (make_plain[i]) begin
+            tx_reg[i]   <= 1'b0;
+            wset_reg[i] <= 1'b0;
+          end else if (fill_into[i] && fill_wset) begin
+            wset_reg[i] <= 1'b1;
+          end
           if (clr_hit[i]) hold_reg[i] <= 1'b0;
           if (|fill_new && fill_same_dw[i]) tail_reg[i] <= 1'b0;
           rdp_reg[i] <= rd_start[i];
@@ -336,6 +370,18 @@ module rbh_st_smb #(
   end
 
   assign used_count = count;
+
+  // Count the entries left at the end of this cycle
+  reg [CNT_W-1:0] count_next;
+  always @(*) begin
+    count_next = {CNT_W{1'b0}};
+    for (c = 0; c < ENTRIES; c = c + 1) begin
+      count_next = count_next + {{(CNT_W - 1) {1'b0}}, fill_new[c] ||
+          (valid_reg[c] && !discard[c] && !(wr_done[c] && !fill_into[c]))};
+    end
+  end
+
+  assign used_next = count_next;
   assign snp_drain_busy = |snp_hit;
   assign ev_drain_busy = |ev_hit;
   assign cc_busy = |cc_hit;

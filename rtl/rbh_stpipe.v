@@ -68,14 +68,17 @@ module rbh_stpipe #(
     output wire [     NUM_HARTS-1:0] st_upd_wset,
 
     // store merge buffer bank operations
-    output wire [            `RBH_BANKS-1:0] smb_req,
     output wire [            `RBH_BANKS-1:0] smb_aged,
-    output wire [            `RBH_BANKS-1:0] smb_we,
-    output wire [      `RBH_BANKS*SET_W-1:0] smb_set,
-    output wire [      `RBH_BANKS*WAY_W-1:0] smb_way,
-    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
-    input  wire [            `RBH_BANKS-1:0] smb_gnt,
+    output wire [            `RBH_BANKS-1:0] smb_rd_req,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_rd_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_rd_way,
+    input  wire [            `RBH_BANKS-1:0] smb_rd_gnt,
     input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
+    output wire [            `RBH_BANKS-1:0] smb_wr_req,
+    output wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set,
+    output wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    input  wire [            `RBH_BANKS-1:0] smb_wr_gnt,
 
     // clean-copy line read
     output wire             cc_lr_req,
@@ -135,6 +138,7 @@ module rbh_stpipe #(
     // write-back buffer reservation and clean-copy entries
     output wire                   wb_rsv_req,
     input  wire                   wb_rsv_ok,
+    input  wire                   wb_rsv_room,
     output wire                   wb_rsv_rel,
     output wire                   cc_alloc_valid,
     output wire [`RBH_LINE_W-1:0] cc_alloc_line,
@@ -191,7 +195,8 @@ module rbh_stpipe #(
   localparam CC_ENTRIES = 4;
   localparam CC_PTR_W = $clog2(CC_ENTRIES);
   localparam CC_CNT_W = $clog2(CC_ENTRIES + 1);
-  localparam SMB_AGE_LIMIT = 6;
+  localparam SMB_AGE_LIMIT = 14;
+  localparam SMB_AGE_W = 4;
 
   // Pick one hart's bit of a per-hart vector
   function sel_hart;
@@ -285,7 +290,8 @@ module rbh_stpipe #(
   reg  [        MSHR_W-1:0] s3_wk_id_reg;
   reg  [               2:0] s3_wk_slot_reg;
 
-  reg  [     NUM_HARTS-1:0] rr_reg;
+  wire [     NUM_HARTS-1:0] turn;
+  reg                       open_reg;
   reg                       inflight_reg;
   reg  [         GAP_W-1:0] backoff_reg;
 
@@ -304,6 +310,7 @@ module rbh_stpipe #(
 
   // Submodule outputs
   wire [     SMB_CNT_W-1:0] smb_used;
+  wire [     SMB_CNT_W-1:0] smb_used_next;
   wire                      smb_cc_busy;
   wire                      hold_head_valid;
   wire                      hold_head_dead;
@@ -328,18 +335,25 @@ module rbh_stpipe #(
       {{SMB_CNT_W{1'b0}}, s2_valid_reg};
   wire smb_room = smb_claimed < SMB_ENTRIES;
 
-  wire [HOLD_CNT_W:0] hold_need = {{HOLD_CNT_W{1'b0}}, 1'b1} +
-      {{HOLD_CNT_W{1'b0}}, s1_valid_reg && !s1_retry_reg && !s1_wake_reg} +
-      {{HOLD_CNT_W{1'b0}}, s2_valid_reg && !s2_retry_reg && !s2_wake_reg};
-  wire [HOLD_CNT_W:0] hold_free = HOLD_ENTRIES[HOLD_CNT_W:0] - {1'b0, hold_count};
-  wire hold_room = hold_free >= hold_need;
+  // Port acceptance
+  // Ready comes from flops only. A store promised a slot in the previous cycle
+  // goes ahead of wake-ups and hold retries, which close the port for the next
+  // cycle when they have to wait.
+  wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
+  wire port_take = |port_take_vec;
+
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_port
+      assign s_st_ready[h] = rst_n && open_reg && turn[h] && !port_hold[h];
+    end
+  endgenerate
 
   // Wake-up acceptance
   wire [HART_W-1:0] wk_hart = wk_acc[`RBH_ACC_HART];
   wire wk_tx_raw = wk_acc[`RBH_ACC_TX];
   wire wk_tx = wk_tx_raw && sel_hart(tx_active, wk_hart);
   wire wk_drop = wk_tx_raw && !sel_hart(tx_active, wk_hart) && sel_hart(tx_aborted, wk_hart);
-  assign wk_ready = rst_n && smb_room && (!wk_tx || wb_rsv_ok);
+  assign wk_ready = rst_n && !port_take && smb_room && (!wk_tx || wb_rsv_ok);
   wire wake_take = wk_valid && wk_ready;
   // The store flag is always set on this channel
   /* verilator lint_off UNUSEDSIGNAL */
@@ -348,37 +362,21 @@ module rbh_stpipe #(
 
   // Hold FIFO head retry
   wire head_live = hold_head_valid && !hold_head_dead;
-  wire retry_go = rst_n && head_live && !inflight_reg && (backoff_reg == {GAP_W{1'b0}}) &&
-      !wake_take && smb_room && (!hold_head_tx || wb_rsv_ok);
+  wire retry_want = head_live && !inflight_reg && (backoff_reg == {GAP_W{1'b0}});
+  wire retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room &&
+      (!hold_head_tx || wb_rsv_ok);
   wire pop_dead = hold_head_valid && hold_head_dead && !inflight_reg;
 
-  // Port arbitration
-  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
-  wire [NUM_HARTS-1:0] port_ok;
-  wire [NUM_HARTS-1:0] port_elig;
-  wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
-  wire port_take = |port_take_vec;
-
-  generate
-    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_port
-      assign port_ok[h] = rst_n && !port_hold[h] && !wake_take && !retry_go && smb_room &&
-          hold_room && (!need_rsv[h] || wb_rsv_ok);
-      assign port_elig[h] = s_st_valid[h] && port_ok[h];
-      // Only another hart that is eligible and holds the turn can take the slot
-      assign s_st_ready[h] = port_ok[h] && !(|(port_elig & rr_reg & ~hart_oh(h)));
-    end
-  endgenerate
-
-  // Hand the turn to the hart after the one just taken
-  reg [NUM_HARTS-1:0] rr_next;
-  integer rn;
-  always @(*) begin
-    rr_next = rr_reg;
-    for (rn = 0; rn < NUM_HARTS; rn = rn + 1) begin
-      if (port_take_vec[rn])
-        rr_next = hart_oh((rn == NUM_HARTS - 1) ? {HART_W{1'b0}} : rn[HART_W-1:0] + 1'b1);
-    end
-  end
+  // Pass the turn to another presenting hart
+  rbh_port_turn #(
+      .NUM_HARTS(NUM_HARTS)
+  ) u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presenting(s_st_valid & ~port_hold),
+      .take      (port_take),
+      .turn      (turn)
+  );
 
   reg [HART_W-1:0] port_hart;
   integer ph;
@@ -390,44 +388,25 @@ module rbh_stpipe #(
   end
 
   // S0 selection
-  reg              s0_valid;
-  reg              s0_retry;
-  reg              s0_wake;
-  reg              s0_tx;
-  reg              s0_drop;
-  reg              s0_uc;
-  reg              s0_rsv;
-  reg [HART_W-1:0] s0_hart;
-  reg [CTAG_W-1:0] s0_ctag;
-  reg [ DWA_W-1:0] s0_dwa;
-  reg [  BE_W-1:0] s0_be;
-  reg [DATA_W-1:0] s0_data;
+  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
+  reg                  s0_valid;
+  reg                  s0_retry;
+  reg                  s0_wake;
+  reg                  s0_tx;
+  reg                  s0_drop;
+  reg                  s0_uc;
+  reg                  s0_rsv;
+  reg  [   HART_W-1:0] s0_hart;
+  reg  [   CTAG_W-1:0] s0_ctag;
+  reg  [    DWA_W-1:0] s0_dwa;
+  reg  [     BE_W-1:0] s0_be;
+  reg  [   DATA_W-1:0] s0_data;
 
   always @(*) begin
     s0_valid = wake_take || retry_go || port_take;
-    s0_retry = !wake_take && retry_go;
+    s0_retry = retry_go;
     s0_wake  = wake_take;
-    if (wake_take) begin
-      s0_hart = wk_hart;
-      s0_tx   = wk_tx;
-      s0_drop = wk_drop;
-      s0_uc   = 1'b0;
-      s0_rsv  = wk_tx;
-      s0_ctag = wk_acc[`RBH_ACC_TAG];
-      s0_dwa  = {wk_line, wk_acc[`RBH_ACC_DW]};
-      s0_be   = wk_acc[`RBH_ACC_BE];
-      s0_data = wk_acc[`RBH_ACC_DATA];
-    end else if (retry_go) begin
-      s0_hart = hold_head_hart;
-      s0_tx   = hold_head_tx;
-      s0_drop = 1'b0;
-      s0_uc   = 1'b0;
-      s0_rsv  = hold_head_tx;
-      s0_ctag = hold_head_ctag;
-      s0_dwa  = hold_head_dwa;
-      s0_be   = hold_head_be;
-      s0_data = hold_head_data;
-    end else begin
+    if (port_take) begin
       s0_hart = port_hart;
       s0_tx   = sel_hart(s_st_tx & tx_active, port_hart);
       s0_drop = sel_hart(s_st_tx & ~tx_active & tx_aborted, port_hart);
@@ -437,6 +416,26 @@ module rbh_stpipe #(
       s0_dwa  = s_st_addr[port_hart*`RBH_PA_W+DW_W+:DWA_W];
       s0_be   = s_st_be[port_hart*BE_W+:BE_W];
       s0_data = s_st_data[port_hart*DATA_W+:DATA_W];
+    end else if (wake_take) begin
+      s0_hart = wk_hart;
+      s0_tx   = wk_tx;
+      s0_drop = wk_drop;
+      s0_uc   = 1'b0;
+      s0_rsv  = wk_tx;
+      s0_ctag = wk_acc[`RBH_ACC_TAG];
+      s0_dwa  = {wk_line, wk_acc[`RBH_ACC_DW]};
+      s0_be   = wk_acc[`RBH_ACC_BE];
+      s0_data = wk_acc[`RBH_ACC_DATA];
+    end else begin
+      s0_hart = hold_head_hart;
+      s0_tx   = hold_head_tx;
+      s0_drop = 1'b0;
+      s0_uc   = 1'b0;
+      s0_rsv  = hold_head_tx;
+      s0_ctag = hold_head_ctag;
+      s0_dwa  = hold_head_dwa;
+      s0_be   = hold_head_be;
+      s0_data = hold_head_data;
     end
   end
 
@@ -462,26 +461,33 @@ module rbh_stpipe #(
   wire [  DW_W-1:0] s2_dw = s2_dwa_reg[DW_W-1:0];
   wire [HART_W-1:0] s2_other = ~s2_hart_reg;
 
-  // S2 tag compare with the snoop applied first
+  // S2 tag compare
   wire [  WAYS-1:0] tag_eq;
-  wire [  WAYS-1:0] p2_same;
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_way
-      assign tag_eq[w]  = (st_tag_rdata[w*TAG_W+:TAG_W] == s2_tag);
-      assign p2_same[w] = snp_p2_hit && (snp_p2_set == s2_set) && (snp_p2_way == w);
+      assign tag_eq[w] = (st_tag_rdata[w*TAG_W+:TAG_W] == s2_tag);
     end
   endgenerate
 
-  wire [WAYS-1:0] hit_oh = st_st_valid & tag_eq & ~(p2_same &{WAYS{snp_p2_inv}});
+  wire [WAYS-1:0] match_oh = st_st_valid & tag_eq;
+  wire [WAY_W-1:0] s2_way = encode_way(match_oh);
+
+  // Apply the snoop in P2 first
+  // The snoop answer comes late in the cycle, so it gates the reduced S2 terms
+  // and the perform decision last and never the way.
+  wire snoop_meet = snp_p2_hit && (snp_p2_set == s2_set) && (snp_p2_way == s2_way);
+  wire snoop_gone = snoop_meet && snp_p2_inv;
+  wire [WAYS-1:0] hit_oh = match_oh & {WAYS{!snoop_gone}};
+  wire match_unique = |(match_oh & st_st_unique);
   wire s2_hit = |hit_oh;
-  wire s2_unique = |(hit_oh & st_st_unique & ~p2_same);
-  wire s2_dirty = |(hit_oh & st_st_dirty);
-  wire s2_w_own = |(hit_oh & hart_ways(st_st_w, s2_hart_reg));
-  wire [WAY_W-1:0] s2_way = encode_way(hit_oh);
+  wire s2_unique = match_unique && !snoop_meet;
+  wire s2_dirty = |(match_oh & st_st_dirty);
+  wire s2_w_own = |(match_oh & hart_ways(st_st_w, s2_hart_reg));
 
   // S2 other-hart conflicts
   wire s2_xw;
+  wire match_xw;
   wire s2_xdet;
   wire stq_det;
   wire [HART_W-1:0] s3_other = ~s3_hart_reg;
@@ -490,7 +496,8 @@ module rbh_stpipe #(
       wire l2_other = l2_hit_valid && l2_hit_tx && (l2_hit_hart == s2_other) &&
           (l2_hit_set == s2_set) && hit_oh[l2_hit_way];
       wire s2_xr = |(hit_oh & hart_ways(st_st_r, s2_other)) || l2_other;
-      assign s2_xw = |(hit_oh & hart_ways(st_st_w, s2_other));
+      assign match_xw = |(match_oh & hart_ways(st_st_w, s2_other));
+      assign s2_xw = match_xw && !snoop_gone;
       assign s2_xdet = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && s2_tag_ok_reg &&
           !(s2_tx_reg && sel_hart(
           abort_point, s2_hart_reg
@@ -508,8 +515,9 @@ module rbh_stpipe #(
       wire unused_other = &{1'b0, st_st_r, l2_hit_valid, l2_hit_set, l2_hit_way, l2_hit_tx,
                             l2_hit_hart, stq_hit, s3_stq_reg};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign s2_xw   = 1'b0;
-      assign s2_xdet = 1'b0;
+      assign s2_xw    = 1'b0;
+      assign match_xw = 1'b0;
+      assign s2_xdet  = 1'b0;
       assign stq_det = 1'b0;
     end
   endgenerate
@@ -519,7 +527,7 @@ module rbh_stpipe #(
   genvar c;
   generate
     for (c = 0; c < CC_ENTRIES; c = c + 1) begin : g_cc_line
-      assign cc_line_vec[c] = cc_valid_reg[c] && (cc_set_reg[c] == s2_set) && hit_oh[cc_way_reg[c]];
+      assign cc_line_vec[c] = cc_valid_reg[c] && (cc_set_reg[c] == s2_set) && match_oh[cc_way_reg[c]];
     end
   endgenerate
   wire cc_line_pend = |cc_line_vec;
@@ -535,8 +543,14 @@ module rbh_stpipe #(
   wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
   wire cc_block = cc_need && (cc_full || cc_line_pend);
   wire present = s2_eval && !s2_wake_reg && !fifo_block && !order_block && !s2_xw;
-  wire can_perform = s2_eval && s2_hit && s2_unique && !s2_xw && !cc_block && !collide;
-  wire perform = can_perform && (s2_wake_reg || (!fifo_block && !order_block && !stm_match));
+
+  // A plain store on a write-set line of its own hart waits at that hart's
+  // abort point, because the line becomes invalid at the end of the cycle.
+  wire own_line_lost = !s2_tx_reg && s2_w_own && sel_hart(abort_point, s2_hart_reg);
+  wire can_perform = s2_eval && |match_oh && match_unique && !match_xw && !cc_block &&
+      !collide && !own_line_lost;
+  wire perform = !snoop_meet && can_perform &&
+      (s2_wake_reg || (!fifo_block && !order_block && !stm_match));
   wire park = present && stm_park;
   wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
   wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
@@ -658,13 +672,26 @@ module rbh_stpipe #(
   wire hold_pop = pop_dead || (retry_done && !hold_out);
   wire hold_push = hold_out && !s2_retry_reg;
 
+  // Decide whether the port opens next cycle
+  // The merge buffer and the hold FIFO, as they will be after this cycle, must
+  // keep room for every store then in S1 and S2 plus the next one.
+  wire s0_port = port_take;
+  wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg;
+  wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used_next} +
+      {{SMB_CNT_W{1'b0}}, port_take || wake_take || retry_go} + {{SMB_CNT_W{1'b0}}, s1_valid_reg};
+  wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
+      {{(HOLD_CNT_W + 1) {1'b0}}, hold_push} + {{(HOLD_CNT_W + 1) {1'b0}}, s0_port} +
+      {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} - {{(HOLD_CNT_W + 1) {1'b0}}, hold_pop};
+  wire open_next = (smb_claim_next < SMB_ENTRIES) && (hold_claim_next < HOLD_ENTRIES) &&
+      wb_rsv_room && !(wk_valid && !wake_take) && !(retry_want && !retry_go);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rr_reg       <= {{(NUM_HARTS - 1) {1'b0}}, 1'b1};
+      open_reg <= 1'b1;
       inflight_reg <= 1'b0;
-      backoff_reg  <= {GAP_W{1'b0}};
+      backoff_reg <= {GAP_W{1'b0}};
     end else begin
-      if (port_take) rr_reg <= rr_next;
+      open_reg <= open_next;
       if (retry_go) inflight_reg <= 1'b1;
       else if (retry_done) inflight_reg <= 1'b0;
       if (retry_done && hold_out) backoff_reg <= RETRY_GAP[GAP_W-1:0];
@@ -778,7 +805,8 @@ module rbh_stpipe #(
       .SET_W    (SET_W),
       .WAY_W    (WAY_W),
       .ENTRIES  (SMB_ENTRIES),
-      .AGE_LIMIT(SMB_AGE_LIMIT)
+      .AGE_LIMIT(SMB_AGE_LIMIT),
+      .AGE_W    (SMB_AGE_W)
   ) u_smb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -790,16 +818,21 @@ module rbh_stpipe #(
       .fill_data      (s2_data_reg),
       .fill_hart      (s2_hart_reg),
       .fill_tx        (s2_tx_reg),
+      .fill_wset      (s2_w_own),
       .fill_hold      (cc_need || cc_line_pend),
       .used_count     (smb_used),
-      .smb_req        (smb_req),
+      .used_next      (smb_used_next),
       .smb_aged       (smb_aged),
-      .smb_we         (smb_we),
-      .smb_set        (smb_set),
-      .smb_way        (smb_way),
-      .smb_wdata      (smb_wdata),
-      .smb_gnt        (smb_gnt),
+      .smb_rd_req     (smb_rd_req),
+      .smb_rd_set     (smb_rd_set),
+      .smb_rd_way     (smb_rd_way),
+      .smb_rd_gnt     (smb_rd_gnt),
       .smb_rdata      (smb_rdata),
+      .smb_wr_req     (smb_wr_req),
+      .smb_wr_set     (smb_wr_set),
+      .smb_wr_way     (smb_wr_way),
+      .smb_wdata      (smb_wdata),
+      .smb_wr_gnt     (smb_wr_gnt),
       .fwd_valid      (fwd_valid),
       .fwd_set        (fwd_set),
       .fwd_dw         (fwd_dw),

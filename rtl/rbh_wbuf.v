@@ -12,6 +12,7 @@ module rbh_wbuf #(
     // store pipe reservations and clean-copy entries
     input  wire                   wb_rsv_req,
     output wire                   wb_rsv_ok,
+    output wire                   wb_rsv_room,
     input  wire                   wb_rsv_rel,
     input  wire                   cc_alloc_valid,
     input  wire [`RBH_LINE_W-1:0] cc_alloc_line,
@@ -300,6 +301,10 @@ module rbh_wbuf #(
 
   // Refuse every allocation while in reset
   assign wb_rsv_ok = rst_n && unreserved != {CNT_W{1'b0}};
+
+  // Promise a reservation for the next cycle
+  // A reservation and a victim entry can each take one entry in this cycle.
+  assign wb_rsv_room = rst_n && unreserved > {{(CNT_W - 2) {1'b0}}, 2'd2};
   assign wbe_ready = rst_n && unreserved > {{(CNT_W - 1) {1'b0}}, 1'b1};
   assign wbe_id = free_high;
   assign cc_alloc_id = free_low;

@@ -696,16 +696,24 @@ task automatic dr3_run(bit tx_store);
   longint at;
   longint e;
   int t;
+  int tl;
+  int ts;
   $display("[%0d] same-cycle load and store run: transactional store %0d", cyc, tx_store);
   begin_test();
   fill_lines('{x});
+
+  // Give hart 1 the load turn, so that both requests are accepted in one cycle
+  t = load(1, ad(x, 2));
+  wait_core();
   txn(1, `RBH_CMD_TBEGIN);
   if (tx_store) txn(0, `RBH_CMD_TBEGIN);
   expect_abort(1, `RBH_CAUSE_CONFLICT, x);
   at = cyc + 3;
-  t = load(1, ad(x, 0), 8'hff, 1, 0, at);
-  t = store(0, ad(x, 1), rnd64(), 8'hff, tx_store, 0, at);
+  tl = load(1, ad(x, 0), 8'hff, 1, 0, at);
+  ts = store(0, ad(x, 1), rnd64(), 8'hff, tx_store, 0, at);
   wait_abort(1, 0, r);
+  check(acc_cycle.exists(tl) && acc_cycle.exists(ts) && acc_cycle[tl] == acc_cycle[ts],
+        "the load and the store were not accepted in one cycle");
   txn(1, `RBH_CMD_TACK);
   if (tx_store) begin
     wait_core();

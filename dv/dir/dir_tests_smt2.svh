@@ -35,6 +35,8 @@ task automatic test_smt2_round_robin();
   end
 
   // Stream from both harts in every cycle
+  // Hart 1 made the last transfers of the fill with hart 0 idle, so it holds
+  // both turns and goes first.
   first_cycle = cyc + 4;
   for (int k = 0; k < N; k++)
     for (int h = 0; h < 2; h++) begin
@@ -64,7 +66,7 @@ task automatic test_smt2_round_robin();
         bad++;
       end
     end
-    check(owner[first_cycle] == 0 && bad == 0, $sformatf("%s channel: %0d cycles break the alternation",
+    check(owner[first_cycle] == 1 && bad == 0, $sformatf("%s channel: %0d cycles break the alternation",
                                                        channel ? "store" : "load", bad));
     measure(channel ? "smt2_store_throughput" : "smt2_load_throughput",
             $sformatf("%.4f", real'(2 * N) / real'(last_cycle - first_cycle + 1)), "1.0000",

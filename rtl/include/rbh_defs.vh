@@ -22,7 +22,7 @@
 `define RBH_WBUF_DEF        8
 `define RBH_SIG_BITS_DEF    4096
 `define RBH_SNP_CREDITS_DEF 4
-`define RBH_SMB_DEF         8
+`define RBH_SMB_DEF         12
 `define RBH_RFB_BEATS_DEF   4
 `define RBH_RSP_CREDITS_DEF 4
 `define RBH_MAX_DEPTH       15

@@ -27,8 +27,14 @@ module rbh_arrays_sva #(
     input logic                           ld_bank_req,
     input logic [             BANK_W-1:0] ld_bank_idx,
     input logic                           ld_bank_gnt,
-    input logic [              BANKS-1:0] smb_req,
-    input logic [              BANKS-1:0] smb_gnt,
+    input logic [              BANKS-1:0] smb_rd_req,
+    input logic [        BANKS*WAY_W-1:0] smb_rd_way,
+    input logic [              BANKS-1:0] smb_rd_gnt,
+    input logic [              BANKS-1:0] smb_wr_req,
+    input logic [        BANKS*WAY_W-1:0] smb_wr_way,
+    input logic [              BANKS-1:0] smb_wr_gnt,
+    input logic [              WAY_W-1:0] lr_way,
+    input logic [              WAY_W-1:0] rf_way,
     input logic                           snp_lr_req,
     input logic                           snp_lr_gnt,
     input logic                           ev_lr_req,
@@ -71,7 +77,7 @@ module rbh_arrays_sva #(
   a_ld_bank_gnt_req :
   assert property (ld_bank_gnt |-> ld_bank_req);
   a_smb_gnt_req :
-  assert property ((smb_gnt & ~smb_req) == '0);
+  assert property ((smb_rd_gnt & ~smb_rd_req) == '0 && (smb_wr_gnt & ~smb_wr_req) == '0);
   a_snp_lr_gnt_req :
   assert property (snp_lr_gnt |-> snp_lr_req);
   a_ev_lr_gnt_req :
@@ -101,20 +107,28 @@ module rbh_arrays_sva #(
   a_one_line_read :
   assert property ($onehot0({snp_lr_gnt, ev_lr_gnt, cc_lr_gnt}));
   a_line_read_alone :
-  assert property (line_read |-> !rf_gnt && smb_gnt == '0 && !ld_bank_gnt);
+  assert property (line_read |-> !rf_gnt && !ld_bank_gnt);
 
-  // Give each bank to one client
+  // Give each data macro to one client
   genvar bank;
+  genvar way;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire rf_here;
+      wire rf_bank;
       wire ld_here;
 
-      assign rf_here = rf_gnt && (rf_beat == (bank >= BANKS / 2));
+      assign rf_bank = rf_gnt && (rf_beat == (bank >= BANKS / 2));
       assign ld_here = ld_bank_gnt && (ld_bank_idx == bank);
 
-      a_bank_one :
-      assert property ($onehot0({rf_here, smb_gnt[bank], ld_here}));
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        wire lr_here = line_read && (lr_way == way);
+        wire rf_here = rf_bank && (rf_way == way);
+        wire rd_here = smb_rd_gnt[bank] && (smb_rd_way[bank*WAY_W+:WAY_W] == way);
+        wire wr_here = smb_wr_gnt[bank] && (smb_wr_way[bank*WAY_W+:WAY_W] == way);
+
+        a_macro_one :
+        assert property ($onehot0({lr_here, rf_here, rd_here, wr_here, ld_here}));
+      end
     end
   endgenerate
 
@@ -214,8 +228,14 @@ bind rbh_arrays rbh_arrays_sva #(
     .ld_bank_req       (ld_bank_req),
     .ld_bank_idx       (ld_bank_idx),
     .ld_bank_gnt       (ld_bank_gnt),
-    .smb_req           (smb_req),
-    .smb_gnt           (smb_gnt),
+    .smb_rd_req        (smb_rd_req),
+    .smb_rd_way        (smb_rd_way),
+    .smb_rd_gnt        (smb_rd_gnt),
+    .smb_wr_req        (smb_wr_req),
+    .smb_wr_way        (smb_wr_way),
+    .smb_wr_gnt        (smb_wr_gnt),
+    .lr_way            (lr_way),
+    .rf_way            (rf_way),
     .snp_lr_req        (snp_lr_req),
     .snp_lr_gnt        (snp_lr_gnt),
     .ev_lr_req         (ev_lr_req),

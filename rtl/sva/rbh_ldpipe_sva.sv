@@ -19,6 +19,8 @@ module rbh_ldpipe_sva #(
     input logic [            NUM_HARTS-1:0] m_ldr_err,
     input logic [            NUM_HARTS-1:0] uc_det,
     input logic                             wk_valid,
+    input logic                             wk_arrive,
+    input logic                             skid_valid_reg,
     input logic [               MSHR_W-1:0] wk_id,
     input logic [                      2:0] wk_slot,
     input logic                             wkf_valid,
@@ -121,6 +123,17 @@ module rbh_ldpipe_sva #(
       {wk_valid, replay_take, port_accept != '0}
   ));
 
+  // Keep a waiting wake-up until L0 takes it
+  a_skid_free_for_port :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> port_accept == '0);
+
+  a_skid_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> wk_valid);
+
+  a_wake_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wk_arrive && port_accept != '0 |=> skid_valid_reg);
+
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) l0_valid |=> l1_valid_reg ##1 l2_valid_reg);
 
@@ -214,9 +227,11 @@ bind rbh_ldpipe rbh_ldpipe_sva #(
     .m_ldr_data    (m_ldr_data),
     .m_ldr_err     (m_ldr_err),
     .uc_det        (uc_det),
-    .wk_valid      (wk_valid),
-    .wk_id         (wk_id),
-    .wk_slot       (wk_slot),
+    .wk_valid      (wake_go),
+    .wk_arrive     (wk_valid),
+    .skid_valid_reg(skid_valid_reg),
+    .wk_id         (wake_id),
+    .wk_slot       (wake_slot),
     .wkf_valid     (wkf_valid),
     .wkf_id        (wkf_id),
     .wkf_slot      (wkf_slot),

@@ -49,11 +49,13 @@ module tb_rbh_arrays_env #(
   logic                      ld_bank_req;
   logic [         SET_W-1:0] ld_bank_set;
   logic [ `RBH_DW_IDX_W-1:0] ld_bank_idx;
-  logic [         BANKS-1:0] smb_req;
   logic [         BANKS-1:0] smb_aged;
-  logic [         BANKS-1:0] smb_we;
-  logic [   BANKS*SET_W-1:0] smb_set;
-  logic [   BANKS*WAY_W-1:0] smb_way;
+  logic [         BANKS-1:0] smb_rd_req;
+  logic [   BANKS*SET_W-1:0] smb_rd_set;
+  logic [   BANKS*WAY_W-1:0] smb_rd_way;
+  logic [         BANKS-1:0] smb_wr_req;
+  logic [   BANKS*SET_W-1:0] smb_wr_set;
+  logic [   BANKS*WAY_W-1:0] smb_wr_way;
   logic [  BANKS*DATA_W-1:0] smb_wdata;
   logic                      snp_lr_req;
   logic [         SET_W-1:0] snp_lr_set;
@@ -110,7 +112,8 @@ module tb_rbh_arrays_env #(
   logic [               2:0] tw_gnt;
   logic                      ld_bank_gnt;
   logic [   WAYS*DATA_W-1:0] ld_bank_rdata;
-  logic [         BANKS-1:0] smb_gnt;
+  logic [         BANKS-1:0] smb_rd_gnt;
+  logic [         BANKS-1:0] smb_wr_gnt;
   logic [  BANKS*DATA_W-1:0] smb_rdata;
   logic                      snp_lr_gnt;
   logic                      ev_lr_gnt;
@@ -177,14 +180,17 @@ module tb_rbh_arrays_env #(
       .ld_bank_idx       (ld_bank_idx),
       .ld_bank_gnt       (ld_bank_gnt),
       .ld_bank_rdata     (ld_bank_rdata),
-      .smb_req           (smb_req),
       .smb_aged          (smb_aged),
-      .smb_we            (smb_we),
-      .smb_set           (smb_set),
-      .smb_way           (smb_way),
-      .smb_wdata         (smb_wdata),
-      .smb_gnt           (smb_gnt),
+      .smb_rd_req        (smb_rd_req),
+      .smb_rd_set        (smb_rd_set),
+      .smb_rd_way        (smb_rd_way),
+      .smb_rd_gnt        (smb_rd_gnt),
       .smb_rdata         (smb_rdata),
+      .smb_wr_req        (smb_wr_req),
+      .smb_wr_set        (smb_wr_set),
+      .smb_wr_way        (smb_wr_way),
+      .smb_wdata         (smb_wdata),
+      .smb_wr_gnt        (smb_wr_gnt),
       .snp_lr_req        (snp_lr_req),
       .snp_lr_set        (snp_lr_set),
       .snp_lr_way        (snp_lr_way),
@@ -295,7 +301,8 @@ module tb_rbh_arrays_env #(
   bit g_ld_tag;
   bit g_st_tag;
   bit g_ld_bank;
-  bit [BANKS-1:0] g_smb;
+  bit [BANKS-1:0] g_smb_rd;
+  bit [BANKS-1:0] g_smb_wr;
   bit g_snp_lr;
   bit g_ev_lr;
   bit g_cc_lr;
@@ -375,9 +382,9 @@ module tb_rbh_arrays_env #(
     snp_tag_req = 0;
     tw_req = 0;
     ld_bank_req = 0;
-    smb_req = 0;
     smb_aged = 0;
-    smb_we = 0;
+    smb_rd_req = 0;
+    smb_wr_req = 0;
     snp_lr_req = 0;
     ev_lr_req = 0;
     cc_lr_req = 0;
@@ -412,7 +419,7 @@ module tb_rbh_arrays_env #(
   localparam int FREE = 0, LINE = 1, REFILL = 2, MERGE = 3, LOAD = 4;
 
   task automatic model_grants();
-    int owner[BANKS];
+    int owner[BANKS][WAYS];
     bit aged;
 
     g_tw = 0;
@@ -426,40 +433,55 @@ module tb_rbh_arrays_env #(
 
     g_tw[2] = tw_req[2] && !snp_tag_req;
 
-    foreach (owner[b]) owner[b] = FREE;
+    foreach (owner[b, w]) owner[b][w] = FREE;
     g_snp_lr = 0;
     g_ev_lr = 0;
     g_cc_lr = 0;
     g_rf = 0;
     g_ld_bank = 0;
-    g_smb = 0;
+    g_smb_rd = 0;
+    g_smb_wr = 0;
     if (snp_lr_req) begin
       g_snp_lr = 1;
     end else if (rf_req) begin
       g_rf = 1;
-      for (int b = 0; b < HALF; b++) owner[rf_beat*HALF+b] = REFILL;
+      for (int b = 0; b < HALF; b++) owner[rf_beat*HALF+b][rf_way] = REFILL;
     end else if (ev_lr_req) begin
       g_ev_lr = 1;
     end else if (cc_lr_req) begin
       g_cc_lr = 1;
     end
     if (g_snp_lr || g_ev_lr || g_cc_lr) begin
-      foreach (owner[b]) owner[b] = LINE;
+      int lr_way = g_snp_lr ? snp_lr_way : g_ev_lr ? ev_lr_way : cc_lr_way;
+      for (int b = 0; b < BANKS; b++) owner[b][lr_way] = LINE;
     end
-    for (int b = 0; b < BANKS; b++) begin
-      if (owner[b] == FREE && smb_req[b] && smb_aged[b]) begin
-        owner[b] = MERGE;
-        g_smb[b] = 1;
+
+    // A load needs every way of its bank, so an aged merge op on that bank or
+    // a line read or refill on any of its ways keeps it out
+    if (ld_bank_req && !((smb_rd_req[ld_bank_idx] || smb_wr_req[ld_bank_idx]) &&
+                         smb_aged[ld_bank_idx])) begin
+      bit free = 1;
+      for (int w = 0; w < WAYS; w++) if (owner[ld_bank_idx][w] != FREE) free = 0;
+      if (free) begin
+        for (int w = 0; w < WAYS; w++) owner[ld_bank_idx][w] = LOAD;
+        g_ld_bank = 1;
       end
     end
-    if (ld_bank_req && owner[ld_bank_idx] == FREE) begin
-      owner[ld_bank_idx] = LOAD;
-      g_ld_bank = 1;
-    end
+
+    // Merge ops go per macro, the write first, and wait for a requesting load
+    // unless aged
     for (int b = 0; b < BANKS; b++) begin
-      if (owner[b] == FREE && smb_req[b]) begin
-        owner[b] = MERGE;
-        g_smb[b] = 1;
+      if (smb_aged[b] || !(ld_bank_req && ld_bank_idx == b)) begin
+        int wr_way = smb_wr_way[b*WAY_W+:WAY_W];
+        int rd_way = smb_rd_way[b*WAY_W+:WAY_W];
+        if (smb_wr_req[b] && owner[b][wr_way] == FREE) begin
+          owner[b][wr_way] = MERGE;
+          g_smb_wr[b] = 1;
+        end
+        if (smb_rd_req[b] && owner[b][rd_way] == FREE) begin
+          owner[b][rd_way] = MERGE;
+          g_smb_rd[b] = 1;
+        end
       end
     end
   endtask
@@ -507,12 +529,14 @@ module tb_rbh_arrays_env #(
     end
 
     for (int b = 0; b < BANKS; b++) begin
-      set = smb_set[b*SET_W+:SET_W];
-      way = smb_way[b*WAY_W+:WAY_W];
-      e_smb[b] = g_smb[b] && !smb_we[b];
+      set = smb_rd_set[b*SET_W+:SET_W];
+      way = smb_rd_way[b*WAY_W+:WAY_W];
+      e_smb[b] = g_smb_rd[b];
       e_smb_data[b] = m_data[b][way][set];
       e_smb_known[b] = m_data_known[b][way][set];
-      if (g_smb[b] && smb_we[b]) begin
+      if (g_smb_wr[b]) begin
+        set = smb_wr_set[b*SET_W+:SET_W];
+        way = smb_wr_way[b*WAY_W+:WAY_W];
         m_data[b][way][set] = smb_wdata[b*DATA_W+:DATA_W];
         m_data_known[b][way][set] = 1;
       end
@@ -686,22 +710,24 @@ module tb_rbh_arrays_env #(
           g_st_tag
           ));
     check(
-        {snp_lr_gnt, ev_lr_gnt, cc_lr_gnt, rf_gnt, ld_bank_gnt, smb_gnt} ===
-              {g_snp_lr, g_ev_lr, g_cc_lr, g_rf, g_ld_bank, g_smb},
+        {snp_lr_gnt, ev_lr_gnt, cc_lr_gnt, rf_gnt, ld_bank_gnt, smb_rd_gnt, smb_wr_gnt} ===
+              {g_snp_lr, g_ev_lr, g_cc_lr, g_rf, g_ld_bank, g_smb_rd, g_smb_wr},
         $sformatf(
-        "bank grants snp%b ev%b cc%b rf%b ld%b smb%b, model %b%b%b%b%b %b",
+        "bank grants snp%b ev%b cc%b rf%b ld%b smb rd%b wr%b, model %b%b%b%b%b rd%b wr%b",
         snp_lr_gnt,
         ev_lr_gnt,
         cc_lr_gnt,
         rf_gnt,
         ld_bank_gnt,
-        smb_gnt,
+        smb_rd_gnt,
+        smb_wr_gnt,
         g_snp_lr,
         g_ev_lr,
         g_cc_lr,
         g_rf,
         g_ld_bank,
-        g_smb
+        g_smb_rd,
+        g_smb_wr
         ));
     check_state("ld", ld_st_set, ld_st_valid, ld_st_unique, ld_st_dirty, ld_st_r, ld_st_w);
     check_state("st", st_st_set, st_st_valid, st_st_unique, st_st_dirty, st_st_r, st_st_w);
@@ -716,9 +742,15 @@ module tb_rbh_arrays_env #(
     if (abort_point != 0) event_count["abort point"]++;
     if (commit_point != 0) event_count["commit point"]++;
     if (g_rf && ev_lr_req) event_count["refill beat over eviction read"]++;
-    if (g_ld_bank && smb_req != 0 && g_smb != smb_req) event_count["load over merge op"]++;
-    if ((smb_req & smb_aged & g_smb) != 0 && ld_bank_req && !g_ld_bank)
+    if (g_ld_bank && (smb_rd_req | smb_wr_req) != 0 &&
+        (g_smb_rd != smb_rd_req || g_smb_wr != smb_wr_req))
+      event_count["load over merge op"]++;
+    if (((smb_rd_req & g_smb_rd) | (smb_wr_req & g_smb_wr)) & smb_aged != 0 && ld_bank_req &&
+        !g_ld_bank)
       event_count["aged merge op over load"]++;
+    if ((g_smb_rd & g_smb_wr) != 0) event_count["merge read and write in one bank"]++;
+    if ((g_snp_lr || g_ev_lr || g_cc_lr) && (g_smb_rd | g_smb_wr) != 0)
+      event_count["merge op beside a line read"]++;
 
     model_rams();
     model_updates();
@@ -779,11 +811,13 @@ module tb_rbh_arrays_env #(
     ld_bank_set = pick_set();
     ld_bank_idx = $urandom_range(BANKS - 1);
     for (int b = 0; b < BANKS; b++) begin
-      smb_req[b] = chance(density / 2);
       smb_aged[b] = chance(30);
-      smb_we[b] = chance(50);
-      smb_set[b*SET_W+:SET_W] = pick_set();
-      smb_way[b*WAY_W+:WAY_W] = pick_way();
+      smb_rd_req[b] = chance(density / 3);
+      smb_rd_set[b*SET_W+:SET_W] = pick_set();
+      smb_rd_way[b*WAY_W+:WAY_W] = pick_way();
+      smb_wr_req[b] = chance(density / 3);
+      smb_wr_set[b*SET_W+:SET_W] = pick_set();
+      smb_wr_way[b*WAY_W+:WAY_W] = pick_way();
       smb_wdata[b*DATA_W+:DATA_W] = random64();
     end
     snp_lr_req = chance(density / 6);

@@ -460,7 +460,6 @@ module tb_rbh_ldpipe;
   stage_t stage2;
   stage_t stage3;
   stage_t replay_queue[$];
-  int priority_hart;
 
   bit out_valid[HARTS][TAGS];
   bit out_discard[HARTS][TAGS];
@@ -594,6 +593,7 @@ module tb_rbh_ldpipe;
   int n_forwarded;
   int n_hold_waits;
   int n_contended;
+  int n_skids;
   int n_first_after_reset;
 
   task automatic fail(string what);
@@ -650,47 +650,75 @@ module tb_rbh_ldpipe;
     end
   endtask
 
-  // Predict ready from the admission rule
+  // Predict ready from the registered admission rule
+  bit open_model;
+  int turn_model;
+  bit skid_model;
+  logic [MSHR_W-1:0] skid_id_model;
+  logic [2:0] skid_slot_model;
+
   task automatic check_ready(output bit head_live);
-    bit open;
-    bit [HARTS-1:0] hart_open;
-    bit [HARTS-1:0] contender;
+    bit [HARTS-1:0] presenting;
     bit [HARTS-1:0] expected;
-    int pending;
     head_live = replay_queue.size() > 0 && !replay_queue[0].discard;
-    pending = int'(stage1.valid && !stage1.woken) + int'(stage2.valid && !stage2.woken);
-    open = !wk_valid && !head_live && (QUEUE_DEPTH - replay_queue.size() > pending);
-    for (int h = 0; h < HARTS; h++) hart_open[h] = open && !port_hold[h];
-    contender = s_ld_valid & hart_open;
+    presenting = s_ld_valid & ~port_hold;
     for (int h = 0; h < HARTS; h++) begin
-      bit [HARTS-1:0] others = ~(HARTS'(1) << h);
-      expected[h] = hart_open[h] && (priority_hart == h || (contender & others) == '0);
+      expected[h] = open_model && turn_model == h && !port_hold[h];
       if (s_ld_valid[h] && port_hold[h]) n_hold_waits++;
     end
-    if ($countones(contender) > 1) n_contended++;
+    if ($countones(presenting) > 1) n_contended++;
     if (sn.ready !== expected) fail($sformatf("s_ld_ready %b, expected %b", sn.ready, expected));
   endtask
 
-  // Find the load entering L0
-  task automatic take_l0(output stage_t injected);
+  // Build a woken load from its MSHR slot
+  task automatic make_wake(logic [MSHR_W-1:0] id, logic [2:0] slot, output stage_t injected);
+    int e = -1;
+    int s = int'(slot);
     injected = '{default: 0};
+    for (int i = 0; i < ENTRIES; i++) if (ent_valid[i] && mshr_id(i) == id) e = i;
+    injected.valid = 1'b1;
+    injected.woken = 1'b1;
+    injected.entry = e;
+    injected.slot = s;
+    injected.hart = ent_slot[e][s].hart;
+    injected.tag = ent_slot[e][s].tag;
+    injected.tx = ent_slot[e][s].tx;
+    injected.dwa = {ent_line[e], ent_slot[e][s].dw};
+    injected.be = ent_slot[e][s].be;
+    injected.accept_cycle = cycle;
+    injected.discard = out_discard[injected.hart][injected.tag]
+        || (injected.tx && tx_state[injected.hart] == ABORTED);
+    n_wakes++;
+  endtask
+
+  // Find the load entering L0, a promised port load first
+  task automatic take_l0(output stage_t injected);
+    bit port = (s_ld_valid & sn.ready) != '0;
+    bit [HARTS-1:0] presenting = s_ld_valid & ~port_hold;
+    injected = '{default: 0};
+    if (HARTS > 1 && (presenting & ~(HARTS'(1) << turn_model)) != '0
+        && (port || !presenting[turn_model]))
+      turn_model = (turn_model + 1) % HARTS;
+    if (port) begin
+      take_port(injected);
+      if (wk_valid) begin
+        if (skid_model) fail("wake-up skid register overflows");
+        skid_model = 1'b1;
+        skid_id_model = wk_id;
+        skid_slot_model = wk_slot;
+        n_skids++;
+      end
+      return;
+    end
+    if (skid_model) begin
+      make_wake(skid_id_model, skid_slot_model, injected);
+      skid_model = wk_valid;
+      skid_id_model = wk_id;
+      skid_slot_model = wk_slot;
+      return;
+    end
     if (wk_valid) begin
-      int e = -1;
-      int s = int'(wk_slot);
-      for (int i = 0; i < ENTRIES; i++) if (ent_valid[i] && mshr_id(i) == wk_id) e = i;
-      injected.valid = 1'b1;
-      injected.woken = 1'b1;
-      injected.entry = e;
-      injected.slot = s;
-      injected.hart = ent_slot[e][s].hart;
-      injected.tag = ent_slot[e][s].tag;
-      injected.tx = ent_slot[e][s].tx;
-      injected.dwa = {ent_line[e], ent_slot[e][s].dw};
-      injected.be = ent_slot[e][s].be;
-      injected.accept_cycle = cycle;
-      injected.discard = out_discard[injected.hart][injected.tag]
-          || (injected.tx && tx_state[injected.hart] == ABORTED);
-      n_wakes++;
+      make_wake(wk_id, wk_slot, injected);
       return;
     end
     if (replay_queue.size() > 0) begin
@@ -699,9 +727,13 @@ module tb_rbh_ldpipe;
         injected = head;
         injected.replay = 1'b1;
         injected.accept_cycle = cycle;
-        return;
       end
     end
+  endtask
+
+  // Take the accepted port load
+  task automatic take_port(output stage_t injected);
+    injected = '{default: 0};
     for (int h = 0; h < HARTS; h++) begin
       if (!(s_ld_valid[h] && sn.ready[h])) continue;
       n_accepted[h]++;
@@ -722,7 +754,6 @@ module tb_rbh_ldpipe;
         out_retire[h][req_tag[h]] = cycle + 6;
         n_discard_accept++;
       end
-      priority_hart = (h + 1) % HARTS;
     end
   endtask
 
@@ -917,7 +948,9 @@ module tb_rbh_ldpipe;
     stage2 = '{default: 0};
     stage3 = '{default: 0};
     replay_queue.delete();
-    priority_hart = 0;
+    open_model = 1'b1;
+    turn_model = 0;
+    skid_model = 1'b0;
     for (int h = 0; h < HARTS; h++) begin
       for (int t = 0; t < TAGS; t++) out_valid[h][t] = 1'b0;
       for (int s = 0; s < STORES; s++) stores[h][s].valid = 1'b0;
@@ -1180,6 +1213,7 @@ module tb_rbh_ldpipe;
     check_l3(stage3);
     check_l2(stage2);
     check_l1(stage1);
+    open_model = !skid_model && replay_queue.size() == 0;
     stage3 = stage2;
     stage2 = stage1;
     stage1 = injected;
@@ -1262,6 +1296,7 @@ module tb_rbh_ldpipe;
     n_forwarded = 0;
     n_hold_waits = 0;
     n_contended = 0;
+    n_skids = 0;
   endtask
 
   // Run traffic, then drain until every load has finished
@@ -1362,12 +1397,14 @@ module tb_rbh_ldpipe;
     cfg_entries  = 2;
     run_traffic(2000);
     finish_test("misses, parking, wake-ups",
-                n_parks > 0 && n_wakes > 0 && n_fills > 0 && n_wake_fails > 0, $sformatf(
-                "%0d parked, %0d fills, %0d wake-ups, %0d sent back",
+                n_parks > 0 && n_wakes > 0 && n_fills > 0 && n_wake_fails > 0 && n_skids > 0,
+                $sformatf(
+                "%0d parked, %0d fills, %0d wake-ups, %0d sent back, %0d waited behind a port load",
                 n_parks,
                 n_fills,
                 n_wakes,
-                n_wake_fails
+                n_wake_fails,
+                n_skids
                 ));
   endtask
 

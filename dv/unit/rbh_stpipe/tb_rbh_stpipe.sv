@@ -1,9 +1,16 @@
 // Store pipe unit testbench
 `include "rbh_defs.vh"
 
+// The two-hart run builds this file under its own top name
+`ifdef RBH_STPIPE_SMT2
+module tb_rbh_stpipe_smt2;
+
+  parameter NUM_HARTS = 2;
+`else
 module tb_rbh_stpipe;
 
   parameter NUM_HARTS = 1;
+`endif
 
   localparam SETS = `RBH_SETS_DEF;
   localparam WAYS = `RBH_WAYS_DEF;
@@ -50,9 +57,9 @@ module tb_rbh_stpipe;
   logic st_upd_valid;
   logic [WAY_W-1:0] st_upd_way;
   logic [NUM_HARTS-1:0] st_upd_wset;
-  logic [BANKS-1:0] smb_req, smb_aged, smb_we, smb_gnt;
-  logic [BANKS*SET_W-1:0] smb_set;
-  logic [BANKS*WAY_W-1:0] smb_way;
+  logic [BANKS-1:0] smb_aged, smb_rd_req, smb_rd_gnt, smb_wr_req, smb_wr_gnt;
+  logic [BANKS*SET_W-1:0] smb_rd_set, smb_wr_set;
+  logic [BANKS*WAY_W-1:0] smb_rd_way, smb_wr_way;
   logic [BANKS*64-1:0] smb_wdata, smb_rdata;
   logic cc_lr_req, cc_lr_gnt;
   logic [SET_W-1:0] cc_lr_set;
@@ -80,6 +87,7 @@ module tb_rbh_stpipe;
   logic [WAY_W-1:0] snp_drain_way, ev_drain_way;
   logic [WAYS-1:0] cc_lock_mask;
   logic wb_rsv_req, wb_rsv_ok, wb_rsv_rel, cc_alloc_valid, cc_cap_valid;
+  logic wb_rsv_room, wb_room_prev;
   line_t cc_alloc_line;
   logic [WBUF_W-1:0] cc_alloc_id, cc_cap_id;
   logic stm_valid, stm_miss, stm_shared, stm_match, stm_park;
@@ -141,14 +149,17 @@ module tb_rbh_stpipe;
       .st_upd_set        (st_upd_set),
       .st_upd_way        (st_upd_way),
       .st_upd_wset       (st_upd_wset),
-      .smb_req           (smb_req),
       .smb_aged          (smb_aged),
-      .smb_we            (smb_we),
-      .smb_set           (smb_set),
-      .smb_way           (smb_way),
-      .smb_wdata         (smb_wdata),
-      .smb_gnt           (smb_gnt),
+      .smb_rd_req        (smb_rd_req),
+      .smb_rd_set        (smb_rd_set),
+      .smb_rd_way        (smb_rd_way),
+      .smb_rd_gnt        (smb_rd_gnt),
       .smb_rdata         (smb_rdata),
+      .smb_wr_req        (smb_wr_req),
+      .smb_wr_set        (smb_wr_set),
+      .smb_wr_way        (smb_wr_way),
+      .smb_wdata         (smb_wdata),
+      .smb_wr_gnt        (smb_wr_gnt),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -196,6 +207,7 @@ module tb_rbh_stpipe;
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
       .wb_rsv_ok         (wb_rsv_ok),
+      .wb_rsv_room       (wb_rsv_room),
       .wb_rsv_rel        (wb_rsv_rel),
       .cc_alloc_valid    (cc_alloc_valid),
       .cc_alloc_line     (cc_alloc_line),
@@ -289,13 +301,23 @@ module tb_rbh_stpipe;
   logic [BANKS*64-1:0] smb_rdata_q;
   bit tag_gnt_rand;
   bit [BANKS-1:0] bank_free_rand;
+  bit [BANKS-1:0] rd_free_rand;
   bit cc_gnt_rand;
 
   assign st_tag_rdata = tag_rdata_q;
   assign smb_rdata = smb_rdata_q;
   assign st_tag_gnt = st_tag_req && (tag_gnt_rand || st_tag_commit_prio);
   assign cc_lr_gnt = cc_lr_req && cc_gnt_rand;
-  assign smb_gnt = smb_req & (bank_free_rand | smb_aged) & {BANKS{!cc_lr_gnt}};
+
+  // Grant merge-buffer operations per macro, the write first on a shared way
+  always_comb begin
+    smb_wr_gnt = smb_wr_req & (bank_free_rand | smb_aged) & {BANKS{!cc_lr_gnt}};
+    smb_rd_gnt = smb_rd_req & (rd_free_rand | smb_aged) & {BANKS{!cc_lr_gnt}};
+    for (int b = 0; b < BANKS; b++) begin
+      if (smb_wr_gnt[b] && smb_rd_way[b*WAY_W+:WAY_W] == smb_wr_way[b*WAY_W+:WAY_W])
+        smb_rd_gnt[b] = 1'b0;
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -402,6 +424,9 @@ module tb_rbh_stpipe;
   int aborts = 0;
   int commits = 0;
   int cc_checks = 0;
+  int xhart_r_checks = 0;
+  int xhart_dw_meets = 0;
+  int same_dw_writes = 0;
 
   function automatic int free_wb();
     int n = 0;
@@ -413,7 +438,10 @@ module tb_rbh_stpipe;
     cc_alloc_id = '0;
     for (int i = TB_WBUF - 1; i >= 0; i--) if (!wb_v[i]) cc_alloc_id = i[WBUF_W-1:0];
   end
-  assign wb_rsv_ok = wb_ok_rand && (free_wb() - wb_rsv > 0);
+  // Keep a promised reservation for one cycle, as the write-back buffer does
+  assign wb_rsv_ok = (wb_ok_rand || wb_room_prev) && (free_wb() - wb_rsv > 0);
+  assign wb_rsv_room = free_wb() - wb_rsv > 2;
+  always_ff @(posedge clk) wb_room_prev <= rst_n && wb_rsv_room;
 
   // MSHR park decision
   bit park_rand;
@@ -539,10 +567,12 @@ module tb_rbh_stpipe;
   logic q_ev_busy, q_snp_busy, q_ldchk_hit, q_ldchk_valid;
   logic [SET_W-1:0] q_upd_set, q_tag_set, q_cc_set;
   logic [WAY_W-1:0] q_upd_way, q_cc_way;
+  logic [HART_W-1:0] q_upd_hart;
+  logic [NUM_HARTS-1:0] q_tx_active;
   logic [NUM_HARTS-1:0] q_upd_wset;
-  logic [BANKS-1:0] q_smb_op, q_smb_we;
-  logic [BANKS*SET_W-1:0] q_smb_set;
-  logic [BANKS*WAY_W-1:0] q_smb_way;
+  logic [BANKS-1:0] q_smb_rd, q_smb_wr;
+  logic [BANKS*SET_W-1:0] q_smb_rd_set, q_smb_wr_set;
+  logic [BANKS*WAY_W-1:0] q_smb_rd_way, q_smb_wr_way;
   logic [BANKS*64-1:0] q_smb_wdata;
   ldata_t q_line_rdata;
   logic [WBUF_W-1:0] q_cc_id, q_cap_id;
@@ -569,14 +599,18 @@ module tb_rbh_stpipe;
     q_upd = st_upd_valid;
     q_upd_set = st_upd_set;
     q_upd_way = st_upd_way;
+    q_upd_hart = stm_acc[`RBH_ACC_HART];
+    q_tx_active = tx_active;
     q_upd_wset = st_upd_wset;
     q_tag_req = st_tag_req;
     q_tag_gnt = st_tag_gnt;
     q_tag_set = st_tag_set;
-    q_smb_op = smb_req & smb_gnt;
-    q_smb_we = smb_we;
-    q_smb_set = smb_set;
-    q_smb_way = smb_way;
+    q_smb_rd = smb_rd_req & smb_rd_gnt;
+    q_smb_wr = smb_wr_req & smb_wr_gnt;
+    q_smb_rd_set = smb_rd_set;
+    q_smb_rd_way = smb_rd_way;
+    q_smb_wr_set = smb_wr_set;
+    q_smb_wr_way = smb_wr_way;
     q_smb_wdata = smb_wdata;
     q_cc_req = cc_lr_req;
     q_cc_gnt = cc_lr_gnt;
@@ -735,6 +769,23 @@ module tb_rbh_stpipe;
       if (q_xhart_det[h]) abort_req[h] = 1;
     end
 
+    // Check a performed store against the other hart's live sets
+    // It must never perform on a write-set line, and on a read-set line it
+    // aborts that hart in the same cycle.
+    if (q_upd) begin
+      for (int o = 0; o < NUM_HARTS; o++) begin
+        if (o == int'(q_upd_hart) || !q_tx_active[o] || q_abort_point[o] || q_commit_point[o])
+          continue;
+        check(!st_w[o][q_upd_set][q_upd_way], $sformatf(
+              "hart %0d store performed on a write-set line of hart %0d", q_upd_hart, o));
+        if (st_r[o][q_upd_set][q_upd_way]) begin
+          check(q_xhart_det[o], $sformatf(
+                "hart %0d store on a read-set line of hart %0d did not abort it", q_upd_hart, o));
+          xhart_r_checks++;
+        end
+      end
+    end
+
     // Store updates of line state
     if (q_upd) begin
       check(st_v[q_upd_set][q_upd_way] && st_u[q_upd_set][q_upd_way],
@@ -748,11 +799,13 @@ module tb_rbh_stpipe;
       for (int w = 0; w < WAYS; w++) tag_rdata_q[w*TAG_W+:TAG_W] = tag_mem[q_tag_set][w];
     end
     for (int b = 0; b < BANKS; b++) begin
-      if (q_smb_op[b]) begin
-        int s = q_smb_set[b*SET_W+:SET_W];
-        int w = q_smb_way[b*WAY_W+:WAY_W];
-        if (q_smb_we[b]) data_mem[s][w][b] = q_smb_wdata[b*64+:64];
-        else smb_rdata_q[b*64+:64] = data_mem[s][w][b];
+      if (q_smb_rd[b]) begin
+        smb_rdata_q[b*64+:64] =
+            data_mem[q_smb_rd_set[b*SET_W+:SET_W]][q_smb_rd_way[b*WAY_W+:WAY_W]][b];
+      end
+      if (q_smb_wr[b]) begin
+        data_mem[q_smb_wr_set[b*SET_W+:SET_W]][q_smb_wr_way[b*WAY_W+:WAY_W]][b] =
+            q_smb_wdata[b*64+:64];
       end
     end
     if (q_cc_gnt) line_rdata_q = ram_line(q_cc_set, q_cc_way);
@@ -1118,6 +1171,12 @@ module tb_rbh_stpipe;
       end
       if (tstate[h] == 1 && !abort_req[h] && p_abort > 0 && $urandom_range(0, 9999) < p_abort)
         abort_req[h] = 1;
+      // Give a live transaction read-set lines, as its loads would
+      if (NUM_HARTS > 1 && tstate[h] == 1 && $urandom_range(0, 7) == 0) begin
+        line_t l = pool_line($urandom_range(0, POOL_SETS * POOL_TAGS - 1));
+        int way = find_way(l);
+        if (way >= 0) st_r[h][l[SET_W-1:0]][way] = 1;
+      end
       if (tstate[h] == 1 && abort_req[h]) begin
         abort_point[h] = 1;
       end else begin
@@ -1191,15 +1250,36 @@ module tb_rbh_stpipe;
 
   task automatic randomize_grants();
     tag_gnt_rand = ($urandom_range(0, 99) < p_tag_gnt);
-    for (int b = 0; b < BANKS; b++) bank_free_rand[b] = ($urandom_range(0, 99) < p_bank);
+    for (int b = 0; b < BANKS; b++) begin
+      bank_free_rand[b] = ($urandom_range(0, 99) < p_bank);
+      rd_free_rand[b] = ($urandom_range(0, 99) < p_bank);
+    end
     cc_gnt_rand = ($urandom_range(0, 99) < p_cc);
     park_rand   = ($urandom_range(0, 99) < p_park);
     wb_ok_rand  = ($urandom_range(0, 99) < p_wb);
   endtask
 
+  // Count merge-buffer entries of one doubleword held together
+  // The bound merge-buffer checker asserts their kind and write order; these
+  // counts show that the run reached those cases.
+  task automatic count_smb_meets();
+    for (int i = 0; i < SMB_ENTRIES; i++) begin
+      for (int j = 0; j < SMB_ENTRIES; j++) begin
+        if (i == j || !dut.u_smb.valid_reg[i] || !dut.u_smb.valid_reg[j]) continue;
+        if (dut.u_smb.set_reg[i] != dut.u_smb.set_reg[j] ||
+            dut.u_smb.way_reg[i] != dut.u_smb.way_reg[j] ||
+            dut.u_smb.dw_reg[i] != dut.u_smb.dw_reg[j])
+          continue;
+        if (dut.u_smb.hart_reg[i] != dut.u_smb.hart_reg[j]) xhart_dw_meets++;
+        if (dut.u_smb.dep_reg[i][j] && dut.u_smb.wr_done[j]) same_dw_writes++;
+      end
+    end
+  endtask
+
   task automatic step();
     @(negedge clk);
     snap();
+    count_smb_meets();
     @(posedge clk);
     #1;
     cycle++;
@@ -1421,7 +1501,15 @@ module tb_rbh_stpipe;
       run_random($sformatf("seed %0d snoops and contention", seeds[i]), 8000);
     end
 
-    $display("clean copies checked: %0d, load checks: %0d", cc_checks, ldchk_checks);
+    $display("clean copies checked: %0d, load checks: %0d, cross-hart read-set checks: %0d",
+             cc_checks, ldchk_checks, xhart_r_checks);
+    $display("same-doubleword entries: %0d entry pairs of two harts, %0d ordered writes",
+             xhart_dw_meets, same_dw_writes);
+    check(same_dw_writes > 0, "no ordered write of one doubleword was seen");
+    if (NUM_HARTS > 1) begin
+      check(xhart_r_checks > 0, "no store met the other hart's read set");
+      check(xhart_dw_meets > 0, "no doubleword held entries of both harts");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rbh_stpipe: %0d checks failed", failed);
     $finish;

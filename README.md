@@ -63,7 +63,7 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops |
-| `make test` | ten unit testbenches, then the system testbench (`dv/tb`) and the directed port-level testbench (`dv/dir`) on both tops, each built once and its tests run in parallel, with assertions on, random initial state and coverage collection |
+| `make test` | eleven unit testbenches, then the system testbench (`dv/tb`) and the directed port-level testbench (`dv/dir`) on both tops, each built once and its tests run in parallel, with assertions on, random initial state and coverage collection |
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see `doc/mutants.rst`) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
