@@ -102,6 +102,13 @@ Coherence
    * - ``upgrade_lost_copy``
      - SnpInvalidate to the shared line while the Upgrade is outstanding.
      - Answer I without data, data accepted for the Upgrade, store performed.
+   * - ``upgrade_lost_copy_wake``
+     - As ``upgrade_lost_copy`` with a store, three loads and a second store
+       parked behind the Upgrade, in 32 rounds, plain and transactional. In
+       each round a SnpShared to another dirty line reads it while the woken
+       requests run, so some of them retry.
+     - Both stores are seen by an agent after the wake-ups (and after the
+       commit). At least one round retries a woken request after the data.
    * - ``upgrade_wake_order``
      - A load misses, then a store and a second load to the same doubleword
        merge, the refill grants S and another cache holds the line S.
@@ -424,6 +431,14 @@ checked by the reference model.
    * - ``random_first_cycle``
      - After every reset of ``random_reset``, presents requests in the first
        cycle after reset.
+   * - ``random_races``
+     - Transactions on 20 lines of two sets, with a SnpShared, SnpInvalidate
+       or home store to a line of the committing transaction sent as 40 % of
+       the TCOMMITs are accepted.
+   * - ``random_races_reset``
+     - As ``random_races``, with 24 resets, each one edge after a WriteBack
+       beat, a SnpResp or a commit or abort event of either cache. Half of
+       the resets present requests in the first cycle after reset.
 
 Target measurements
 -------------------

@@ -8,7 +8,7 @@ seeds=${SOAK_SEEDS:-40}
 first=${SOAK_FIRST:-101}
 items=${SOAK_ITEMS:-2000}
 limit=${SOAK_TIMEOUT:-7200}
-tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle"
+tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle random_races random_races_reset"
 
 # Run one test of one top and print its verdict
 if [ "${1:-}" = "--run" ]; then
