@@ -13,7 +13,7 @@ export SDC_FILE       = $(REPO_ROOT)/syn/constraints.sdc
 # Cache size: full for the shipped build, small for layout runs
 export SIZE          ?= full
 ifeq ($(SIZE),small)
-export VERILOG_TOP_PARAMS = SETS 2 WAYS 2 MSHRS 2 WBUF 2 SIG_BITS 16
+export VERILOG_TOP_PARAMS = SETS 2 WAYS 2 MSHRS 2 WBUF 4 SIG_BITS 16
 else ifneq ($(SIZE),full)
 $(error SIZE must be full or small)
 endif

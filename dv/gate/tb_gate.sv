@@ -108,7 +108,7 @@ module tb_gate;
       .SETS    (2),
       .WAYS    (2),
       .MSHRS   (2),
-      .WBUF    (2),
+      .WBUF    (4),
       .SIG_BITS(16)
   ) u_dut (
 `else

@@ -134,17 +134,18 @@ with 1,035,659 states and the pipeline model in three runs of 128,622,
 ASAP7 (ABC area script) and times the netlist at the slow corner against the
 384 MHz clock. No placement has been made, so the slack has no wire delay.
 
-| Top | Standard cells | Macros | Area | Worst setup slack | Yosys time |
-|---|---|---|---|---|---|
-| rbh_top_st | 362,304 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 72,895 um2 | +107.2 ps | 14 CPU minutes |
-| rbh_top_smt2 | 486,592 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,965 um2 | +17.8 ps | 21 CPU minutes |
+| Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
+|---|---|---|---|---|---|---|
+| rbh_top_st | 3717b2d | 358,407 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 72,530 um2 | +81.2 ps | 14 CPU minutes |
+| rbh_top_smt2 | 9426a95 | 486,592 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,965 um2 | +17.8 ps | 23 CPU minutes |
 
-The rbh_top_st figures were measured on the RTL before the load and store
-ordering and MSHR re-request changes. The worst paths start at the snoop's
-P2 line register and run through the line-state read, the store pipe's S2
-decision and the MSHR eviction cancel into the line-state and PLRU flops. The
-next worst run from the abort point to `s_st_ready` and from the snoop to an
-MSHR entry.
+The rbh_top_smt2 figures were measured before the lost-copy change of the
+MSHR entry. The worst paths start at the snoop's P2 line register and run
+through the line-state read, the store pipe's S2 decision and the MSHR
+eviction cancel into the line-state and PLRU flops (rbh_top_st +81.2 ps into
+`dirty_reg[411]`, rbh_top_smt2 +17.8 ps into a PLRU flop). The next worst end
+at `s_st_ready`, from an MSHR entry's access register (+275.1 ps) in
+rbh_top_st and from the abort point (+42.1 ps) in rbh_top_smt2.
 
 `make soak` has not yet run in full. Its run mode was run by hand on
 rbh_top_st with 1,000 items per core: seeds 101 to 108 of `random_mixed`,
@@ -154,6 +155,70 @@ passed (44 runs). An earlier run found a lost committed store in
 `random_reset` seed 104 (400 items). An MSHR entry kept a shared copy's loss
 past the Upgrade's data and read the line again over its woken stores. It is
 fixed, and `upgrade_lost_copy_wake` reaches it.
+
+## Layout
+
+`make pnr` places and routes both tops with the stock OpenROAD flow on ASAP7,
+from the same `syn/config.mk` and `syn/constraints.sdc` that `make synth`
+uses. A full top is far past the 40,000 cells that one layout run can take,
+so `make pnr` builds each top at the small size (`SIZE=small` in
+`syn/config.mk`, `PNR_SIZE` in `syn/Makefile`):
+
+| Parameter | Full | Small |
+|---|---|---|
+| `SETS` | 128 | 2 |
+| `WAYS` | 8 | 2 |
+| `MSHRS` | 16 | 2 |
+| `WBUF` | 8 | 4 |
+| `SIG_BITS` | 4,096 | 16 |
+
+These are the sizes that `make formal` checks, and 4 is the fewest write-back
+entries that work. The small tops are still 104,643 cells (rbh_top_st) and
+110,061 cells (rbh_top_smt2) after synthesis, because the snoop, the store
+merge buffer, the write-back buffer and the refill buffers hold whole 64-byte
+lines whatever the number of sets. The snoop and the store merge buffer alone
+take 32,000 cells, so the 40,000-cell check of `make pnr` fails for both tops.
+Note that the data and tag arrays are flops at this size, because the RAM
+wrapper maps to macros at 128 sets only.
+
+After the flow, `syn/layout_report.tcl` times the routed design with
+extracted parasitics at both corners and `syn/check_layout.py` fails the run
+on a missing report or unreadable figure, on more than 40,000 cells after
+synthesis, on an unrouted net, on a router DRC violation, or on negative
+setup or hold slack at either corner. The synthesized small netlist of each
+top then runs the gate-level test.
+
+The port budgets are timed against a virtual clock (`clk_ports`) with a
+source latency of 350 ps, because the core's and the home node's flops sit
+behind a clock tree of their own. The small layout's tree takes about 550 ps
+at WC, so timed against `clk` itself every input would need about 500 ps of
+hold buffers. The latency lies between the tree's delays at the two corners,
+so that hold can be met at both.
+
+| Top | Die | Stage | Setup WC | Hold WC | Setup BC | Hold BC | Routing |
+|---|---|---|---|---|---|---|---|
+| rbh_top_st | 189 um x 189 um | clock tree | +46.2 ps | +0.1 ps | +585.3 ps | -70.7 ps, TNS -10.9 ns | not finished |
+| rbh_top_smt2 | 195 um x 195 um | clock tree | +84.1 ps | -0.1 ps | +557.2 ps | -66.7 ps, TNS -9.4 ns | not finished |
+
+The table gives the worst slack after clock tree synthesis and its hold
+repair, with wire parasitics estimated from placement, for a port latency of
+450 ps and 2 write-back entries (95,483 and 101,936 cells). Neither top has
+been routed yet, so the routing checks (unrouted nets, router DRC) and the
+timing on extracted parasitics are still open. Both tops miss hold at BC on
+outputs launched from the coherence data flops (`m_dat_data`), which the
+flow's hold repair left 70 ps short, and on a refill-buffer write 0.3 ps
+short. rbh_top_smt2 also misses hold at WC by 0.1 ps on an input. The
+constraints now set the port latency to 350 ps. Timed again with 350 ps and
+repaired for hold, the rbh_top_st clock-tree netlist meets every check at both
+corners: setup +37.0 ps at WC and +523.6 ps at BC, hold +0.2 ps at WC and 0.0
+ps at BC. Its worst setup path runs from `rst_n` through the port logic to
+`m_str_valid`.
+
+`make gatesim` ran the full-size netlists of `make synth` in Icarus: both
+tops leave reset with every control output known and pass the 23 checks of
+the gate-level test (rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in
+11 minutes and 5.1 GB). The small netlists of both tops pass the same test
+in under a minute.
 
 ## Known issues
 
@@ -196,11 +261,12 @@ fixed, and `upgrade_lost_copy_wake` reaches it.
   cross-hart rules are checked only at the top level.
 - `WBUF` below 4 does not work, because a transactional store is accepted
   only while three write-back-buffer entries are unreserved.
-- Synthesis has been timed only before placement, with small margins
-  (+17.8 ps on rbh_top_smt2), so the snoop-to-arrays path is expected to fail
-  after placement. `make pnr` and a gate-level simulation of a synthesized
-  netlist (`make gatesim`) have not been run. The gate-level testbench passes
-  on the RTL in Icarus on both tops.
+- The full-size tops have been timed only before placement, with small
+  margins (+17.8 ps on rbh_top_smt2), so the snoop-to-arrays path is expected
+  to fail after placement.
+- `make pnr` does not pass. The small tops are past 40,000 cells, no layout
+  has been routed, and the clock-tree stage missed hold at BC with the former
+  port latency (see Layout).
 - CI (`make -j6 lint test elab mutants coverage formal`) took 31 minutes on
   eight cores with an empty HOME on a clean clone, just past its half-hour
   aim.
