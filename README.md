@@ -137,15 +137,14 @@ ASAP7 (ABC area script) and times the netlist at the slow corner against the
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
 | rbh_top_st | 3717b2d | 358,407 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 72,530 um2 | +81.2 ps | 14 CPU minutes |
-| rbh_top_smt2 | 9426a95 | 486,592 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,965 um2 | +17.8 ps | 23 CPU minutes |
+| rbh_top_smt2 | 3717b2d | 486,298 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,843 um2 | +1.2 ps | 18 CPU minutes |
 
-The rbh_top_smt2 figures were measured before the lost-copy change of the
-MSHR entry. The worst paths start at the snoop's P2 line register and run
-through the line-state read, the store pipe's S2 decision and the MSHR
-eviction cancel into the line-state and PLRU flops (rbh_top_st +81.2 ps into
-`dirty_reg[411]`, rbh_top_smt2 +17.8 ps into a PLRU flop). The next worst end
-at `s_st_ready`, from an MSHR entry's access register (+275.1 ps) in
-rbh_top_st and from the abort point (+42.1 ps) in rbh_top_smt2.
+The worst paths start at the snoop's P2 line register and run through the
+line-state read, the store pipe's S2 decision and the MSHR eviction cancel
+into the line-state and PLRU flops (rbh_top_st +81.2 ps into `dirty_reg[411]`,
+rbh_top_smt2 +1.2 ps into a PLRU flop). The next worst end at `s_st_ready`,
+from an MSHR entry's access register (+275.1 ps) in rbh_top_st and from the
+abort point (+83.3 ps) in rbh_top_smt2.
 
 `make soak` has not yet run in full. Its run mode was run by hand on
 rbh_top_st with 1,000 items per core: seeds 101 to 108 of `random_mixed`,
@@ -217,7 +216,8 @@ ps at BC. Its worst setup path runs from `rst_n` through the port logic to
 `make gatesim` ran the full-size netlists of `make synth` in Icarus: both
 tops leave reset with every control output known and pass the 23 checks of
 the gate-level test (rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in
-11 minutes and 5.1 GB). The small netlists of both tops pass the same test
+11 minutes and 5.1 GB, on the RTL before the lost-copy change of the MSHR
+entry). The small netlists of both tops pass the same test
 in under a minute.
 
 ## Known issues
@@ -262,7 +262,7 @@ in under a minute.
 - `WBUF` below 4 does not work, because a transactional store is accepted
   only while three write-back-buffer entries are unreserved.
 - The full-size tops have been timed only before placement, with small
-  margins (+17.8 ps on rbh_top_smt2), so the snoop-to-arrays path is expected
+  margins (+1.2 ps on rbh_top_smt2), so the snoop-to-arrays path is expected
   to fail after placement.
 - `make pnr` does not pass. The small tops are past 40,000 cells, no layout
   has been routed, and the clock-tree stage missed hold at BC with the former
