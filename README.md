@@ -213,12 +213,11 @@ corners: setup +37.0 ps at WC and +523.6 ps at BC, hold +0.2 ps at WC and 0.0
 ps at BC. Its worst setup path runs from `rst_n` through the port logic to
 `m_str_valid`.
 
-`make gatesim` ran the full-size netlists of `make synth` in Icarus: both
-tops leave reset with every control output known and pass the 23 checks of
-the gate-level test (rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in
-11 minutes and 5.1 GB, on the RTL before the lost-copy change of the MSHR
-entry). The small netlists of both tops pass the same test
-in under a minute.
+`make gatesim` ran the full-size netlists of `make synth` in Icarus: both tops
+leave reset with every control output known and pass the 23 checks of the
+gate-level test (rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in 11
+minutes and 5.1 GB, on the RTL before the lost-copy change of the MSHR entry).
+The small netlists of both tops pass the same test in under a minute.
 
 ## Known issues
 
