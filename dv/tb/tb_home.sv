@@ -479,9 +479,25 @@ module tb_home
     ticket_serve[line]++;
   endtask
 
+  // Snoop a port only where the directory allows it, as a request of another cache would: a
+  // SnpShared to the recorded owner, a SnpInvalidate to any recorded holder
+  task automatic snoop_holder(int port, bit op, line_t line);
+    int unsigned ticket = take_ticket(line);
+    int ep = home_epoch;
+    int recorded;
+    wait_turn(line, ticket, ep);
+    if (ep != home_epoch) return;
+    if (!owner.exists(line)) owner[line] = -1;
+    recorded = op == `RBH_SNP_INVALIDATE ? holders(line) : (owner[line] >= 0 ? 1 << owner[line] : 0);
+    if (recorded[port]) snoop_ports(line, 1 << port, op, ep);
+    if (ep != home_epoch) return;
+    ticket_serve[line]++;
+  endtask
+
   // Jobs posted by the tests run in their own processes
   localparam int JOB_SNOOP = 0;
   localparam int JOB_REMOTE_STORE = 1;
+  localparam int JOB_SNOOP_HOLDER = 2;
 
   typedef struct {
     int kind;
@@ -508,6 +524,7 @@ module tb_home
 
   task automatic run_job(job_t job);
     if (job.kind == JOB_SNOOP) snoop_request(job.port, job.op, job.line);
+    else if (job.kind == JOB_SNOOP_HOLDER) snoop_holder(job.port, job.op, job.line);
     else remote_store(job.line, job.dw, job.be, job.value, job.source);
     job_finished[job.id] = 1;
   endtask

@@ -363,7 +363,7 @@
           if (k.attempt_accesses.size() > 0)
             line = line_t'(k.attempt_accesses[rng.range(0, k.attempt_accesses.size() - 1)].addr >> 6);
           if (rng.chance(60))
-            void'(u_home.post(0, c, rng.chance(50), line, 0, 0, 0, AGENT_SOURCE + 4));
+            void'(u_home.post(2, c, rng.chance(50), line, 0, 0, 0, AGENT_SOURCE + 4));
           else
             void'(u_home.post(1, 0, 0, line, rng.range(1, 7), 8'(rng.next()) | 8'h01, rng.wide(),
                               AGENT_SOURCE + 4));

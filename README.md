@@ -150,9 +150,11 @@ rbh_top_st with 1,000 items per core, seeds 101 to 108 of the eight random
 tests (64 runs). 63 passed. `random_races_reset` seed 108 failed because its
 race stimulus sent a snoop to a cache that the home no longer recorded as a
 holder, which the home-node contract does not allow. The cache answered from
-a stale write-back entry and the home wrote that data to memory. This is a
-testbench fault that is not yet fixed (see Known issues). rbh_top_smt2 has
-not been soaked.
+a stale write-back entry and the home wrote that data to memory. The
+stimulus now snoops recorded holders only, and the seed passes. On
+rbh_top_smt2, seeds 101 and 102 of `random_mixed`, `random_reset` and
+`random_first_cycle` and seed 101 of `random_credit_starvation` passed
+(7 runs, 1,000 items per core).
 
 An earlier run found a lost committed store in `random_reset` seed 104
 (400 items). An MSHR entry kept a shared copy's loss past the Upgrade's data
@@ -161,11 +163,6 @@ and read the line again over its woken stores. It is fixed, and
 
 ## Known issues
 
-- The race stimulus of `random_races` and `random_races_reset` can snoop a
-  cache that the home no longer records as a holder of the line. The cache
-  may answer from a stale write-back entry, and the testbench home then
-  writes stale data to memory (soak seed 108 of `random_races_reset`,
-  1,000 items per core). The CI seeds pass.
 - Hit throughput misses its target in both builds. The port no longer holds
   a store behind an overlapping load of its hart (loads and stores are ordered
   in L2 and S2), but the store merge buffer fills while partial stores wait
