@@ -157,7 +157,8 @@ RAM ports and arbitration
    * - Resource
      - Priority, highest first
    * - Tag copy A
-     - allocation tag write, victim tag read (``vt``), load
+     - victim tag read (``vt``) after waiting 20 cycles for loads, allocation
+       tag write, load, victim tag read
    * - Tag copy B
      - allocation tag write that has waited four cycles unless
        ``st_tag_commit_prio``, store, allocation tag write
@@ -317,30 +318,50 @@ FIFO, as they will be after the cycle, keep room for every store then in S1
 and S2 plus one more, and ``wb_rsv_room`` is high.
 
 A woken load skips the store check, because every older store to its line
-sits in an earlier slot of its entry, which wakes slots in order, or has
-performed. A woken store is never blocked by a replayed load, because it was
+is older in its entry, which wakes requests in age order, or has performed. A woken store is never blocked by a replayed load, because it was
 parked only when no older overlapping load of its hart was waiting to replay.
 
-A new entry is visible to the CAM from the cycle after allocation. Victim
-choice, eviction and tag writes are done by the entry later, one allocation
-per cycle for the whole MSHR file.
+A new entry is visible to the CAM from the cycle after allocation. Its victim
+is found later in a three-stage pipeline shared by the whole MSHR file (tag
+read, victim choice, eviction), which can start a new allocation every cycle.
+Victim choice excludes the ways held by entries of its set and the way in the
+eviction stage, so no way is chosen twice. A victim that finds the eviction
+stage still busy is dropped, and its entry tries again after three cycles. The
+tag read waits while a victim that needs the write-back buffer waits in the
+eviction stage. A copy-A tag write lets a victim tag read go first, because it
+only has to land before the fill. The victim tag read in turn waits while a
+load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
+MSHRs on consecutive cycles and is then allocated one per cycle, instead of
+making its own loads replay.
 
 MSHR requests are staged round robin among the entries that are ready to send,
-starting after the entry staged last. A staged request that ``wbq_hit``
+starting after the entry staged last. The stage takes the next request in the
+cycle in which its request leaves, so requests can leave on consecutive
+cycles. A staged request that ``wbq_hit``
 cancels is staged again only after the other ready entries, so every entry
 waiting to send is staged within ``MSHRS`` picks.
 
-Wake-ups are offered one per cycle per pipe, in slot order. The load pipe
-takes every wake-up (``wkl_valid``) ahead of the replay queue, either in the
-cycle it is offered or, when a port load was promised that cycle, one cycle
-later from its skid register. The store pipe accepts one when ``wks_ready`` is
-high, which guarantees a merge-buffer entry. A woken request is in flight
-until its pipe reports ``wkf_valid`` in cycle 3 after it entered the pipe,
-with the MSHR id and slot. ``wkf_ok`` means it completed (responded, performed
-or was discarded). Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY``
-for a lost port, a cross-hart or ordering conflict, or a clean copy that
-cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line was not found,
-``RBH_WKF_SHARED`` when a store found it shared) and the request goes back to
+An entry parks a new request in its lowest free slot and records it in an
+age matrix as younger than every live request, so slots freed by wake-ups or
+an abort are used again. A slot freed while the entry wakes its requests
+stays unused until CompAck, which bounds the requests served by one response.
+
+Each pipe has a wake-up register, loaded with the oldest wakeable request of
+the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and
+a request is in flight from the cycle it is picked. The load pipe takes every
+wake-up (``wkl_valid``) ahead of the replay queue, either in the cycle it is
+offered or, when a port load was promised that cycle, one cycle later from its
+skid register. The store pipe accepts one when ``wks_ready`` is high, which
+guarantees a merge-buffer entry, and the register holds it until then. A held
+transactional store is dropped at the abort point of its hart, because it
+could otherwise reach the store pipe after the abort is acknowledged. A woken
+request is in flight until its pipe reports ``wkf_valid`` in cycle 3 after it
+entered the pipe, with the MSHR id and slot. ``wkf_ok`` means it completed
+(responded, performed or was discarded). Otherwise ``wkf_why`` gives the
+reason (``RBH_WKF_RETRY`` for a lost port, a cross-hart or ordering conflict,
+or a clean copy that cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line
+was not found, ``RBH_WKF_SHARED`` when a store found it shared) and the
+request goes back to
 its slot and is woken again later. A woken request never enters the replay
 queue or the hold FIFO. When a woken request comes back with ``RBH_WKF_ABSENT`` or
 ``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight

@@ -199,7 +199,6 @@ module rbh_mshr #(
   wire    [    MSHRS*NUM_HARTS-1:0] entry_tx_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // Slot state and refill occupancy are read only by the bound checker.
-  wire    [            MSHRS*3-1:0] entry_slot_count;
   wire    [        MSHRS*SLOTS-1:0] entry_slot_live;
   wire    [        MSHRS*SLOTS-1:0] entry_slot_fly;
   wire    [$clog2(RFB_BEATS+1)-1:0] rfb_count;
@@ -208,6 +207,8 @@ module rbh_mshr #(
   // Sequencer events
   wire                              alloc_take;
   wire    [             MSHR_W-1:0] alloc_take_id;
+  wire                              alloc_miss;
+  wire    [             MSHR_W-1:0] alloc_miss_id;
   wire                              alloc_fail;
   wire                              alloc_done;
   wire    [             MSHR_W-1:0] alloc_id;
@@ -219,7 +220,14 @@ module rbh_mshr #(
   wire                              fill_done;
   wire    [             MSHR_W-1:0] fill_id;
   wire                              ld_issue;
+  wire    [             MSHR_W-1:0] ld_issue_id;
+  wire    [                    2:0] ld_issue_slot;
   wire                              st_issue;
+  wire    [             MSHR_W-1:0] st_issue_id;
+  wire    [                    2:0] st_issue_slot;
+  wire                              st_drop;
+  wire    [             MSHR_W-1:0] st_drop_id;
+  wire    [                    2:0] st_drop_slot;
 
   reg                               req_stage_valid_reg;
   reg     [             MSHR_W-1:0] req_stage_id_reg;
@@ -238,6 +246,8 @@ module rbh_mshr #(
   reg     [             MSHR_W-1:0] free_high;
   reg     [             MSHR_W-1:0] req_pick;
   reg                               req_any;
+  wire                              req_stage_free = !req_stage_valid_reg || wbq_hit || mreq_ready;
+  wire                              req_load = req_any && req_stage_free;
   reg     [             MSHR_W-1:0] ack_pick;
   reg                               ack_any;
   reg     [          NUM_HARTS-1:0] tx_busy_any;
@@ -331,14 +341,14 @@ module rbh_mshr #(
           .room_two      (room_two[g]),
           .alloc_want    (alloc_want[g]),
           .alloc_take    (alloc_take && alloc_take_id == g),
-          .alloc_fail    (alloc_fail && alloc_id == g),
+          .alloc_fail    ((alloc_fail && alloc_id == g) || (alloc_miss && alloc_miss_id == g)),
           .alloc_done    (alloc_done && alloc_id == g),
           .alloc_way     (alloc_way),
           .tag_want      (tag_want[g]),
           .tag_take      (tag_take && tag_take_id == g),
           .tag_done      (tag_done && tag_id == g),
           .req_want      (req_want[g]),
-          .req_stage     (!req_stage_valid_reg && req_any && req_pick == g),
+          .req_stage     (req_load && req_pick == g),
           .req_unstage   (req_stage_valid_reg && wbq_hit && req_stage_id_reg == g),
           .req_sent      (mreq_valid && mreq_ready && req_stage_id_reg == g),
           .ack_want      (ack_want[g]),
@@ -348,10 +358,12 @@ module rbh_mshr #(
           .fill_done     (fill_done && fill_id == g),
           .grant_done    (grant_valid_reg && grant_id_reg == g),
           .snl           (snl_valid && snl_id == g),
-          .ld_issue      (ld_issue && wkl_id == g),
-          .ld_issue_slot (wkl_slot),
-          .st_issue      (st_issue && wks_id == g),
-          .st_issue_slot (wks_slot),
+          .ld_issue      (ld_issue && ld_issue_id == g),
+          .ld_issue_slot (ld_issue_slot),
+          .st_issue      (st_issue && st_issue_id == g),
+          .st_issue_slot (st_issue_slot),
+          .st_drop       (st_drop && st_drop_id == g),
+          .st_drop_slot  (st_drop_slot),
           .ld_ret        (wklf_valid && wklf_id == g),
           .ld_ret_slot   (wklf_slot),
           .ld_ret_ok     (wklf_ok),
@@ -379,7 +391,6 @@ module rbh_mshr #(
           .exp_data      (exp_data[g]),
           .upg_pending   (entry_upg_pending[g]),
           .data_recv     (entry_data_recv[g]),
-          .slot_count    (entry_slot_count[g*3+:3]),
           .slot_live     (entry_slot_live[g*SLOTS+:SLOTS]),
           .slot_fly      (entry_slot_fly[g*SLOTS+:SLOTS])
       );
@@ -403,6 +414,8 @@ module rbh_mshr #(
       .entry_held        (entry_held),
       .alloc_take        (alloc_take),
       .alloc_take_id     (alloc_take_id),
+      .alloc_miss        (alloc_miss),
+      .alloc_miss_id     (alloc_miss_id),
       .alloc_fail        (alloc_fail),
       .alloc_done        (alloc_done),
       .alloc_id          (alloc_id),
@@ -500,30 +513,39 @@ module rbh_mshr #(
 
   // Wake-ups
   rbh_mshr_wake #(
-      .MSHRS(MSHRS)
+      .NUM_HARTS(NUM_HARTS),
+      .MSHRS    (MSHRS)
   ) u_wake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .entry_line  (entry_line),
-      .ld_cand     (ld_cand),
-      .ld_cand_slot(ld_cand_slot),
-      .ld_cand_acc (ld_cand_acc),
-      .st_cand     (st_cand),
-      .st_cand_slot(st_cand_slot),
-      .st_cand_acc (st_cand_acc),
-      .wkl_valid   (wkl_valid),
-      .wkl_line    (wkl_line),
-      .wkl_acc     (wkl_acc),
-      .wkl_id      (wkl_id),
-      .wkl_slot    (wkl_slot),
-      .wks_valid   (wks_valid),
-      .wks_ready   (wks_ready),
-      .wks_line    (wks_line),
-      .wks_acc     (wks_acc),
-      .wks_id      (wks_id),
-      .wks_slot    (wks_slot),
-      .ld_issue    (ld_issue),
-      .st_issue    (st_issue)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .entry_line   (entry_line),
+      .ld_cand      (ld_cand),
+      .ld_cand_slot (ld_cand_slot),
+      .ld_cand_acc  (ld_cand_acc),
+      .st_cand      (st_cand),
+      .st_cand_slot (st_cand_slot),
+      .st_cand_acc  (st_cand_acc),
+      .wkl_valid    (wkl_valid),
+      .wkl_line     (wkl_line),
+      .wkl_acc      (wkl_acc),
+      .wkl_id       (wkl_id),
+      .wkl_slot     (wkl_slot),
+      .wks_valid    (wks_valid),
+      .wks_ready    (wks_ready),
+      .wks_line     (wks_line),
+      .wks_acc      (wks_acc),
+      .wks_id       (wks_id),
+      .wks_slot     (wks_slot),
+      .abort_point  (abort_point),
+      .ld_issue     (ld_issue),
+      .ld_issue_id  (ld_issue_id),
+      .ld_issue_slot(ld_issue_slot),
+      .st_issue     (st_issue),
+      .st_issue_id  (st_issue_id),
+      .st_issue_slot(st_issue_slot),
+      .st_drop      (st_drop),
+      .st_drop_id   (st_drop_id),
+      .st_drop_slot (st_drop_slot)
   );
 
   // Pick the next request, round robin, and the next CompAck
@@ -554,13 +576,11 @@ module rbh_mshr #(
       req_rr_reg          <= {MSHR_W{1'b0}};
       grant_valid_reg     <= 1'b0;
     end else begin
-      if (!req_stage_valid_reg) begin
+      if (req_stage_free) begin
         req_stage_valid_reg <= req_any;
         if (req_any) begin
           req_rr_reg <= req_pick;
         end
-      end else if (wbq_hit || mreq_ready) begin
-        req_stage_valid_reg <= 1'b0;
       end
       if (!ack_stage_valid_reg) begin
         ack_stage_valid_reg <= ack_any;
@@ -572,7 +592,7 @@ module rbh_mshr #(
   end
 
   always @(posedge clk) begin
-    if (!req_stage_valid_reg) begin
+    if (req_stage_free) begin
       req_stage_id_reg <= req_pick;
     end
     if (!ack_stage_valid_reg) begin

@@ -26,6 +26,8 @@ module rbh_mshr_alloc #(
     // allocation events
     output wire              alloc_take,
     output wire [MSHR_W-1:0] alloc_take_id,
+    output wire              alloc_miss,
+    output wire [MSHR_W-1:0] alloc_miss_id,
     output wire              alloc_fail,
     output wire              alloc_done,
     output wire [MSHR_W-1:0] alloc_id,
@@ -91,6 +93,10 @@ module rbh_mshr_alloc #(
 );
 
   localparam LINE_W = `RBH_LINE_W;
+  localparam VT_WAIT_W = 5;
+  localparam [VT_WAIT_W-1:0] VT_WAIT_MAX = 5'd20;
+  localparam TW_WAIT_W = 4;
+  localparam [TW_WAIT_W-1:0] TW_WAIT_MAX = 4'd15;
 
   // Tag read stage
   reg                     t_valid_reg;
@@ -158,13 +164,16 @@ module rbh_mshr_alloc #(
     end
   end
 
-  // Exclude ways held by other entries in the victim set
+  // Exclude ways held by entries or chosen by the allocation ahead
   always @* begin
     vic_excl = cc_lock_mask;
     for (i = 0; i < MSHRS; i = i + 1) begin
       if (entry_held[i] && entry_line[i*LINE_W+:SET_W] == v_set_reg) begin
         vic_excl[entry_way[i*WAY_W+:WAY_W]] = 1'b1;
       end
+    end
+    if (e_valid_reg && e_set_reg == v_set_reg) begin
+      vic_excl[e_way_reg] = 1'b1;
     end
   end
 
@@ -206,9 +215,6 @@ module rbh_mshr_alloc #(
     p3_line_reg <= p2_line_reg;
   end
 
-  wire v_ok = v_valid_reg && vic_found && !vic_capacity;
-  wire v_fail = v_valid_reg && !v_ok;
-
   // Cancel an eviction whose line a pipe stage holds
   // An invalid way cannot be hit, so its allocation never yields.
   wire [LINE_W-1:0] e_line = {e_tag_reg, e_set_reg};
@@ -221,9 +227,24 @@ module rbh_mshr_alloc #(
   wire e_cancel = e_valid_reg && e_kind_reg != `RBH_VK_NONE && e_touched;
   wire e_go = e_valid_reg && !e_cancel && (!e_needs_wb || wbe_ready) &&
         (!e_dirty || (!ev_drain_busy && ev_lr_gnt));
+  wire e_free = !e_valid_reg || e_go || e_cancel;
 
-  wire t_load = !t_valid_reg && !v_valid_reg && !e_valid_reg && any_alloc;
+  // Drop a victim that finds the eviction stage busy
+  // Its tag read data is gone in the next cycle, so the entry retries.
+  wire v_ok = v_valid_reg && vic_found && !vic_capacity && e_free;
+  wire v_fail = v_valid_reg && !v_ok;
+
+  // Hold the tag read while a victim waits for the wbuf
+  wire t_hold = e_valid_reg && e_needs_wb;
+
+  // Let loads have tag copy A for a while
+  // A burst of misses then reaches the MSHRs on consecutive cycles and is
+  // allocated one per cycle after it, instead of making its own loads replay.
+  // The wait is bounded so a stream of hits cannot starve an allocation.
+  reg [VT_WAIT_W-1:0] vt_wait_reg;
+  wire vt_yield = ld_l1_valid && vt_wait_reg != VT_WAIT_MAX;
   wire t_move = t_valid_reg && vt_gnt;
+  wire t_load = any_alloc && (!t_valid_reg || t_move);
 
   // Allocation pipeline
   always @(posedge clk) begin
@@ -233,12 +254,18 @@ module rbh_mshr_alloc #(
       e_valid_reg   <= 1'b0;
       cap_valid_reg <= 1'b0;
       rr_reg        <= {MSHR_W{1'b0}};
+      vt_wait_reg   <= {VT_WAIT_W{1'b0}};
     end else begin
       if (t_load) begin
         t_valid_reg <= 1'b1;
         rr_reg      <= pick_alloc;
       end else if (t_move) begin
         t_valid_reg <= 1'b0;
+      end
+      if (!t_valid_reg || t_move) begin
+        vt_wait_reg <= {VT_WAIT_W{1'b0}};
+      end else if (vt_yield) begin
+        vt_wait_reg <= vt_wait_reg + 1'b1;
       end
       v_valid_reg <= t_move;
       if (v_ok) begin
@@ -275,6 +302,21 @@ module rbh_mshr_alloc #(
     end
   end
 
+  // Let a victim tag read go ahead of a copy-A tag write, for a while
+  // Misses are then not cut to one every two cycles, and the write only has to
+  // land before the fill. The wait is bounded because fills, and the DAT
+  // credits they return, wait for the write.
+  reg [TW_WAIT_W-1:0] tw_wait_reg;
+  wire tw_yield = vt_req && tw_wait_reg != TW_WAIT_MAX;
+
+  always @(posedge clk) begin
+    if (!rst_n || !ts_valid_reg || !ts_pend_reg[0]) begin
+      tw_wait_reg <= {TW_WAIT_W{1'b0}};
+    end else if (tw_yield) begin
+      tw_wait_reg <= tw_wait_reg + 1'b1;
+    end
+  end
+
   // Tag-write slot
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -302,16 +344,18 @@ module rbh_mshr_alloc #(
 
   assign alloc_take      = t_load;
   assign alloc_take_id   = pick_alloc;
-  assign alloc_fail      = v_fail || e_cancel;
+  assign alloc_miss      = v_fail;
+  assign alloc_miss_id   = v_id_reg;
+  assign alloc_fail      = e_cancel;
   assign alloc_done      = e_go;
-  assign alloc_id        = v_fail ? v_id_reg : e_id_reg;
+  assign alloc_id        = e_id_reg;
   assign alloc_way       = e_way_reg;
   assign tag_take        = !ts_valid_reg && any_tag;
   assign tag_take_id     = pick_tag;
   assign tag_done        = ts_valid_reg && ts_pend_next == 3'b000;
   assign tag_id          = ts_id_reg;
 
-  assign vt_req          = t_valid_reg;
+  assign vt_req          = t_valid_reg && !t_hold && !vt_yield;
   assign vt_set          = t_set_reg;
   assign vic_set         = v_set_reg;
   assign cap_det         = (v_valid_reg && vic_capacity) ? vic_capacity_harts : {NUM_HARTS{1'b0}};
@@ -326,7 +370,7 @@ module rbh_mshr_alloc #(
   assign ev_lr_req       = e_valid_reg && e_dirty && !e_cancel && !ev_drain_busy && wbe_ready;
   assign ev_lr_set       = e_set_reg;
   assign ev_lr_way       = e_way_reg;
-  assign tw_req          = ts_valid_reg ? ts_pend_reg : 3'b000;
+  assign tw_req          = ts_valid_reg ? ts_pend_reg & {2'b11, !tw_yield} : 3'b000;
   assign tw_set          = ts_set_reg;
   assign tw_way          = ts_way_reg;
   assign tw_tag          = ts_tag_reg;

@@ -51,6 +51,8 @@ module rbh_mshr_entry #(
     input  wire [               2:0] ld_issue_slot,
     input  wire                      st_issue,
     input  wire [               2:0] st_issue_slot,
+    input  wire                      st_drop,
+    input  wire [               2:0] st_drop_slot,
     input  wire                      ld_ret,
     input  wire [               2:0] ld_ret_slot,
     input  wire                      ld_ret_ok,
@@ -82,13 +84,11 @@ module rbh_mshr_entry #(
     output wire                     exp_data,
     output wire                     upg_pending,
     output wire                     data_recv,
-    output wire [              2:0] slot_count,
     output wire [        SLOTS-1:0] slot_live,
     output wire [        SLOTS-1:0] slot_fly
 );
 
   localparam ACC_W = `RBH_ACC_W;
-  localparam PTR_W = 3;
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_ALLOC = 3'd1;
@@ -99,66 +99,74 @@ module rbh_mshr_entry #(
 
   localparam [1:0] BACKOFF = 2'd3;
 
-  reg     [                    2:0] phase_reg;
-  reg     [                    2:0] phase_next;
-  reg     [        `RBH_LINE_W-1:0] line_reg;
-  reg     [              WAY_W-1:0] way_reg;
-  reg     [              WAY_W-1:0] way_next;
-  reg                               held_reg;
-  reg                               held_next;
-  reg     [                    2:0] op_reg;
-  reg     [                    2:0] op_next;
-  reg                               upg_mark_reg;
-  reg                               upg_mark_next;
-  reg                               unique_reg;
-  reg                               unique_next;
-  reg                               lost_reg;
-  reg                               lost_next;
-  reg                               rereq_reg;
-  reg                               rereq_next;
-  reg                               got_resp_reg;
-  reg                               got_resp_next;
-  reg                               tags_ok_reg;
-  reg                               tags_ok_next;
-  reg                               tag_busy_reg;
-  reg                               in_alloc_reg;
-  reg                               staged_reg;
-  reg     [                    1:0] backoff_reg;
-  reg     [                    1:0] beats_reg;
-  reg     [              SLOTS-1:0] live_reg;
-  reg     [              SLOTS-1:0] live_next;
-  reg     [              SLOTS-1:0] fly_reg;
-  reg     [              SLOTS-1:0] fly_next;
-  reg     [        SLOTS*ACC_W-1:0] acc_reg;
-  reg     [        SLOTS*ACC_W-1:0] acc_next;
-  reg     [              PTR_W-1:0] ptr_reg;
-  reg     [              PTR_W-1:0] ptr_next;
+  reg [2:0] phase_reg;
+  reg [2:0] phase_next;
+  reg [`RBH_LINE_W-1:0] line_reg;
+  reg [WAY_W-1:0] way_reg;
+  reg [WAY_W-1:0] way_next;
+  reg held_reg;
+  reg held_next;
+  reg [2:0] op_reg;
+  reg [2:0] op_next;
+  reg upg_mark_reg;
+  reg upg_mark_next;
+  reg unique_reg;
+  reg unique_next;
+  reg lost_reg;
+  reg lost_next;
+  reg rereq_reg;
+  reg rereq_next;
+  reg got_resp_reg;
+  reg got_resp_next;
+  reg tags_ok_reg;
+  reg tags_ok_next;
+  reg tag_busy_reg;
+  reg in_alloc_reg;
+  reg staged_reg;
+  reg [1:0] backoff_reg;
+  reg [1:0] beats_reg;
+  reg [SLOTS-1:0] live_reg;
+  reg [SLOTS-1:0] live_next;
+  reg [SLOTS-1:0] fly_reg;
+  reg [SLOTS-1:0] fly_next;
+  reg [SLOTS*ACC_W-1:0] acc_reg;
+  reg [SLOTS*ACC_W-1:0] acc_next;
+  reg [SLOTS*SLOTS-1:0] older_reg;
+  reg [SLOTS*SLOTS-1:0] older_next;
+  reg [SLOTS-1:0] spent_reg;
+  reg [SLOTS-1:0] spent_next;
 
-  reg     [              PTR_W-1:0] base;
-  reg     [              PTR_W-1:0] ld_pos;
-  reg     [              SLOTS-1:0] released;
-  reg     [              SLOTS-1:0] released_next;
-  reg     [              SLOTS-1:0] wakeable;
-  reg     [              SLOTS-1:0] slot_abort;
-  reg                               store_seen;
-  reg                               store_seen_next;
-  reg     [              SLOTS-1:0] next_store;
-  reg                               need_upg_next;
-  reg                               live_store;
-  reg                               found_ld;
-  reg                               found_st;
-  integer                           k;
-  integer                           j;
-  integer                           h;
+  reg [SLOTS-1:0] released;
+  reg [SLOTS-1:0] released_next;
+  reg [SLOTS-1:0] wakeable;
+  reg [SLOTS-1:0] slot_abort;
+  reg [SLOTS-1:0] store_before;
+  reg [SLOTS-1:0] store_before_next;
+  reg [SLOTS-1:0] next_store;
+  reg need_upg_next;
+  reg live_store;
+  reg [SLOTS-1:0] ld_first;
+  reg [SLOTS-1:0] st_first;
+  integer k;
+  integer j;
+  integer h;
 
-  wire                              need_upg = upg_mark_reg && !unique_reg;
+  wire need_upg = upg_mark_reg && !unique_reg;
+
+  // Free slots, lowest first
+  wire [SLOTS-1:0] free_slots = ~live_reg & ~spent_reg;
+  wire [SLOTS-1:0] free_rest = free_slots & (free_slots - 1'b1);
+  wire [SLOTS-1:0] free_one = free_slots & ~free_rest;
+  wire [SLOTS-1:0] free_two = free_rest & ~(free_rest & (free_rest - 1'b1));
+  wire [SLOTS-1:0] st_put = park_st ? free_one : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] ld_put = !park_ld ? {SLOTS{1'b0}} : park_st ? free_two : free_one;
 
   // Record fields per slot
-  wire    [              SLOTS-1:0] slot_store;
-  wire    [              SLOTS-1:0] slot_tx;
-  wire    [              SLOTS-1:0] slot_hart;
-  wire    [SLOTS*`RBH_DW_IDX_W-1:0] slot_dw;
-  wire    [    SLOTS*`RBH_BE_W-1:0] slot_be;
+  wire [SLOTS-1:0] slot_store;
+  wire [SLOTS-1:0] slot_tx;
+  wire [SLOTS-1:0] slot_hart;
+  wire [SLOTS*`RBH_DW_IDX_W-1:0] slot_dw;
+  wire [SLOTS*`RBH_BE_W-1:0] slot_be;
 
   genvar s;
   generate
@@ -204,8 +212,7 @@ module rbh_mshr_entry #(
     fly_next   = fly_reg;
     acc_next   = acc_reg;
     rereq_next = rereq_reg;
-    base       = create ? {PTR_W{1'b0}} : ptr_reg;
-    ld_pos     = base + {{(PTR_W - 1) {1'b0}}, park_st};
+    older_next = older_reg;
 
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (ld_issue && ld_issue_slot == k[2:0]) begin
@@ -215,8 +222,10 @@ module rbh_mshr_entry #(
         fly_next[k] = 1'b1;
       end
 
-      if (live_reg[k] && !fly_reg[k] && slot_abort[k]) begin
+      if (live_reg[k] && slot_abort[k] && (!fly_reg[k] || (st_drop && st_drop_slot == k[2:0])))
+      begin
         live_next[k] = 1'b0;
+        fly_next[k]  = 1'b0;
       end
 
       if ((ld_ret && ld_ret_slot == k[2:0]) || (st_ret && st_ret_slot == k[2:0])) begin
@@ -232,13 +241,13 @@ module rbh_mshr_entry #(
       end
 
       next_store[k] = slot_store[k];
-      if (park_st && base == k[PTR_W-1:0]) begin
+      if (st_put[k]) begin
         next_store[k]            = 1'b1;
         live_next[k]             = 1'b1;
         fly_next[k]              = 1'b0;
         acc_next[k*ACC_W+:ACC_W] = park_st_acc;
       end
-      if (park_ld && ld_pos == k[PTR_W-1:0]) begin
+      if (ld_put[k]) begin
         next_store[k]            = 1'b0;
         live_next[k]             = 1'b1;
         fly_next[k]              = 1'b0;
@@ -246,50 +255,86 @@ module rbh_mshr_entry #(
       end
     end
 
+    // Order a new request behind every live one, and a load behind a store
+    // parked in the same cycle
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (st_put[k]) begin
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          older_next[j*SLOTS+k] = live_reg[j];
+          older_next[k*SLOTS+j] = 1'b0;
+        end
+      end
+    end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (ld_put[k]) begin
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          older_next[j*SLOTS+k] = live_reg[j] || st_put[j];
+          older_next[k*SLOTS+j] = 1'b0;
+        end
+      end
+    end
+
+    // Keep slots freed during the wake-up spent until it ends, which bounds
+    // the requests served before CompAck.
+    spent_next = spent_reg | (live_reg & ~live_next & {SLOTS{phase_reg == PH_WAKE}});
+
     if (phase_reg == PH_ACK && ack_sent) begin
       rereq_next = 1'b0;
     end
-
-    ptr_next = ld_pos + {{(PTR_W - 1) {1'b0}}, park_ld};
   end
 
   // Find wake-up candidates
   always @* begin
-    store_seen = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      store_seen  = store_seen || (live_reg[k] && slot_store[k]);
-      released[k] = live_reg[k] && !fly_reg[k] && !(need_upg && store_seen) && !rereq_reg;
+      store_before[k] = live_reg[k] && slot_store[k];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (older_reg[j*SLOTS+k] && live_reg[j] && slot_store[j]) begin
+          store_before[k] = 1'b1;
+        end
+      end
+      released[k] = live_reg[k] && !fly_reg[k] && !(need_upg && store_before[k]) && !rereq_reg;
     end
 
     for (k = 0; k < SLOTS; k = k + 1) begin
       wakeable[k] = phase_reg == PH_WAKE && released[k] && !slot_abort[k];
-      for (j = 0; j < k; j = j + 1) begin
-        if (live_reg[j] && conflict(j, k)) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (older_reg[j*SLOTS+k] && live_reg[j] && conflict(j, k)) begin
           wakeable[k] = 1'b0;
+        end
+      end
+    end
+
+    // Take the oldest wakeable load and the oldest wakeable store
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      ld_first[k] = wakeable[k] && !slot_store[k];
+      st_first[k] = wakeable[k] && slot_store[k];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (older_reg[j*SLOTS+k] && wakeable[j]) begin
+          if (!slot_store[j]) begin
+            ld_first[k] = 1'b0;
+          end else begin
+            st_first[k] = 1'b0;
+          end
         end
       end
     end
 
     ld_cand      = 1'b0;
     ld_cand_slot = 3'd0;
-    ld_cand_acc  = acc_reg[0+:ACC_W];
+    ld_cand_acc  = {ACC_W{1'b0}};
     st_cand      = 1'b0;
     st_cand_slot = 3'd0;
-    st_cand_acc  = acc_reg[0+:ACC_W];
-    found_ld     = 1'b0;
-    found_st     = 1'b0;
+    st_cand_acc  = {ACC_W{1'b0}};
     for (k = 0; k < SLOTS; k = k + 1) begin
-      if (wakeable[k] && !slot_store[k] && !found_ld) begin
-        found_ld     = 1'b1;
+      if (ld_first[k]) begin
         ld_cand      = 1'b1;
-        ld_cand_slot = k[2:0];
-        ld_cand_acc  = acc_reg[k*ACC_W+:ACC_W];
+        ld_cand_slot = ld_cand_slot | k[2:0];
+        ld_cand_acc  = ld_cand_acc | acc_reg[k*ACC_W+:ACC_W];
       end
-      if (wakeable[k] && slot_store[k] && !found_st) begin
-        found_st     = 1'b1;
+      if (st_first[k]) begin
         st_cand      = 1'b1;
-        st_cand_slot = k[2:0];
-        st_cand_acc  = acc_reg[k*ACC_W+:ACC_W];
+        st_cand_slot = st_cand_slot | k[2:0];
+        st_cand_acc  = st_cand_acc | acc_reg[k*ACC_W+:ACC_W];
       end
     end
   end
@@ -361,12 +406,16 @@ module rbh_mshr_entry #(
       got_resp_next = 1'b0;
     end
 
-    need_upg_next   = upg_mark_next && !unique_next;
-    store_seen_next = 1'b0;
+    need_upg_next = upg_mark_next && !unique_next;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      store_seen_next = store_seen_next || (live_next[k] && next_store[k]);
-      released_next[k] = live_next[k] && !fly_next[k] && !(need_upg_next && store_seen_next) &&
-                !rereq_next;
+      store_before_next[k] = live_next[k] && next_store[k];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (older_next[j*SLOTS+k] && live_next[j] && next_store[j]) begin
+          store_before_next[k] = 1'b1;
+        end
+      end
+      released_next[k] = live_next[k] && !fly_next[k] &&
+          !(need_upg_next && store_before_next[k]) && !rereq_next;
     end
 
     live_store = 1'b0;
@@ -478,7 +527,8 @@ module rbh_mshr_entry #(
       beats_reg    <= 2'd0;
       live_reg     <= {SLOTS{1'b0}};
       fly_reg      <= {SLOTS{1'b0}};
-      ptr_reg      <= {PTR_W{1'b0}};
+      older_reg    <= {SLOTS * SLOTS{1'b0}};
+      spent_reg    <= {SLOTS{1'b0}};
     end else begin
       phase_reg    <= phase_next;
       held_reg     <= held_next;
@@ -491,7 +541,8 @@ module rbh_mshr_entry #(
       tags_ok_reg  <= tags_ok_next;
       live_reg     <= live_next;
       fly_reg      <= fly_next;
-      ptr_reg      <= ptr_next;
+      older_reg    <= older_next;
+      spent_reg    <= phase_next == PH_WAKE ? spent_next : {SLOTS{1'b0}};
 
       if (tag_take) begin
         tag_busy_reg <= 1'b1;
@@ -534,8 +585,8 @@ module rbh_mshr_entry #(
     acc_reg <= acc_next;
   end
 
-  assign room_one = (phase_reg != PH_IDLE) && (phase_reg != PH_ACK) && (ptr_reg < SLOTS);
-  assign room_two = (phase_reg != PH_IDLE) && (phase_reg != PH_ACK) && (ptr_reg < SLOTS - 1);
+  assign room_one = (phase_reg != PH_IDLE) && (phase_reg != PH_ACK) && |free_slots;
+  assign room_two = (phase_reg != PH_IDLE) && (phase_reg != PH_ACK) && |free_rest;
   assign alloc_want = phase_reg == PH_ALLOC && !in_alloc_reg && backoff_reg == 2'd0 && |live_reg;
   assign tag_want = held_reg && !tags_ok_reg && !tag_busy_reg && phase_reg != PH_IDLE;
   assign req_want = phase_reg == PH_REQ && !staged_reg && |live_reg;
@@ -557,7 +608,6 @@ module rbh_mshr_entry #(
         op_reg == `RBH_REQ_UPGRADE && !lost_reg;
   assign data_recv   = got_resp_reg &&
         (phase_reg == PH_WAIT || phase_reg == PH_WAKE || phase_reg == PH_ACK);
-  assign slot_count = ptr_reg;
   assign slot_live = live_reg;
   assign slot_fly = fly_reg;
 

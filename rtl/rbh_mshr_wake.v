@@ -2,8 +2,9 @@
 `include "rbh_defs.vh"
 
 module rbh_mshr_wake #(
-    parameter MSHRS  = `RBH_MSHRS_DEF,
-    parameter MSHR_W = $clog2(MSHRS)
+    parameter NUM_HARTS = 1,
+    parameter MSHRS     = `RBH_MSHRS_DEF,
+    parameter MSHR_W    = $clog2(MSHRS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,7 @@ module rbh_mshr_wake #(
     input wire [            MSHRS-1:0] st_cand,
     input wire [          MSHRS*3-1:0] st_cand_slot,
     input wire [ MSHRS*`RBH_ACC_W-1:0] st_cand_acc,
+    input wire [        NUM_HARTS-1:0] abort_point,
 
     // load pipe
     output wire                   wkl_valid,
@@ -32,19 +34,38 @@ module rbh_mshr_wake #(
     output wire [     MSHR_W-1:0] wks_id,
     output wire [            2:0] wks_slot,
 
-    // issue events
-    output wire ld_issue,
-    output wire st_issue
+    // picks into the wake-up registers, and a store dropped by an abort
+    output wire              ld_issue,
+    output wire [MSHR_W-1:0] ld_issue_id,
+    output wire [       2:0] ld_issue_slot,
+    output wire              st_issue,
+    output wire [MSHR_W-1:0] st_issue_id,
+    output wire [       2:0] st_issue_slot,
+    output wire              st_drop,
+    output wire [MSHR_W-1:0] st_drop_id,
+    output wire [       2:0] st_drop_slot
 );
 
   localparam LINE_W = `RBH_LINE_W;
   localparam ACC_W = `RBH_ACC_W;
 
+  reg                  ld_valid_reg;
+  reg     [LINE_W-1:0] ld_line_reg;
+  reg     [ ACC_W-1:0] ld_acc_reg;
+  reg     [MSHR_W-1:0] ld_id_reg;
+  reg     [       2:0] ld_slot_reg;
+  reg                  st_valid_reg;
+  reg     [LINE_W-1:0] st_line_reg;
+  reg     [ ACC_W-1:0] st_acc_reg;
+  reg     [MSHR_W-1:0] st_id_reg;
+  reg     [       2:0] st_slot_reg;
   reg     [MSHR_W-1:0] ld_rr_reg;
   reg     [MSHR_W-1:0] st_rr_reg;
   reg     [MSHR_W-1:0] ld_pick;
   reg     [MSHR_W-1:0] st_pick;
+  reg                  st_cut;
   integer              i;
+  integer              h;
 
   // Pick one entry per pipe, round robin
   always @* begin
@@ -60,13 +81,38 @@ module rbh_mshr_wake #(
     end
   end
 
+  // Drop a held transactional store wake-up that its pipe does not take at
+  // the abort point. It could otherwise reach the store pipe after the hart
+  // has acknowledged the abort.
+  always @* begin
+    st_cut = 1'b0;
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (st_valid_reg && !wks_ready && st_acc_reg[`RBH_ACC_TX] &&
+          st_acc_reg[`RBH_ACC_HART] == h[0] && abort_point[h]) begin
+        st_cut = 1'b1;
+      end
+    end
+  end
+
+  wire st_free = !st_valid_reg || wks_ready || st_cut;
+
+  assign ld_issue = |ld_cand;
+  assign st_issue = st_free && |st_cand;
+
+  // Wake-up registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ld_rr_reg <= {MSHR_W{1'b0}};
-      st_rr_reg <= {MSHR_W{1'b0}};
+      ld_valid_reg <= 1'b0;
+      st_valid_reg <= 1'b0;
+      ld_rr_reg    <= {MSHR_W{1'b0}};
+      st_rr_reg    <= {MSHR_W{1'b0}};
     end else begin
+      ld_valid_reg <= ld_issue;
       if (ld_issue) begin
         ld_rr_reg <= ld_pick;
+      end
+      if (st_free) begin
+        st_valid_reg <= st_issue;
       end
       if (st_issue) begin
         st_rr_reg <= st_pick;
@@ -74,18 +120,39 @@ module rbh_mshr_wake #(
     end
   end
 
-  assign wkl_valid = |ld_cand;
-  assign wkl_line  = entry_line[ld_pick*LINE_W+:LINE_W];
-  assign wkl_acc   = ld_cand_acc[ld_pick*ACC_W+:ACC_W];
-  assign wkl_id    = ld_pick;
-  assign wkl_slot  = ld_cand_slot[ld_pick*3+:3];
-  assign ld_issue  = wkl_valid;
+  always @(posedge clk) begin
+    if (ld_issue) begin
+      ld_line_reg <= entry_line[ld_pick*LINE_W+:LINE_W];
+      ld_acc_reg  <= ld_cand_acc[ld_pick*ACC_W+:ACC_W];
+      ld_id_reg   <= ld_pick;
+      ld_slot_reg <= ld_cand_slot[ld_pick*3+:3];
+    end
+    if (st_issue) begin
+      st_line_reg <= entry_line[st_pick*LINE_W+:LINE_W];
+      st_acc_reg  <= st_cand_acc[st_pick*ACC_W+:ACC_W];
+      st_id_reg   <= st_pick;
+      st_slot_reg <= st_cand_slot[st_pick*3+:3];
+    end
+  end
 
-  assign wks_valid = |st_cand;
-  assign wks_line  = entry_line[st_pick*LINE_W+:LINE_W];
-  assign wks_acc   = st_cand_acc[st_pick*ACC_W+:ACC_W];
-  assign wks_id    = st_pick;
-  assign wks_slot  = st_cand_slot[st_pick*3+:3];
-  assign st_issue  = wks_valid && wks_ready;
+  assign ld_issue_id   = ld_pick;
+  assign ld_issue_slot = ld_cand_slot[ld_pick*3+:3];
+  assign st_issue_id   = st_pick;
+  assign st_issue_slot = st_cand_slot[st_pick*3+:3];
+  assign st_drop       = st_cut;
+  assign st_drop_id    = st_id_reg;
+  assign st_drop_slot  = st_slot_reg;
+
+  assign wkl_valid     = ld_valid_reg;
+  assign wkl_line      = ld_line_reg;
+  assign wkl_acc       = ld_acc_reg;
+  assign wkl_id        = ld_id_reg;
+  assign wkl_slot      = ld_slot_reg;
+
+  assign wks_valid     = st_valid_reg;
+  assign wks_line      = st_line_reg;
+  assign wks_acc       = st_acc_reg;
+  assign wks_id        = st_id_reg;
+  assign wks_slot      = st_slot_reg;
 
 endmodule

@@ -11,7 +11,6 @@ module rbh_mshr_sva #(
     input wire                           rst_n,
     input wire [              MSHRS-1:0] entry_valid,
     input wire [  MSHRS*`RBH_LINE_W-1:0] entry_line,
-    input wire [            MSHRS*3-1:0] entry_slot_count,
     input wire [        MSHRS*SLOTS-1:0] entry_slot_live,
     input wire [        MSHRS*SLOTS-1:0] entry_slot_fly,
     input wire [$clog2(RFB_BEATS+1)-1:0] rfb_count,
@@ -22,7 +21,7 @@ module rbh_mshr_sva #(
     input wire [              MSHRS-1:0] req_want,
     input wire                           req_any,
     input wire [             MSHR_W-1:0] req_pick,
-    input wire                           req_staged,
+    input wire                           req_load,
     input wire                           mack_valid,
     input wire                           mack_ready,
     input wire [             MSHR_W-1:0] mack_id,
@@ -55,7 +54,6 @@ module rbh_mshr_sva #(
 
   reg     [MSHRS-1:0] ack_owed_reg;
   reg                 duplicate;
-  reg                 count_bad;
   reg     [ MSHR_W:0] skip_reg     [MSHRS];
   reg                 starved;
   integer             i;
@@ -65,11 +63,7 @@ module rbh_mshr_sva #(
   // Find two live entries for one line
   always @* begin
     duplicate = 1'b0;
-    count_bad = 1'b0;
     for (i = 0; i < MSHRS; i = i + 1) begin
-      if (entry_slot_count[i*3+:3] > SLOTS) begin
-        count_bad = 1'b1;
-      end
       for (j = i + 1; j < MSHRS; j = j + 1) begin
         if (entry_valid[i] && entry_valid[j] &&
                     entry_line[i*LINE_W+:LINE_W] == entry_line[j*LINE_W+:LINE_W]) begin
@@ -101,9 +95,9 @@ module rbh_mshr_sva #(
       end
     end else begin
       for (k = 0; k < MSHRS; k = k + 1) begin
-        if (!req_want[k] || (!req_staged && req_any && req_pick == k[MSHR_W-1:0])) begin
+        if (!req_want[k] || (req_load && req_pick == k[MSHR_W-1:0])) begin
           skip_reg[k] <= '0;
-        end else if (!req_staged && req_any) begin
+        end else if (req_load) begin
           skip_reg[k] <= skip_reg[k] + 1'b1;
         end
       end
@@ -127,17 +121,14 @@ module rbh_mshr_sva #(
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
 
-  a_slot_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) !count_bad);
-
   a_wake_load_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
-        wkl_valid |-> entry_slot_live[wkl_id*SLOTS+wkl_slot] && !entry_slot_fly[wkl_id*SLOTS+wkl_slot]);
+        wkl_valid |-> entry_slot_live[wkl_id*SLOTS+wkl_slot] && entry_slot_fly[wkl_id*SLOTS+wkl_slot]);
 
   a_wake_store_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
-        wks_valid && wks_ready |-> entry_slot_live[wks_id*SLOTS+wks_slot] &&
-        !entry_slot_fly[wks_id*SLOTS+wks_slot]);
+        wks_valid |-> entry_slot_live[wks_id*SLOTS+wks_slot] &&
+        entry_slot_fly[wks_id*SLOTS+wks_slot]);
 
   a_wake_load_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) wkl_valid |=> entry_slot_fly[$past(
@@ -202,46 +193,45 @@ bind rbh_mshr rbh_mshr_sva #(
     .MSHRS    (MSHRS),
     .RFB_BEATS(RFB_BEATS)
 ) u_rbh_mshr_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .entry_valid     (entry_valid),
-    .entry_line      (entry_line),
-    .entry_slot_count(entry_slot_count),
-    .entry_slot_live (entry_slot_live),
-    .entry_slot_fly  (entry_slot_fly),
-    .rfb_count       (rfb_count),
-    .mreq_valid      (mreq_valid),
-    .mreq_ready      (mreq_ready),
-    .mreq_id         (mreq_id),
-    .wbq_hit         (wbq_hit),
-    .req_want        (req_want),
-    .req_any         (req_any),
-    .req_pick        (req_pick),
-    .req_staged      (req_stage_valid_reg),
-    .mack_valid      (mack_valid),
-    .mack_ready      (mack_ready),
-    .mack_id         (mack_id),
-    .grant_valid     (grant_valid),
-    .grant_id        (grant_id),
-    .rfd_valid       (rfd_valid),
-    .rfd_id          (rfd_id),
-    .rfd_release     (rfd_release),
-    .exp_grant       (exp_grant),
-    .exp_data        (exp_data),
-    .wkl_valid       (wkl_valid),
-    .wkl_id          (wkl_id),
-    .wkl_slot        (wkl_slot),
-    .wklf_valid      (wklf_valid),
-    .wklf_id         (wklf_id),
-    .wklf_slot       (wklf_slot),
-    .wks_valid       (wks_valid),
-    .wks_ready       (wks_ready),
-    .wks_id          (wks_id),
-    .wks_slot        (wks_slot),
-    .wksf_valid      (wksf_valid),
-    .wksf_id         (wksf_id),
-    .wksf_slot       (wksf_slot),
-    .alloc_upd_valid (alloc_upd_valid),
-    .fill_upd_valid  (fill_upd_valid),
-    .upg_upd_valid   (upg_upd_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .entry_valid    (entry_valid),
+    .entry_line     (entry_line),
+    .entry_slot_live(entry_slot_live),
+    .entry_slot_fly (entry_slot_fly),
+    .rfb_count      (rfb_count),
+    .mreq_valid     (mreq_valid),
+    .mreq_ready     (mreq_ready),
+    .mreq_id        (mreq_id),
+    .wbq_hit        (wbq_hit),
+    .req_want       (req_want),
+    .req_any        (req_any),
+    .req_pick       (req_pick),
+    .req_load       (req_load),
+    .mack_valid     (mack_valid),
+    .mack_ready     (mack_ready),
+    .mack_id        (mack_id),
+    .grant_valid    (grant_valid),
+    .grant_id       (grant_id),
+    .rfd_valid      (rfd_valid),
+    .rfd_id         (rfd_id),
+    .rfd_release    (rfd_release),
+    .exp_grant      (exp_grant),
+    .exp_data       (exp_data),
+    .wkl_valid      (wkl_valid),
+    .wkl_id         (wkl_id),
+    .wkl_slot       (wkl_slot),
+    .wklf_valid     (wklf_valid),
+    .wklf_id        (wklf_id),
+    .wklf_slot      (wklf_slot),
+    .wks_valid      (wks_valid),
+    .wks_ready      (wks_ready),
+    .wks_id         (wks_id),
+    .wks_slot       (wks_slot),
+    .wksf_valid     (wksf_valid),
+    .wksf_id        (wksf_id),
+    .wksf_slot      (wksf_slot),
+    .alloc_upd_valid(alloc_upd_valid),
+    .fill_upd_valid (fill_upd_valid),
+    .upg_upd_valid  (upg_upd_valid)
 );

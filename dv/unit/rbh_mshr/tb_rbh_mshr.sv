@@ -165,6 +165,7 @@ module tb_rbh_mshr;
     int p_vt = 80, p_tw = 70, p_lr = 70, p_rf = 70, p_drain = 20, p_hit = 5;
     int p_mreq = 70, p_mack = 70, p_wks = 80, p_fail = 10, p_wreq = 70, p_wdat = 70;
     int p_notfound = 0;
+    int p_present = 60;
     bit starve = 0;
     bit grant_shared = 0;
     bit hold_wb_ack = 0;
@@ -454,7 +455,7 @@ module tb_rbh_mshr;
         l2_plan = ld_plan;
         p2_busy = snp_p1_valid;
         p2_line = snp_p1_line;
-        ld_plan = $urandom_range(99) < 60;
+        ld_plan = ldq.size() > 0 && $urandom_range(99) < p_present;
         ld_l1_valid = ld_plan || $urandom_range(99) < p_hit;
         snp_p1_valid = $urandom_range(99) < p_hit;
         snp_p1_line = aim_line();
@@ -486,7 +487,7 @@ module tb_rbh_mshr;
         st_present = -1;
         st_s2_valid = $urandom_range(99) < p_hit;
         if (st_s2_valid) stm_line = aim_line();
-        if (stq.size() > 0 && $urandom_range(99) < 60) begin
+        if (stq.size() > 0 && $urandom_range(99) < p_present) begin
             int w;
             st_present = stq[0];
             stm_valid = 1'b1;
@@ -717,9 +718,12 @@ module tb_rbh_mshr;
         end
 
         // Abort: parked transactional requests are gone, woken ones come back dropped
+        // A wake-up taken at the abort point was picked the cycle before, so its pipe drops it.
         if (abort_now) begin
             foreach (reqs[q]) begin
-                if (reqs[q].tx && reqs[q].state == Q_PARKED) begin
+                if (reqs[q].tx && reqs[q].state == Q_PARKED &&
+                    !(wkl_valid && wkl_acc[`RBH_ACC_TAG] == reqs[q].tag) &&
+                    !(wks_valid && wks_ready && wks_acc[`RBH_ACC_TAG] == reqs[q].tag)) begin
                     reqs[q].state = Q_DROPPED;
                     tag_seq[reqs[q].tag] = -1;
                 end
@@ -739,11 +743,10 @@ module tb_rbh_mshr;
             check(seq >= 0 && reqs[seq].state == Q_PARKED, $sformatf("load wake-up of a parked request (tag %0d)", wkl_acc[`RBH_ACC_TAG]));
             if (seq >= 0) begin
                 check(wkl_acc == pack(seq) && wkl_line == reqs[seq].line, "load wake-up record intact");
-                check(!(abort_now && reqs[seq].tx), "no transactional wake-up at the abort point");
                 reqs[seq].state = Q_FLIGHT;
                 reqs[seq].id = wkl_id;
                 reqs[seq].slot = wkl_slot;
-                ld_fly.push_back('{seq, cycle + 3, 1'b0});
+                ld_fly.push_back('{seq, cycle + 3, abort_now && reqs[seq].tx});
                 wake_checks(seq);
             end
         end
@@ -756,7 +759,7 @@ module tb_rbh_mshr;
                 reqs[seq].state = Q_FLIGHT;
                 reqs[seq].id = wks_id;
                 reqs[seq].slot = wks_slot;
-                st_fly.push_back('{seq, cycle + 3, 1'b0});
+                st_fly.push_back('{seq, cycle + 3, abort_now && reqs[seq].tx});
                 wake_checks(seq);
             end
         end
@@ -1085,6 +1088,82 @@ module tb_rbh_mshr;
         run_until_idle("wbuf_order", 600);
     endtask
 
+    // Grant every array port and request at once, with no hits on victims
+    task automatic open_grants();
+        p_vt = 100;
+        p_tw = 100;
+        p_lr = 100;
+        p_hit = 0;
+        p_mreq = 100;
+    endtask
+
+    // Restore the random grant rates
+    task automatic default_grants();
+        p_vt = 80;
+        p_tw = 70;
+        p_lr = 70;
+        p_hit = 5;
+        p_mreq = 70;
+        p_present = 60;
+    endtask
+
+    // Slots freed by an abort take new requests, which stay behind the older ones
+    task automatic test_slot_reuse();
+        bit [LINE_W-1:0] ln = mkline(8, 350);
+        int late[3];
+        $display("slot_reuse: an abort frees three slots, three more requests park behind two");
+        reset_model();
+        do_reset();
+        starve = 1;
+        for (int k = 0; k < 3; k++) void'(new_req(k == 1, 1, ln, 4, 8'hff));
+        for (int k = 0; k < 2; k++) void'(new_req(k == 0, 0, ln, 4, 8'hff));
+        for (int k = 0; k < 40; k++) step();
+        check(ldq.size() + stq.size() == 0, "slot_reuse: five requests parked");
+        abort_at = cycle + 1;
+        step();
+        step();
+        for (int k = 0; k < 3; k++) late[k] = new_req(k == 1, 0, ln, 4, 8'hff);
+        for (int k = 0; k < 40; k++) step();
+        check(ldq.size() + stq.size() == 0 && !lines[ln].sent,
+              "slot_reuse: three more requests parked before the request is sent");
+        starve = 0;
+        run_until_idle("slot_reuse", 600);
+        check(lines[ln].sends == 1, "slot_reuse: one request for the line");
+        foreach (late[k]) check(reqs[late[k]].state == Q_DONE, $sformatf("slot_reuse: late request %0d completes", k));
+    endtask
+
+    // Misses to sixteen sets parked on consecutive cycles leave on consecutive cycles
+    task automatic test_sixteen_misses();
+        int park_at[$];
+        int sent_at[$];
+        int n = 0;
+        $display("sixteen_misses: %0d load misses to different sets, back to back", MSHRS);
+        reset_model();
+        do_reset();
+        open_grants();
+        p_present = 100;
+        for (int k = 0; k < MSHRS; k++) void'(new_req(0, 0, mkline(50 + k, 1200 + k), 0, 8'hff));
+        while (sent_at.size() < MSHRS && n < 200) begin
+            step();
+            if (ldm_valid && ldm_park) park_at.push_back(cycle);
+            if (mreq_valid && mreq_ready) sent_at.push_back(cycle);
+            n++;
+        end
+        check(park_at.size() == MSHRS && park_at[MSHRS-1] - park_at[0] == MSHRS - 1,
+              "sixteen_misses: the misses park on consecutive cycles");
+        check(sent_at.size() == MSHRS, "sixteen_misses: every request sent");
+        for (int k = 1; k < sent_at.size(); k++) begin
+            check(sent_at[k] == sent_at[k-1] + 1, $sformatf("sixteen_misses: request %0d leaves %0d cycles after the one before",
+                                                           k, sent_at[k] - sent_at[k-1]));
+        end
+        if (sent_at.size() > 0) begin
+            $display("sixteen_misses: parked from cycle %0d, requests left in cycles %0d to %0d", park_at[0], sent_at[0],
+                     sent_at[sent_at.size()-1]);
+        end
+        run_until_idle("sixteen_misses", 600);
+        default_grants();
+    endtask
+
     // A woken request finds its line gone: CompAck, then a new read in order
     task automatic test_line_gone(input string name, input int kind, input bit stores);
         bit [LINE_W-1:0] ln = mkline(7, 300 + kind * 2 + stores);
@@ -1149,11 +1228,7 @@ module tb_rbh_mshr;
         $display("request_fairness: %0d misses wait beside a request the wbuf cancels", MSHRS - 1);
         reset_model();
         do_reset();
-        p_vt = 100;
-        p_tw = 100;
-        p_lr = 100;
-        p_hit = 0;
-        p_mreq = 100;
+        open_grants();
         hold_wb_ack = 1;
 
         // Evict the dirty held line and keep its WriteBack in the wbuf
@@ -1220,11 +1295,7 @@ module tb_rbh_mshr;
         // Drain the wbuf so the held line can go
         hold_wb_ack = 0;
         run_until_idle("request_fairness", 1000);
-        p_vt = 80;
-        p_tw = 70;
-        p_lr = 70;
-        p_hit = 5;
-        p_mreq = 70;
+        default_grants();
     endtask
 
     initial begin
@@ -1238,6 +1309,8 @@ module tb_rbh_mshr;
         test_line_gone("line_absent_store", 1, 1);
         test_line_gone("line_absent_loads", 1, 0);
         test_line_gone("line_shared_store", 2, 1);
+        test_slot_reuse();
+        test_sixteen_misses();
         test_random(1, 300);
         test_random(2, 300);
         test_random(3, 300);
