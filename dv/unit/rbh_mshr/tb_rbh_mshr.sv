@@ -167,6 +167,8 @@ module tb_rbh_mshr;
     int p_notfound = 0;
     int p_present = 60;
     bit starve = 0;
+    bit record_order = 0;
+    int sent_order[$];
     bit grant_shared = 0;
     bit hold_wb_ack = 0;
     bit capacity_set_full = 0;
@@ -674,6 +676,7 @@ module tb_rbh_mshr;
                 check(!(wbx[i].busy && wbx[i].line == mreq_line), $sformatf("no request while the wbuf holds line %h", mreq_line));
             end
             if (verbose) $display("  @%0d request op %0d line %h id %0d", cycle, mreq_op, mreq_line, mreq_id);
+            if (record_order) sent_order.push_back(int'(mreq_id));
             lines[mreq_line].sent = 1'b1;
             lines[mreq_line].last_id = int'(mreq_id);
             lines[mreq_line].sends++;
@@ -1223,6 +1226,7 @@ module tb_rbh_mshr;
         int release_cycle;
         int worst = 0;
         int unsent = 0;
+        int descents;
         int n = 0;
         bit in_wbuf = 0;
         $display("request_fairness: %0d misses wait beside a request the wbuf cancels", MSHRS - 1);
@@ -1275,12 +1279,22 @@ module tb_rbh_mshr;
         // and MSHRS picks after the release reach every other entry.
         starve = 0;
         release_cycle = cycle + 1;
+        sent_order.delete();
+        record_order = 1;
         for (int k = 0; k < 2 * bound; k++) begin
             step();
             for (int m = 0; m < MSHRS - 1; m++) begin
                 if (wait_cycles[m] < 0 && lines[waiting[m]].sent) wait_cycles[m] = cycle - release_cycle;
             end
         end
+        record_order = 0;
+
+        // Check round-robin order, every waiting entry was ready at the release
+        descents = 0;
+        for (int k = 1; k < sent_order.size(); k++) if (sent_order[k] < sent_order[k-1]) descents++;
+        check(sent_order.size() == MSHRS - 1 && descents <= 1,
+              $sformatf("request_fairness: %0d requests sent in round-robin order of their IDs (%0d wraps)",
+                        sent_order.size(), descents));
 
         // Check the bound
         for (int m = 0; m < MSHRS - 1; m++) begin
