@@ -126,14 +126,14 @@ First review
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
-     - Not met. In dir st ``measure_throughput`` reaches 1.0000 loads and
-       0.9999 stores per cycle, and ``same_dw_pairs`` 0.9995 loads and
-       0.9988 stores per cycle, because the merge buffer fills while partial
-       stores wait for their bank behind loads. Same-doubleword byte bursts
-       reach one store per cycle in ``store_byte_burst``, whose strided
-       4-byte stores run at one store every two cycles in tb st and 0.702
-       per cycle in dir st. All three are known failures on the tops where
-       they miss.
+     - Not met. ``measure_throughput`` passes in dir st (1.0000 loads and
+       1.0000 stores per cycle) and reaches 0.9999 loads and 0.9999 stores
+       per cycle in dir smt2. ``same_dw_pairs`` reaches 0.9995 loads and
+       0.9993 stores per cycle in dir st, 0.9993 and 0.9992 in dir smt2.
+       Strided 4-byte stores to one bank in ``store_byte_burst`` sit in one
+       way, so each needs a read and a write of one macro and they run at
+       0.735 stores per cycle in dir st and one every two cycles in tb st.
+       These are known failures on the tops where they miss.
 
 Second review
 -------------

@@ -30,7 +30,7 @@ Two tops are built from one source: `rbh_top_st` serves one hart and
 - 128 sets of 8 ways with 64-byte lines, tags in three copies (loads, stores,
   snoops) and data in eight 64-bit banks of ASAP7 SRAM macros.
 - Load pipe with a 3-cycle load-to-use hit, hits under misses, a replay queue
-  and forwarding from an 8-entry store merge buffer.
+  and forwarding from a 12-entry store merge buffer.
 - Store pipe that performs stores at S2 into the merge buffer, with a hold
   FIFO for stores that wait for an MSHR, and clean-copy pushes for the first
   transactional store to a dirty line.
@@ -89,8 +89,10 @@ otherwise. The suite and test that measured it are named.
 |---|---|---|---|
 | Load-to-use on a hit | 3 cycles | 3 | tb and dir `load_hit_latency` |
 | Loads accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
-| Stores accepted at 100 % hits | 1 per cycle | 0.9999, rbh_top_smt2 0.9998 (missed) | dir `measure_throughput` |
-| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 0.9995 loads, 0.9988 stores (missed) | dir `same_dw_pairs` |
+| Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
+| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 0.9995 loads, 0.9993 stores, rbh_top_smt2 0.9993 and 0.9992 (missed) | dir `same_dw_pairs` |
+| Strided 4-byte stores to one bank | 1 per cycle | 0.735 (missed) | dir `store_byte_burst` |
+| Misses to 16 sets issued back to back | requests on consecutive cycles | 5 cycles apart, the last 20 (missed) | dir `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | 2, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | 3, footprints of 1 to 1,024 lines | dir `measure_commit_latency` |
@@ -98,11 +100,11 @@ otherwise. The suite and test that measured it are named.
 | Signature false conflicts, 256 lines overflowed | 2 % or less | 1.25 % of 10,000 | dir `measure_sig_false_conflicts` |
 
 `make coverage` merged the unit and top-level runs of both tops: 99.5 % of
-lines (1,613 of 1,621) and 99.7 % of branches (634 of 636) of the shipped RTL,
+lines (1,636 of 1,644) and 99.7 % of branches (634 of 636) of the shipped RTL,
 with no exclusion, and every one of the 25 cover points of
 `rtl/sva/rbh_cover.sv` hit. The point for two harts storing to one line in one
 cycle counts both harts presenting such stores with one of them accepted,
-because the round-robin accepts one store per cycle.
+because each channel accepts one store per cycle.
 
 `make mutants` killed 28 of the 30 deliberate test bugs of
 `dv/mutants/mutants.tsv`. Two stay waived with their reasons in
@@ -136,15 +138,18 @@ ASAP7 (ABC area script) and times the netlist at the slow corner against the
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 3717b2d | 358,407 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 72,530 um2 | +81.2 ps | 14 CPU minutes |
+| rbh_top_st | 371ed9c | 377,895 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,547 um2 | +148.3 ps | 13 CPU minutes |
 | rbh_top_smt2 | 3717b2d | 486,298 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,843 um2 | +1.2 ps | 18 CPU minutes |
 
-The worst paths start at the snoop's P2 line register and run through the
-line-state read, the store pipe's S2 decision and the MSHR eviction cancel
-into the line-state and PLRU flops (rbh_top_st +81.2 ps into `dirty_reg[411]`,
-rbh_top_smt2 +1.2 ps into a PLRU flop). The next worst end at `s_st_ready`,
-from an MSHR entry's access register (+275.1 ps) in rbh_top_st and from the
-abort point (+83.3 ps) in rbh_top_smt2.
+At 371ed9c the port readies come from flops and the MSHR cancels an
+eviction against the pipe stages' line registers instead of the store pipe's
+S2 decision. The worst path of rbh_top_st still starts at the snoop's P2
+line register and runs through the line-state read into a PLRU flop
+(+148.3 ps). The next worst run from `rst_n` to the store port's open
+register (+366.5 ps) and from the snoop to an MSHR entry (+369.7 ps). The
+rbh_top_smt2 figures are from 3717b2d, before those changes, where the same
+snoop path ends in a PLRU flop at +1.2 ps and the abort point reaches
+`s_st_ready` at +83.3 ps.
 
 `make soak` has not yet run in full. Its run mode was run by hand on
 rbh_top_st with 1,000 items per core, seeds 101 to 108 of the eight random
@@ -228,54 +233,47 @@ The small netlists of both tops pass the same test in under a minute.
 
 ## Known issues
 
-- Hit throughput misses its target in both builds. The port no longer holds
-  a store behind an overlapping load of its hart (loads and stores are ordered
-  in L2 and S2), but the store merge buffer fills while partial stores wait
-  for banks that loads are reading (dir `measure_throughput`: stores 0.9999
-  per cycle, rbh_top_smt2 loads 0.9999 and stores 0.9998 with one load
-  answered after 6 cycles; dir `same_dw_pairs`: 0.9995 loads and 0.9988
-  stores per cycle). This is the second design of the ordering that misses.
-- Merge-buffer reads and writes are scheduled per bank, not per macro, so
-  4-byte stores to one bank of different lines run at 0.702 stores per cycle
-  (dir `store_byte_burst`) and 500 per 1,000 cycles (tb `store_byte_burst`).
-- `s_ld_ready` and `s_st_ready` are not yet functions of registered state
-  only. They depend on the MSHR wake-up valid and the hold-FIFO retry, in the
-  two-hart build on the other hart's valid, and the store ready on the
-  transactional bit of the presented store. The interface specification
-  (Handshakes) still allows this.
+- Hit throughput misses its target in the two-hart build and for same-hart
+  pairs. Port readies now come from flops and the merge buffer is scheduled
+  per macro, and rbh_top_st accepts one load and one store per cycle in dir
+  `measure_throughput`. rbh_top_smt2 reaches 0.9999 loads and 0.9999 stores
+  per cycle there, and dir `same_dw_pairs` reaches 0.9995 loads and 0.9993
+  stores per cycle (rbh_top_smt2 0.9993 and 0.9992). The lost cycles are not
+  yet traced. This is the second design of the ordering that misses.
+- Strided 4-byte stores to one bank of different lines all sit in one way,
+  so each needs a read and a write of one single-port macro. They run at
+  0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
+  (tb `store_byte_burst`).
 - Misses are allocated one at a time, so 16 misses to 16 sets leave 5 cycles
   apart (`sixteen_misses_back_to_back`). Freed MSHR slots are not reused, so an
   entry takes at most five requests in its lifetime. The MSHR wake-up outputs
-  are combinational through a 16-way pick.
-- An MSHR re-requests a woken line that the pipes report absent or shared,
-  but the older trigger on a lost copy or an abort of its own stores is still
-  present beside it.
-- The formal checks are bounded and shallow. The isolation bound (21 cycles)
-  ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
-  on the line-read and write-back-buffer checks. The single-writer check
-  reaches only 16 cycles. No snoop data beat was reached within the time
-  limit, so the snoop data bound is not shown to be exercised (`reach_snoop`
-  is a known failure).
-- The rule that no merge-buffer entry points at a way whose line has left
-  has no assertion in the store pipe's checker yet. `smb_stale_way` passes.
+  are combinational through a 16-way pick. A version that allocates every
+  cycle, reuses slots and drives wake-ups from registers passes the directed
+  suites of both tops and the MSHR unit test, but its system-testbench runs
+  and its mutant rows were not finished, so it is not in this tree.
 - A store to a shared line whose Upgrade waits behind a write-back of that
   line, and whose copy a SnpInvalidate takes meanwhile, is requested with
   ReadUnique instead of the Upgrade that the interface specification
   requires (dir `model_upgrade_lost_before_send`). Its data and the store
   are correct.
-- In the two-hart build the store pipe has no unit-level run. Its merge and
-  cross-hart rules are checked only at the top level.
-- `WBUF` below 4 does not work, because a transactional store is accepted
-  only while three write-back-buffer entries are unreserved.
-- The full-size tops have been timed only before placement, with small
-  margins (+1.2 ps on rbh_top_smt2), so the snoop-to-arrays path is expected
-  to fail after placement.
+- The formal checks are bounded and shallow. The isolation bound (21 cycles)
+  ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
+  on the line-read and write-back-buffer checks. The single-writer check
+  reaches only 16 cycles. No snoop data beat was reached within the time
+  limit, so the snoop data bound is not shown to be exercised (`reach_snoop`
+  is a known failure). Nothing is proved by induction.
+- The full-size tops have been timed only before placement. The worst path
+  still runs from the snoop's P2 line register through the line-state read
+  into the PLRU and line-state flops.
 - `make pnr` does not pass. The small tops are past 40,000 cells, no layout
   has been routed, and the clock-tree stage missed hold at BC with the former
   port latency (see Layout).
-- CI (`make -j6 lint test elab mutants coverage formal`) took 31 minutes on
-  eight cores with an empty HOME on a clean clone, just past its half-hour
-  aim.
+- `make soak` has not run in full (see the soak paragraph).
+- CI (`make -j6 lint test elab mutants coverage formal`, run by `.ci/run` on
+  a clean clone with an empty HOME) took 46 minutes on eight cores while
+  other builds and a synthesis run shared the machine, past its half-hour
+  aim. It has not been timed on an idle machine since the formal tasks and
+  the new directed and race tests were added.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
