@@ -126,10 +126,10 @@ First review
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
-     - Not met. ``measure_throughput`` passes in dir st (1.0000 loads and
-       1.0000 stores per cycle) and reaches 0.9999 loads and 0.9999 stores
-       per cycle in dir smt2. ``same_dw_pairs`` reaches 0.9995 loads and
-       0.9993 stores per cycle in dir st, 0.9993 and 0.9992 in dir smt2.
+     - Not met. ``measure_throughput`` and ``same_dw_pairs`` pass in dir st
+       (1.0000 loads and 1.0000 stores per cycle). In dir smt2 each channel
+       loses the one cycle in which the hart without the turn starts while
+       the holder is idle, so they reach 0.9999 and 0.9998 per cycle.
        Strided 4-byte stores to one bank in ``store_byte_burst`` sit in one
        way, so each needs a read and a write of one macro and they run at
        0.735 stores per cycle in dir st and one every two cycles in tb st.

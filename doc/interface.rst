@@ -1040,8 +1040,8 @@ two channels keeps a turn, and only the hart that holds it can see ready high.
 The turn passes to the other hart at the end of a cycle in which the other
 hart presented a request and the holder either transferred one or presented
 none. After reset hart 0 holds both turns. While both harts present requests
-they alternate, and a hart that starts presenting while the other one streams
-is accepted one cycle later.
+they alternate. A hart that starts presenting while the other one holds the
+turn is accepted one cycle later, whether the holder streams or is idle.
 
 Accesses of one hart check the other hart's sets, requester-wins:
 

@@ -454,6 +454,12 @@ task automatic test_same_dw_pairs();
   logic [37:0] store_lines[$];
   bit ld_set[N];
   bit st_set[N];
+  int ld_hart[N];
+  int st_hart[N];
+  logic [43:0] ld_addr[N];
+  logic [43:0] st_addr[N];
+  logic [7:0] ld_be[N];
+  logic [7:0] st_be[N];
   int ld_tickets[$];
   int st_tickets[$];
   int pairs[2][5];
@@ -487,30 +493,37 @@ task automatic test_same_dw_pairs();
       if (is_set) continue;
       if ($urandom_range(2, 0) != 0 && free_second) begin
         logic [43:0] a = ad(pair_lines[h * 16 + $urandom_range(NH == 1 ? 31 : 15, 0)], $urandom_range(7, 0));
-        logic [7:0] ld_be = rnd_be();
-        logic [7:0] st_be = rnd_be();
-        if (first == 0) begin
-          ld_tickets.push_back(load(h, a, ld_be, 0, 0, start + k));
-          st_tickets.push_back(store(h, a, rnd64(), st_be, 0, 0, start + k + gap));
-          ld_set[k] = 1;
-          st_set[k + gap] = 1;
-        end else begin
-          st_tickets.push_back(store(h, a, rnd64(), st_be, 0, 0, start + k));
-          ld_tickets.push_back(load(h, a, ld_be, 0, 0, start + k + gap));
-          st_set[k] = 1;
-          ld_set[k + gap] = 1;
-        end
+        int ld_slot = first == 0 ? k : k + gap;
+        int st_slot = first == 0 ? k + gap : k;
+        ld_hart[ld_slot] = h;
+        ld_addr[ld_slot] = a;
+        ld_be[ld_slot] = rnd_be();
+        st_hart[st_slot] = h;
+        st_addr[st_slot] = a;
+        st_be[st_slot] = rnd_be();
+        ld_set[ld_slot] = 1;
+        st_set[st_slot] = 1;
         pairs[first][gap]++;
       end else if (first == 0) begin
-        ld_tickets.push_back(load(h, ad(load_lines[$urandom_range(31, 0)], $urandom_range(7, 0)), rnd_be(), 0,
-                                  0, start + k));
+        ld_hart[k] = h;
+        ld_addr[k] = ad(load_lines[$urandom_range(31, 0)], $urandom_range(7, 0));
+        ld_be[k] = rnd_be();
         ld_set[k] = 1;
       end else begin
-        st_tickets.push_back(store(h, ad(store_lines[$urandom_range(31, 0)], $urandom_range(7, 0)), rnd64(),
-                                   8'hff, 0, 0, start + k));
+        st_hart[k] = h;
+        st_addr[k] = ad(store_lines[$urandom_range(31, 0)], $urandom_range(7, 0));
+        st_be[k] = 8'hff;
         st_set[k] = 1;
       end
     end
+  end
+
+  // Queue the plan in slot order
+  // The core model presents each hart's requests in queue order, so a pair's
+  // second access queued ahead of earlier slots would hold them back.
+  for (int k = 0; k < N; k++) begin
+    ld_tickets.push_back(load(ld_hart[k], ld_addr[k], ld_be[k], 0, 0, start + k));
+    st_tickets.push_back(store(st_hart[k], st_addr[k], rnd64(), st_be[k], 0, 0, start + k));
   end
   for (int first = 0; first < 2; first++)
     $display("pairs with the %s first at distances 0 to 4: %0d %0d %0d %0d %0d", first ? "store" : "load",

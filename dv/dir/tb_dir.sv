@@ -179,6 +179,7 @@ module tb_dir;
   `include "dir_tests_smt2.svh"
   `include "dir_tests_model.svh"
   `include "dir_tests_race.svh"
+  `include "dir_trace.svh"
 
   // Pick the test
   bit started = 1'b0;

@@ -80,6 +80,10 @@ Every test ends with a line `N passed, N failed`. Tests and formal tasks
 listed in `dv/known_failures.lst` are reported as known failures and do not
 fail the run.
 
+To follow a directed test cycle by cycle, run its binary with `+trace`. With
+`+trace_ready` it also prints every cycle in which a presented load or store
+sees ready low, and why each port closes for the next cycle.
+
 ## Measured results
 
 Each figure was measured by `make test` on rbh_top_st unless the row says
@@ -90,7 +94,7 @@ otherwise. The suite and test that measured it are named.
 | Load-to-use on a hit | 3 cycles | 3 | tb and dir `load_hit_latency` |
 | Loads accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
 | Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
-| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 0.9995 loads, 0.9993 stores, rbh_top_smt2 0.9993 and 0.9992 (missed) | dir `same_dw_pairs` |
+| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 1.0000 loads, 1.0000 stores, rbh_top_smt2 0.9998 and 0.9998 (missed) | dir `same_dw_pairs` |
 | Strided 4-byte stores to one bank | 1 per cycle | 0.735 (missed) | dir `store_byte_burst` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | 5 cycles apart, the last 20 (missed) | dir `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
@@ -233,13 +237,15 @@ The small netlists of both tops pass the same test in under a minute.
 
 ## Known issues
 
-- Hit throughput misses its target in the two-hart build and for same-hart
-  pairs. Port readies now come from flops and the merge buffer is scheduled
-  per macro, and rbh_top_st accepts one load and one store per cycle in dir
-  `measure_throughput`. rbh_top_smt2 reaches 0.9999 loads and 0.9999 stores
-  per cycle there, and dir `same_dw_pairs` reaches 0.9995 loads and 0.9993
-  stores per cycle (rbh_top_smt2 0.9993 and 0.9992). The lost cycles are not
-  yet traced. This is the second design of the ordering that misses.
+- Hit throughput misses its target by one cycle in the two-hart build.
+  rbh_top_st accepts one load and one store every cycle in dir
+  `measure_throughput` and `same_dw_pairs`. In rbh_top_smt2 each channel
+  loses exactly one cycle, the first one in which the hart without the turn
+  presents while the turn's holder presents nothing, because the turn is a
+  register and the newcomer is seen one cycle late. From then on both harts
+  present in every cycle and no slot is lost, so `measure_throughput`
+  reaches 0.9999 loads and 0.9999 stores per cycle and `same_dw_pairs`
+  0.9998 and 0.9998.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
