@@ -36,8 +36,10 @@ Two tops are built from one source: `rbh_top_st` serves one hart and
   transactional store to a dirty line.
 - Loads and stores of one hart ordered in L2 and S2, so neither port waits
   for an overlapping access of its hart.
-- 16 MSHRs with up to five parked requests each, ReadShared, ReadUnique and
-  Upgrade requests, two-beat refills and in-order wake-ups. A woken request
+- 16 MSHRs with up to five parked requests each, whose freed slots are used
+  again, ReadShared, ReadUnique and Upgrade requests, two-beat refills and
+  wake-ups in age order from registers. Allocation is pipelined and can start
+  a miss every cycle. A woken request
   that finds its line gone or shared makes its entry send CompAck and request
   the line again.
 - 8-entry write-back buffer for WriteBack and Evict, which answers snoops for
@@ -92,7 +94,7 @@ otherwise. The suite and test that measured it are named.
 | Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 0.9995 loads, 0.9993 stores, rbh_top_smt2 0.9993 and 0.9992 (missed) | dir `same_dw_pairs` |
 | Strided 4-byte stores to one bank | 1 per cycle | 0.735 (missed) | dir `store_byte_burst` |
-| Misses to 16 sets issued back to back | requests on consecutive cycles | 5 cycles apart, the last 20 (missed) | dir `sixteen_misses_back_to_back` |
+| Misses to 16 sets issued back to back | requests on consecutive cycles | consecutive cycles, both tops | dir `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | 2, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | 3, footprints of 1 to 1,024 lines | dir `measure_commit_latency` |
@@ -244,13 +246,6 @@ The small netlists of both tops pass the same test in under a minute.
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
-- Misses are allocated one at a time, so 16 misses to 16 sets leave 5 cycles
-  apart (`sixteen_misses_back_to_back`). Freed MSHR slots are not reused, so an
-  entry takes at most five requests in its lifetime. The MSHR wake-up outputs
-  are combinational through a 16-way pick. A version that allocates every
-  cycle, reuses slots and drives wake-ups from registers passes the directed
-  suites of both tops and the MSHR unit test, but its system-testbench runs
-  and its mutant rows were not finished, so it is not in this tree.
 - A store to a shared line whose Upgrade waits behind a write-back of that
   line, and whose copy a SnpInvalidate takes meanwhile, is requested with
   ReadUnique instead of the Upgrade that the interface specification
