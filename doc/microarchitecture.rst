@@ -370,6 +370,11 @@ with the same ID, a ReadUnique when a store remains and a ReadShared
 otherwise. The remaining requests keep their order and wake after the new
 fill.
 
+An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
+its Upgrade and its way. From then on it expects refill data and no
+UpgradeGrant, also when the request has not yet left, for example while it
+waits for a write-back of the same line.
+
 Refill and fill
 ---------------
 

@@ -390,11 +390,6 @@ module rbh_mshr_entry #(
       endcase
     end
 
-    // A lost shared copy turns an unsent Upgrade into ReadUnique
-    if (phase_reg == PH_REQ && op_reg == `RBH_REQ_UPGRADE && snl && !req_sent) begin
-      op_next = `RBH_REQ_READ_UNIQUE;
-    end
-
     if (tag_done) begin
       tags_ok_next = 1'b1;
     end
@@ -454,11 +449,12 @@ module rbh_mshr_entry #(
         end
       end
       PH_REQ: begin
+        // Carry a copy lost before the send into the wait, because the home
+        // then answers the Upgrade with data and a grant would be an error.
         if (req_sent) begin
           phase_next    = PH_WAIT;
           unique_next   = 1'b0;
           got_resp_next = 1'b0;
-          lost_next     = snl;
           if (op_reg == `RBH_REQ_UPGRADE) begin
             upg_mark_next = 1'b0;
           end

@@ -176,6 +176,10 @@ module tb_rbh_mshr;
     int take_line = 0;
     int take_kind = 0;
     int rerequests = 0;
+    bit hold_home = 0;
+    int lose_at = -1;
+    bit [LINE_W-1:0] snoop_line = '0;
+    bit copy_lost[bit [LINE_W-1:0]];
 
     // Pipe stage occupants, this cycle and the previous one
     bit ld_plan = 0, l2_plan = 0, l2_busy = 0, p2_busy = 0;
@@ -324,7 +328,7 @@ module tb_rbh_mshr;
     assign rf_gnt = rf_req && g_rf;
     assign ev_drain_busy = ev_drain_valid && g_drain;
     assign cc_lock_mask = '0;
-    assign snq_line = '0;
+    assign snq_line = snoop_line;
 
     // Registered array reads
     always @(posedge clk) begin
@@ -572,10 +576,10 @@ module tb_rbh_mshr;
         snl_valid = 1'b0;
         snl_id = '0;
         for (int i = 0; i < MSHRS; i++) begin
-            if (txns[i].busy && !txns[i].responded && txns[i].delay > 0) txns[i].delay--;
+            if (txns[i].busy && !txns[i].responded && txns[i].delay > 0 && !hold_home) txns[i].delay--;
         end
         for (int i = 0; i < MSHRS; i++) begin
-            if (txns[i].busy && !txns[i].responded && txns[i].delay == 0) begin
+            if (txns[i].busy && !txns[i].responded && txns[i].delay == 0 && !hold_home) begin
                 if (txns[i].op == `RBH_REQ_UPGRADE && !txns[i].lost) begin
                     if (!grant_valid) begin
                         grant_valid = 1'b1;
@@ -594,6 +598,20 @@ module tb_rbh_mshr;
                 end
             end
         end
+
+        // Take the shared copy of the snooped line by SnpInvalidate
+        if (lose_at == cycle) begin
+            int w = find_way(snoop_line);
+            check(snq_hit && snq_upg_pending, $sformatf("snoop to line %h sees the pending Upgrade", snoop_line));
+            snl_valid = snq_hit && snq_upg_pending;
+            snl_id = snq_id;
+            if (w >= 0) upds.push_back('{0, int'(snoop_line[SET_W-1:0]), w, 1'b0, '0});
+            copy_lost[snoop_line] = 1'b1;
+            for (int i = 0; i < MSHRS; i++) begin
+                if (txns[i].busy && !txns[i].responded && txns[i].line == snoop_line) txns[i].lost = 1'b1;
+            end
+        end
+
         rfd_valid = 1'b0;
         rfd_id = '0;
         rfd_beat = 1'b0;
@@ -680,7 +698,9 @@ module tb_rbh_mshr;
             lines[mreq_line].sent = 1'b1;
             lines[mreq_line].last_id = int'(mreq_id);
             lines[mreq_line].sends++;
-            txns[mreq_id] = '{1'b1, mreq_line, mreq_op, $urandom_range(1, 12), 1'b0, 1'b0};
+            txns[mreq_id] = '{1'b1, mreq_line, mreq_op, $urandom_range(1, 12), 1'b0,
+                              copy_lost.exists(mreq_line)};
+            copy_lost.delete(mreq_line);
         end
 
         // Line matches and parking
@@ -917,6 +937,10 @@ module tb_rbh_mshr;
         for (int i = 0; i < WBUF; i++) wbx[i] = '{default: '0};
         dat_credits = RFB_BEATS;
         abort_at = -1;
+        lose_at = -1;
+        hold_home = 0;
+        snoop_line = '0;
+        copy_lost.delete();
         tx_active = '1;
     endtask
 
@@ -1002,6 +1026,78 @@ module tb_rbh_mshr;
         grant_shared = 0;
         p_fail = 10;
         verbose = 0;
+    endtask
+
+    // Open the request channel until the line's request leaves, with no answer
+    task automatic send_held(input bit [LINE_W-1:0] ln);
+        int n = 0;
+        hold_home = 1;
+        starve = 0;
+        while (!lines[ln].sent && n < 100) begin
+            step();
+            n++;
+        end
+    endtask
+
+    // A SnpInvalidate takes the shared copy before or after the Upgrade leaves
+    task automatic test_upgrade_lost(input string name, input bit sent);
+        bit [LINE_W-1:0] ln = mkline(10, 450 + sent);
+        int seqs[4];
+        int id;
+        int w;
+        string when;
+        if (sent) when = "after";
+        else when = "before";
+        $display("%s: the shared copy is lost %s the Upgrade is sent", name, when);
+        reset_model();
+        do_reset();
+        p_fail = 0;
+        preload(10, 450 + sent, 0, 0, 0);
+
+        // Park stores and loads on the shared line while nothing leaves
+        starve = 1;
+        seqs[0] = new_req(1, 0, ln, 1, 8'h0f);
+        seqs[1] = new_req(0, 0, ln, 1, 8'hff);
+        seqs[2] = new_req(1, 0, ln, 5, 8'hff);
+        seqs[3] = new_req(0, 0, ln, 6, 8'hff);
+        for (int k = 0; k < 40; k++) step();
+        check(ldq.size() + stq.size() == 0 && lines.exists(ln) && lines[ln].created_shared && !lines[ln].sent,
+              $sformatf("%s: requests parked behind an unsent Upgrade", name));
+
+        // Send the Upgrade first and keep the home from answering
+        if (sent) begin
+            send_held(ln);
+            check(lines[ln].sent, $sformatf("%s: Upgrade sent", name));
+            for (int k = 0; k < 4; k++) step();
+        end
+
+        // Take the copy with a snoop, then check the lookup no longer sees the Upgrade
+        snoop_line = ln;
+        lose_at = cycle + 1;
+        step();
+        step();
+        check(snq_hit && !snq_upg_pending, $sformatf("%s: snoop after the loss finds no pending Upgrade", name));
+        check(find_way(ln) < 0, $sformatf("%s: shared copy gone", name));
+        for (int k = 0; k < 20; k++) step();
+        check(lines[ln].sent == sent, $sformatf("%s: nothing sent while the channel is held", name));
+
+        // Release the channel and check the wait expects data only
+        send_held(ln);
+        id = lines[ln].last_id;
+        check(lines[ln].sent && txns[id].busy && txns[id].op == `RBH_REQ_UPGRADE,
+              $sformatf("%s: the request is an Upgrade", name));
+        step();
+        check(exp_data[id] && !exp_grant[id], $sformatf("%s: MSHR %0d expects data and no UpgradeGrant", name, id));
+        hold_home = 0;
+        run_until_idle(name, 600);
+
+        // Check the line is unique and dirty with every request done
+        w = find_way(ln);
+        check(lines[ln].sends == 1, $sformatf("%s: one request for the line", name));
+        check(w >= 0 && m_unique[10][w] && m_dirty[10][w], $sformatf("%s: line unique and written", name));
+        foreach (seqs[k]) check(reqs[seqs[k]].state == Q_DONE, $sformatf("%s: request %0d completes", name, k));
+        snoop_line = '0;
+        p_fail = 10;
     endtask
 
     // Merging: a store before the request makes it ReadUnique
@@ -1317,6 +1413,8 @@ module tb_rbh_mshr;
         do_reset();
         test_merge();
         test_upgrade_mark();
+        test_upgrade_lost("upgrade_lost_before_send", 0);
+        test_upgrade_lost("upgrade_lost_after_send", 1);
         test_abort();
         test_capacity();
         test_wbuf_order();

@@ -251,11 +251,6 @@ The small netlists of both tops pass the same test in under a minute.
   cycle, reuses slots and drives wake-ups from registers passes the directed
   suites of both tops and the MSHR unit test, but its system-testbench runs
   and its mutant rows were not finished, so it is not in this tree.
-- A store to a shared line whose Upgrade waits behind a write-back of that
-  line, and whose copy a SnpInvalidate takes meanwhile, is requested with
-  ReadUnique instead of the Upgrade that the interface specification
-  requires (dir `model_upgrade_lost_before_send`). Its data and the store
-  are correct.
 - The formal checks are bounded and shallow. The isolation bound (21 cycles)
   ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
   on the line-read and write-back-buffer checks. The single-writer check
