@@ -149,7 +149,10 @@ Results
 The table below holds every row with its result from the last full run. The
 old and new text of each row is in ``mutants.tsv``. Line numbers refer to the
 tree the row was drawn from. When a line has moved since, the runner uses the
-nearest line with the same text.
+nearest line with the same text. Row m08 is the exception. Its text occurs
+twice in the reworked MSHR entry, and the nearest copy is the one for the
+allocation and request phases, so its line number was moved to the copy for
+the wait phase, where the row was drawn.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +206,7 @@ nearest line with the same text.
      - rbh_victim
      - killed
    * - m08
-     - ``rtl/rbh_mshr_entry.v:350``
+     - ``rtl/rbh_mshr_entry.v:379``
      - control
      - cond-invert
      - rbh_mshr
@@ -345,7 +348,10 @@ The last full run was the one of ``make mutants`` in CI on the current tree,
 with four rows in parallel beside the other CI targets. Of the 30 rows, 28 are
 killed and two survivors are waived. Row m22 had lost its line to the change
 of the load pipe's store check, so it left the table, and the draw script
-added row m31 in its place before that row was first run.
+added row m31 in its place before that row was first run. After the MSHR
+allocation was pipelined and its slots made reusable, the rows whose test is
+``rbh_mshr`` or ``rbh_victim`` were run again on their own, with the same
+results.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
