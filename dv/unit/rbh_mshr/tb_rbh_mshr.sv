@@ -178,8 +178,13 @@ module tb_rbh_mshr;
     int rerequests = 0;
     bit hold_home = 0;
     int lose_at = -1;
+    int p_lose = 0;
+    int p_abort = 0;
+    int aborts_seen = 0;
+    int copies_lost = 0;
     bit [LINE_W-1:0] snoop_line = '0;
     bit copy_lost[bit [LINE_W-1:0]];
+    bit abort_taken[bit [LINE_W-1:0]];
 
     // Pipe stage occupants, this cycle and the previous one
     bit ld_plan = 0, l2_plan = 0, l2_busy = 0, p2_busy = 0;
@@ -420,11 +425,16 @@ module tb_rbh_mshr;
                     m_wbit[u.set][u.way] = 1'b0;
                 end
                 2: m_unique[u.set][u.way] = 1'b1;
+                5: begin
+                    m_valid[u.set][u.way] = 1'b0;
+                    m_dirty[u.set][u.way] = 1'b0;
+                    m_wbit[u.set][u.way] = 1'b0;
+                end
                 4: m_unique[u.set][u.way] = 1'b0;
                 3: begin
                     m_data[u.set][u.way] = u.data;
                     m_dirty[u.set][u.way] = 1'b1;
-                    m_wbit[u.set][u.way] = u.flag;
+                    m_wbit[u.set][u.way] = m_wbit[u.set][u.way] || u.flag;
                 end
                 default: ;
             endcase
@@ -467,6 +477,7 @@ module tb_rbh_mshr;
         snp_p1_line = aim_line();
 
         // Abort point
+        if (p_abort > 0 && abort_at < cycle && $urandom_range(999) < p_abort) abort_at = cycle + 1;
         abort_now = (abort_at == cycle);
         abort_point = abort_now ? 1'b1 : 1'b0;
 
@@ -477,7 +488,7 @@ module tb_rbh_mshr;
         ldm_acc = '0;
         ld_present = -1;
         if (l2_busy) ldm_line = aim_line();
-        if (ldq.size() > 0 && l2_plan && !older_store_waits(ldq[0])) begin
+        if (ldq.size() > 0 && l2_plan && !older_store_waits(ldq[0]) && !(abort_now && reqs[ldq[0]].tx)) begin
             ld_present = ldq[0];
             ldm_valid = 1'b1;
             ldm_line = reqs[ld_present].line;
@@ -493,7 +504,7 @@ module tb_rbh_mshr;
         st_present = -1;
         st_s2_valid = $urandom_range(99) < p_hit;
         if (st_s2_valid) stm_line = aim_line();
-        if (stq.size() > 0 && $urandom_range(99) < p_present) begin
+        if (stq.size() > 0 && $urandom_range(99) < p_present && !(abort_now && reqs[stq[0]].tx)) begin
             int w;
             st_present = stq[0];
             stm_valid = 1'b1;
@@ -520,7 +531,7 @@ module tb_rbh_mshr;
             wklf_slot = reqs[f.seq].slot;
             if (f.aborted) wklf_ok = 1'b1;
             else begin
-                check(w >= 0 || take_kind != 0, $sformatf("woken load %0d finds its line", f.seq));
+                check(w >= 0 || may_vanish(reqs[f.seq].line), $sformatf("woken load %0d finds its line", f.seq));
                 wklf_ok = w >= 0 && $urandom_range(99) >= p_fail;
                 if (w < 0) begin
                     wklf_why = `RBH_WKF_ABSENT;
@@ -543,7 +554,7 @@ module tb_rbh_mshr;
             wksf_slot = reqs[f.seq].slot;
             if (f.aborted) wksf_ok = 1'b1;
             else begin
-                check((w >= 0 && m_unique[set][w]) || take_kind != 0,
+                check((w >= 0 && m_unique[set][w]) || may_vanish(reqs[f.seq].line),
                       $sformatf("woken store %0d finds its line unique", f.seq));
                 wksf_ok = w >= 0 && m_unique[set][w] && $urandom_range(99) >= p_fail;
                 if (w < 0 || !m_unique[set][w]) begin
@@ -599,17 +610,15 @@ module tb_rbh_mshr;
             end
         end
 
-        // Take the shared copy of the snooped line by SnpInvalidate
+        // Take shared copies of Upgrade lines by SnpInvalidate
         if (lose_at == cycle) begin
-            int w = find_way(snoop_line);
             check(snq_hit && snq_upg_pending, $sformatf("snoop to line %h sees the pending Upgrade", snoop_line));
-            snl_valid = snq_hit && snq_upg_pending;
-            snl_id = snq_id;
-            if (w >= 0) upds.push_back('{0, int'(snoop_line[SET_W-1:0]), w, 1'b0, '0});
-            copy_lost[snoop_line] = 1'b1;
-            for (int i = 0; i < MSHRS; i++) begin
-                if (txns[i].busy && !txns[i].responded && txns[i].line == snoop_line) txns[i].lost = 1'b1;
-            end
+            if (snq_hit && snq_upg_pending) take_copy();
+        end else if (p_lose > 0) begin
+            bit [LINE_W-1:0] active[$];
+            if (snq_hit && snq_upg_pending && !home_answered(snoop_line) && $urandom_range(99) < p_lose) take_copy();
+            foreach (lines[l]) if (lines[l].active && lines[l].created_shared) active.push_back(l);
+            if (active.size() > 0) snoop_line = active[$urandom_range(active.size() - 1)];
         end
 
         rfd_valid = 1'b0;
@@ -648,6 +657,40 @@ module tb_rbh_mshr;
             end
         end
     endtask
+
+    // Take the shared copy of the snooped line and tell the home
+    task automatic take_copy();
+        int w = find_way(snoop_line);
+        snl_valid = 1'b1;
+        snl_id = snq_id;
+        if (w >= 0) upds.push_back('{0, int'(snoop_line[SET_W-1:0]), w, 1'b0, '0});
+        copy_lost[snoop_line] = 1'b1;
+        for (int i = 0; i < MSHRS; i++) begin
+            if (txns[i].busy && !txns[i].responded && txns[i].line == snoop_line) txns[i].lost = 1'b1;
+        end
+        copies_lost++;
+        if (verbose) $display("  @%0d shared copy of line %h lost", cycle, snoop_line);
+    endtask
+
+    // A woken line may be gone after a take-away test or an abort
+    function automatic bit may_vanish(input bit [LINE_W-1:0] ln);
+        return take_kind != 0 || abort_taken.exists(ln);
+    endfunction
+
+    // An abort can empty an entry with no request at the home, which then
+    // frees itself once nothing is staged, so either match is allowed.
+    function automatic bit emptied(input bit [LINE_W-1:0] ln);
+        if (!lines.exists(ln) || !lines[ln].active) return 0;
+        for (int i = 0; i < MSHRS; i++) if (txns[i].busy && txns[i].line == ln) return 0;
+        foreach (reqs[q]) if (reqs[q].line == ln && reqs[q].state inside {Q_PARKED, Q_FLIGHT}) return 0;
+        return 1;
+    endfunction
+
+    // The home never snoops a line it has answered before the CompAck
+    function automatic bit home_answered(input bit [LINE_W-1:0] ln);
+        for (int i = 0; i < MSHRS; i++) if (txns[i].busy && txns[i].responded && txns[i].line == ln) return 1;
+        return 0;
+    endfunction
 
     // Complete a woken request in the model
     task automatic finish_wake(input int seq, input bit ok, input bit aborted);
@@ -706,11 +749,11 @@ module tb_rbh_mshr;
         // Line matches and parking
         if (ldm_valid) begin
             bit act = lines.exists(ldm_line) && lines[ldm_line].active;
-            check(ldm_match == act, $sformatf("ldm_match for line %h", ldm_line));
+            check(ldm_match == act || emptied(ldm_line), $sformatf("ldm_match for line %h", ldm_line));
         end
         if (stm_valid) begin
             bit act = lines.exists(stm_line) && lines[stm_line].active;
-            check(stm_match == act, $sformatf("stm_match for line %h", stm_line));
+            check(stm_match == act || emptied(stm_line), $sformatf("stm_match for line %h", stm_line));
         end
         if (stm_valid && stm_park) begin
             if (!stm_match) begin
@@ -743,12 +786,27 @@ module tb_rbh_mshr;
         // Abort: parked transactional requests are gone, woken ones come back dropped
         // A wake-up taken at the abort point was picked the cycle before, so its pipe drops it.
         if (abort_now) begin
+            aborts_seen++;
             foreach (reqs[q]) begin
                 if (reqs[q].tx && reqs[q].state == Q_PARKED &&
                     !(wkl_valid && wkl_acc[`RBH_ACC_TAG] == reqs[q].tag) &&
                     !(wks_valid && wks_ready && wks_acc[`RBH_ACC_TAG] == reqs[q].tag)) begin
                     reqs[q].state = Q_DROPPED;
                     tag_seq[reqs[q].tag] = -1;
+                end
+            end
+            drop_queued(ldq);
+            drop_queued(stq);
+            foreach (lines[l]) begin
+                if (lines[l].first_store_seq >= 0 && reqs[lines[l].first_store_seq].state == Q_DROPPED)
+                    lines[l].first_store_seq = first_parked_store(l);
+            end
+            for (int s = 0; s < SETS; s++) begin
+                for (int w = 0; w < WAYS; w++) begin
+                    if (m_valid[s][w] && m_wbit[s][w]) begin
+                        upds.push_back('{5, s, w, 1'b0, '0});
+                        abort_taken[{m_tag[0][s][w], SET_W'(s)}] = 1'b1;
+                    end
                 end
             end
             foreach (ld_fly[n]) if (reqs[ld_fly[n].seq].tx) ld_fly[n].aborted = 1'b1;
@@ -798,7 +856,7 @@ module tb_rbh_mshr;
                 if (reqs[q].line == ln && reqs[q].state == Q_PARKED) begin
                     remaining = 1;
                     check(lines[ln].gone || lines[ln].grant_s && reqs[q].store ||
-                          (lines[ln].first_store_seq >= 0 && q > lines[ln].first_store_seq),
+                          (lines[ln].first_store_seq >= 0 && reqs[q].order > reqs[lines[ln].first_store_seq].order),
                           $sformatf("CompAck leaves only requests from the first store on (%0d)", q));
                 end
             end
@@ -857,7 +915,12 @@ module tb_rbh_mshr;
         if (upg_upd_valid) begin
             upds.push_back('{2, int'(upg_upd_set), int'(upg_upd_way), 1'b1, '0});
         end
-        if (cap_det != 0) begin
+        if (cap_det != 0 && p_abort > 0) begin
+            bit full = 1;
+            for (int w = 0; w < WAYS; w++) if (!m_wbit[cap_line[SET_W-1:0]][w]) full = 0;
+            check(full, $sformatf("capacity abort for set %0d full of write-set lines", cap_line[SET_W-1:0]));
+            if (abort_at < cycle) abort_at = cycle + 1;
+        end else if (cap_det != 0) begin
             check(capacity_set_full && int'(cap_line[SET_W-1:0]) == capacity_set, "capacity abort for the full set");
             check(lines.exists(cap_line) && lines[cap_line].active, "capacity line is a missing line");
         end
@@ -877,26 +940,46 @@ module tb_rbh_mshr;
         end
     endtask
 
+    // The pipes discard transactional requests not yet presented
+    task automatic drop_queued(ref int queue[$]);
+        int keep[$];
+        foreach (queue[n]) begin
+            if (reqs[queue[n]].tx) begin
+                reqs[queue[n]].state = Q_DROPPED;
+                tag_seq[reqs[queue[n]].tag] = -1;
+            end else begin
+                keep.push_back(queue[n]);
+            end
+        end
+        queue = keep;
+    endtask
+
     function automatic int beat_left(input int id);
         int n = 0;
         foreach (beatq[b]) if (beatq[b].id == id) n++;
         return n;
     endfunction
 
+    // Oldest parked store of a line, in park order
     function automatic int first_parked_store(input bit [LINE_W-1:0] ln);
-        foreach (reqs[q]) if (reqs[q].line == ln && reqs[q].store && reqs[q].state == Q_PARKED) return q;
-        return -1;
+        int first = -1;
+        foreach (reqs[q]) begin
+            if (reqs[q].line == ln && reqs[q].store && reqs[q].state == Q_PARKED &&
+                (first < 0 || reqs[q].order < reqs[first].order)) first = q;
+        end
+        return first;
     endfunction
 
     // Wake-up rules: stores only on unique lines, and nothing behind the first store before an Upgrade grant
     task automatic wake_checks(input int seq);
         bit [LINE_W-1:0] ln = reqs[seq].line;
         int w = find_way(ln);
-        if (take_kind != 0) begin
+        if (may_vanish(ln)) begin
         end else if (reqs[seq].store) begin
             check(w >= 0 && m_unique[ln[SET_W-1:0]][w], $sformatf("store %0d woken on a unique line", seq));
         end else if (w >= 0 && !m_unique[ln[SET_W-1:0]][w] && lines[ln].first_store_seq >= 0) begin
-            check(seq < lines[ln].first_store_seq, $sformatf("load %0d behind a store woken before the Upgrade", seq));
+            check(reqs[seq].order < reqs[lines[ln].first_store_seq].order,
+                  $sformatf("load %0d behind a store woken before the Upgrade", seq));
         end
     endtask
 
@@ -941,6 +1024,7 @@ module tb_rbh_mshr;
         hold_home = 0;
         snoop_line = '0;
         copy_lost.delete();
+        abort_taken.delete();
         tx_active = '1;
     endtask
 
@@ -1289,12 +1373,15 @@ module tb_rbh_mshr;
     endtask
 
     // Random traffic on a few crowded sets
-    task automatic test_random(input int seed, input int count);
+    task automatic test_random(input int seed, input int count, input bit tx = 0);
         int sent = 0;
         void'($urandom(seed));
-        $display("random seed %0d: %0d requests", seed, count);
+        if (tx) $display("random seed %0d: %0d requests, transactional with aborts and lost copies", seed, count);
+        else $display("random seed %0d: %0d requests", seed, count);
         reset_model();
         do_reset();
+        aborts_seen = 0;
+        copies_lost = 0;
         for (int s = 30; s < 33; s++) begin
             for (int k = 0; k < 6; k++) preload(s, 800 + k * 3 + s, $urandom_range(1), $urandom_range(3) == 0, $urandom_range(1));
         end
@@ -1302,14 +1389,23 @@ module tb_rbh_mshr;
             if (ldq.size() + stq.size() < 6 && $urandom_range(99) < 40) begin
                 int s = $urandom_range(30, 32);
                 bit [LINE_W-1:0] ln = mkline(s, 800 + $urandom_range(0, 20));
-                if (new_req($urandom_range(2) == 0, 0, ln, $urandom_range(7), 8'($urandom_range(1, 255))) >= 0) sent++;
+                bit is_tx = tx && $urandom_range(1);
+                if (new_req($urandom_range(2) == 0, is_tx, ln, $urandom_range(7), 8'($urandom_range(1, 255))) >= 0) sent++;
             end
             starve = (cycle % 200) > 180;
             step();
             if (sent % 100 == 0 && sent > 0 && ldq.size() + stq.size() == 0) $display("  random: %0d requests issued", sent);
         end
         starve = 0;
+        p_abort = 0;
+        p_lose = 0;
         run_until_idle($sformatf("random seed %0d", seed), 4000);
+
+        // Report the races the transactional run reached
+        if (tx) begin
+            $display("random seed %0d: %0d abort points, %0d shared copies lost", seed, aborts_seen, copies_lost);
+            check(aborts_seen > 0 && copies_lost > 0, $sformatf("random seed %0d: aborts and lost copies reached", seed));
+        end
     endtask
 
     // Round robin past a request the wbuf keeps cancelling
@@ -1426,6 +1522,12 @@ module tb_rbh_mshr;
         test_random(1, 300);
         test_random(2, 300);
         test_random(3, 300);
+        p_abort = 10;
+        p_lose = 50;
+        test_random(4, 300, 1);
+        p_abort = 10;
+        p_lose = 50;
+        test_random(5, 300, 1);
         test_request_fairness();
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "rbh_mshr unit test failed");
