@@ -318,8 +318,9 @@ FIFO, as they will be after the cycle, keep room for every store then in S1
 and S2 plus one more, and ``wb_rsv_room`` is high.
 
 A woken load skips the store check, because every older store to its line
-is older in its entry, which wakes requests in age order, or has performed. A woken store is never blocked by a replayed load, because it was
-parked only when no older overlapping load of its hart was waiting to replay.
+is older in its entry, which wakes requests in age order, or has performed.
+A woken store is never blocked by a replayed load, because it was parked only
+when no older overlapping load of its hart was waiting to replay.
 
 A new entry is visible to the CAM from the cycle after allocation. Its victim
 is found later in a three-stage pipeline shared by the whole MSHR file (tag
@@ -361,10 +362,9 @@ entered the pipe, with the MSHR id and slot. ``wkf_ok`` means it completed
 reason (``RBH_WKF_RETRY`` for a lost port, a cross-hart or ordering conflict,
 or a clean copy that cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line
 was not found, ``RBH_WKF_SHARED`` when a store found it shared) and the
-request goes back to
-its slot and is woken again later. A woken request never enters the replay
-queue or the hold FIFO. When a woken request comes back with ``RBH_WKF_ABSENT`` or
-``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight
+request goes back to its slot and is woken again later. A woken request never
+enters the replay queue or the hold FIFO. When a woken request comes back with
+``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight
 has come back, the entry sends CompAck and then a new request for the line
 with the same ID, a ReadUnique when a store remains and a ReadShared
 otherwise. The remaining requests keep their order and wake after the new
