@@ -364,11 +364,11 @@ or a clean copy that cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line
 was not found, ``RBH_WKF_SHARED`` when a store found it shared) and the
 request goes back to its slot and is woken again later. A woken request never
 enters the replay queue or the hold FIFO. When a woken request comes back with
-``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``, its entry wakes nothing more. Once every request in flight
-has come back, the entry sends CompAck and then a new request for the line
-with the same ID, a ReadUnique when a store remains and a ReadShared
-otherwise. The remaining requests keep their order and wake after the new
-fill.
+``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``, its entry wakes nothing more. Once
+every request in flight has come back, the entry sends CompAck and then a new
+request for the line with the same ID, a ReadUnique when a store remains and
+a ReadShared otherwise. The remaining requests keep their order and wake
+after the new fill.
 
 An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
 its Upgrade and its way. From then on it expects refill data and no
