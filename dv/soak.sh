@@ -49,15 +49,17 @@ for variant in st smt2; do
   fi
 done
 
-# Run every top, test and seed
-for variant in st smt2; do
+# List the runs seed by seed
+# Every test of both tops runs at one seed before the next seed starts. A soak
+# stopped early has then still run each test.
+seed=$first
+while [ "$seed" -lt $((first + seeds)) ]; do
   for test in $tests; do
-    seed=$first
-    while [ "$seed" -lt $((first + seeds)) ]; do
+    for variant in st smt2; do
       echo "$variant $test $seed"
-      seed=$((seed + 1))
     done
   done
+  seed=$((seed + 1))
 done > "$build/runs"
 echo "soak: $(wc -l < "$build/runs") runs of $items items per core, ${JOBS:-2} at a time"
 xargs -P "${JOBS:-2}" -L 1 sh "$0" --run < "$build/runs"
