@@ -68,7 +68,7 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see `doc/mutants.rst`) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys bounded checks of the cache body at proof size (see `doc/formal.rst`) |
-| `make soak` | the random tests of both tops for 40 seeds of 2,000 items per core (outside CI) |
+| `make soak` | the eight random tests of both tops for 2 seeds of 500 items per core (outside CI) |
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state (outside CI) |
