@@ -17,7 +17,10 @@ if [ "${1:-}" = "--run" ]; then
   seed=$4
   log=$build/$variant/$test-$seed.log
   start=$(date +%s)
-  timeout "$limit" "$build/$variant/Vtb_top" +verilator+rand+reset+2 +test="$test" \
+
+  # Keep the simulation in the soak's process group, so that stopping the soak
+  # also stops it.
+  timeout --foreground "$limit" "$build/$variant/Vtb_top" +verilator+rand+reset+2 +test="$test" \
     +seed="$seed" +items="$items" > "$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
