@@ -151,21 +151,37 @@ rbh_top_smt2 figures are from 3717b2d, before those changes, where the same
 snoop path ends in a PLRU flop at +1.2 ps and the abort point reaches
 `s_st_ready` at +83.3 ps.
 
-`make soak` has not yet run in full. Its run mode was run by hand on
-rbh_top_st with 1,000 items per core, seeds 101 to 108 of the eight random
-tests (64 runs). 63 passed. `random_races_reset` seed 108 failed because its
-race stimulus sent a snoop to a cache that the home no longer recorded as a
-holder, which the home-node contract does not allow. The cache answered from
-a stale write-back entry and the home wrote that data to memory. The
-stimulus now snoops recorded holders only, and the seed passes. On
-rbh_top_smt2, seeds 101 and 102 of `random_mixed`, `random_reset` and
-`random_first_cycle` and seed 101 of `random_credit_starvation` passed
-(7 runs, 1,000 items per core).
+## Soak
 
-An earlier run found a lost committed store in `random_reset` seed 104
-(400 items). An MSHR entry kept a shared copy's loss past the Upgrade's data
-and read the line again over its woken stores. It is fixed, and
-`upgrade_lost_copy_wake` reaches it.
+`make soak` runs the eight random tests of the system testbench on both tops,
+seed by seed, so that a soak stopped early has still run every test. Its
+default size is 2 seeds (101 and 102) of 500 items per core, 32 runs in all.
+`SOAK_SEEDS`, `SOAK_FIRST` and `SOAK_ITEMS` change the size. This size is
+what one `make soak JOBS=3` finishes in under two hours on the shared
+eight-core machine, where the two testbench builds alone took 36 minutes
+each at a load of 20 to 38.
+
+| Commit | Size | Runs passed | Runs failed | Wall time of the runs |
+|---|---|---|---|---|
+| 85f2853 | 2 seeds of 500 items per core, both tops | 32 | 0 | 1,100 s with 3 jobs |
+
+A single run took 34 to 136 s on rbh_top_st and 63 to 232 s on
+rbh_top_smt2. Longer runs of the same binaries were started by hand, and all
+of them passed:
+
+| Top | Tests | Seed | Items per core |
+|---|---|---|---|
+| rbh_top_st | `random_mixed`, `random_reset`, `random_races_reset` | 101 | 2,000 |
+| rbh_top_st | `random_races`, `random_first_cycle` | 103 | 2,000 |
+| rbh_top_smt2 | `random_reset` | 103 | 2,000 |
+
+Earlier hand runs of the soak found two faults, and both are fixed. A lost
+committed store in `random_reset` seed 104 (400 items) came from an MSHR
+entry that kept a shared copy's loss past the Upgrade's data and read the
+line again over its woken stores. `upgrade_lost_copy_wake` reaches it. In
+`random_races_reset` seed 108 (1,000 items) the race stimulus snooped a
+cache that the home no longer recorded as a holder, which the home-node
+contract does not allow. The stimulus now snoops recorded holders only.
 
 ## Layout
 
@@ -268,7 +284,8 @@ The small netlists of both tops pass the same test in under a minute.
 - `make pnr` does not pass. The small tops are past 40,000 cells, no layout
   has been routed, and the clock-tree stage missed hold at BC with the former
   port latency (see Layout).
-- `make soak` has not run in full (see the soak paragraph).
+- `make soak` is short (2 seeds of 500 items per core), because the two
+  testbench builds take over an hour on the shared machine.
 - CI (`make -j6 lint test elab mutants coverage formal`, run by `.ci/run` on
   a clean clone with an empty HOME) took 46 minutes on eight cores while
   other builds and a synthesis run shared the machine, past its half-hour
