@@ -173,7 +173,8 @@ of them passed:
 |---|---|---|---|
 | rbh_top_st | `random_mixed`, `random_reset`, `random_races_reset` | 101 | 2,000 |
 | rbh_top_st | `random_races`, `random_first_cycle` | 103 | 2,000 |
-| rbh_top_smt2 | `random_reset` | 103 | 2,000 |
+| rbh_top_smt2 | `random_mixed`, `random_reset` | 103 | 2,000 |
+| rbh_top_smt2 | `random_races_reset` | 103 | 1,000 |
 
 Earlier hand runs of the soak found two faults, and both are fixed. A lost
 committed store in `random_reset` seed 104 (400 items) came from an MSHR
