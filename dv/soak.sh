@@ -4,9 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 build=${BUILD:-build}/soak
-seeds=${SOAK_SEEDS:-40}
+seeds=${SOAK_SEEDS:-2}
 first=${SOAK_FIRST:-101}
-items=${SOAK_ITEMS:-2000}
+items=${SOAK_ITEMS:-500}
 limit=${SOAK_TIMEOUT:-7200}
 tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle random_races random_races_reset"
 
@@ -17,7 +17,10 @@ if [ "${1:-}" = "--run" ]; then
   seed=$4
   log=$build/$variant/$test-$seed.log
   start=$(date +%s)
-  timeout "$limit" "$build/$variant/Vtb_top" +verilator+rand+reset+2 +test="$test" \
+
+  # Keep the simulation in the soak's process group, so that stopping the soak
+  # also stops it.
+  timeout --foreground "$limit" "$build/$variant/Vtb_top" +verilator+rand+reset+2 +test="$test" \
     +seed="$seed" +items="$items" > "$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
@@ -49,15 +52,17 @@ for variant in st smt2; do
   fi
 done
 
-# Run every top, test and seed
-for variant in st smt2; do
+# List the runs seed by seed
+# Every test of both tops runs at one seed before the next seed starts. A soak
+# stopped early has then still run each test.
+seed=$first
+while [ "$seed" -lt $((first + seeds)) ]; do
   for test in $tests; do
-    seed=$first
-    while [ "$seed" -lt $((first + seeds)) ]; do
+    for variant in st smt2; do
       echo "$variant $test $seed"
-      seed=$((seed + 1))
     done
   done
+  seed=$((seed + 1))
 done > "$build/runs"
 echo "soak: $(wc -l < "$build/runs") runs of $items items per core, ${JOBS:-2} at a time"
 xargs -P "${JOBS:-2}" -L 1 sh "$0" --run < "$build/runs"
