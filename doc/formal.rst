@@ -79,6 +79,14 @@ errors sections of the interface specification:
 The directory record follows the grants, the SnpResp states, WriteBackRelease
 from the owner and Evict. Refill data is otherwise free.
 
+The search for a snoop data beat (``reach_snoop``) does not end in this full
+environment, so that task alone keeps the ``focus_*`` assumptions of the
+harness. They allow no loads and no commands, only plain cacheable stores to
+line 0 and snoops to line 0, and they make the home grant a credit on every
+channel in every cycle while fewer than 14 are unspent. Each of them removes
+traces and adds none, so a trace found under them is also a trace of every
+other task. All other tasks delete them.
+
 Properties
 ----------
 
@@ -112,13 +120,16 @@ transactional data a few cycles before its beats could leave.
        with a W bit.
    * - ``commit``
      - Every W bit of the hart clears in exactly one cycle.
-     - A W bit clears only in the cycle after a commit or abort point. After
-       a commit point no W bit is set.
+     - A W bit clears only in the cycle after a commit or abort point.
    * - ``abort``
      - After an abort nothing that the transaction wrote survives.
      - In the cycle after the abort point no line that had a W bit is valid,
-       every R and W bit is clear, no transactional merge-buffer entry or live
-       hold-FIFO entry remains, and no write-back-buffer entry holds the marker.
+       and no write-back-buffer entry holds the marker.
+   * - ``flash``
+     - The commit and abort points clear the transaction's state at once.
+     - In the cycle after a commit point no W bit is set. In the cycle after
+       an abort point every R and W bit is clear and no transactional
+       merge-buffer entry or live hold-FIFO entry remains.
    * - ``swmr``
      - Single writer or multiple readers against the directory model.
      - A valid unique line is recorded by the directory as granted E. A dirty
@@ -133,23 +144,42 @@ A bounded check only means something if the events it guards can happen within
 its depth. The four ``reach`` tasks assert that an event never happens and
 pass when the model checker finds the counterexample: a commit point with W
 lines, an abort point with W lines, a snoop data beat and a WriteBack data beat.
-To save time each of them starts its search a few cycles before the event
-can first occur, so the cycle it reports is where the event was found, not
-necessarily the earliest one.
+To save time the commit, abort and WriteBack searches start a few cycles
+before the event can first occur, so the cycle they report is where the event
+was found, not necessarily the earliest one. The snoop search starts at reset,
+so its cycle is the earliest under its narrowed stimulus.
 
 Running the proofs
 ------------------
 
-``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. Every task
-uses the ``abc bmc3`` engine on the bit-level model, and all tasks run at once
-(``FORMAL_JOBS`` sets another count). Each task is bounded to its own depth in
-``dv/formal/rbh_cache.sby``. The work folders and logs are placed under
-``build/formal``. A task that runs past its time limit (600 seconds, 300 for
-``reach_snoop``), stops with an error or finds a counterexample fails the
-target, unless it is listed in ``dv/known_failures.lst`` with its reason, and
-the runner prints the cycle of the counterexample. On a machine loaded by
-other jobs the whole target took 11 minutes, about half of it to elaborate the
-harness and to build the model of each task.
+``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. All tasks
+run at once (``FORMAL_JOBS`` sets another count), each bounded to its own
+depth in ``dv/formal/rbh_cache.sby``, except ``flash``, which is a full proof.
+The work folders and logs are placed under ``build/formal``. A task that runs
+past its time limit (1,800 seconds), stops with an error, finds a
+counterexample or leaves a proof undecided fails the target, unless it is
+listed in ``dv/known_failures.lst`` with its reason. The runner prints the
+cycle of every counterexample.
+
+The engines are chosen per task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Engine
+   * - ``isolation``, ``commit``, ``abort``, ``swmr`` and the ``reach`` tasks
+     - ``abc bmc3``
+   * - ``snoop``
+     - ``abc scorr; dc2; bmc3``
+   * - ``flash``
+     - ``abc scorr; dc2; pdr``
+
+Signal correspondence (``scorr``) merges the registers that hold equal or
+constant values in every reachable state. In the snoop task it cuts the
+latches from 4,081 to 2,892. In one comparison on a loaded machine, frame 29
+of that task took 157 seconds with it and 307 seconds without it. The other
+bounded tasks keep plain ``bmc3``, with which their depths were chosen.
 
 The ABC witness cannot be replayed into a trace (``aigsmt none``), because the
 RAM models become flops named like memory words. To study a counterexample,
@@ -164,12 +194,21 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every property is checked by bounded model checking from reset, to the depth
-in the table. No property is proved by induction, because the body holds about
-5,000 state bits at proof size and the invariants that induction would need
-are not written. Each depth is the largest at which the task finished well
-inside 600 seconds on a loaded machine. One cycle more took over 500 seconds
-for ``abort`` and ``swmr``.
+The ``flash`` task is proved for every depth by PDR. Every other property is
+checked by bounded model checking from reset to the depth in the table, where
+a depth of 31 covers cycles 0 to 30. These are not proved by induction,
+because the body holds about 4,000 latches at proof size and the invariants
+that induction would need are not written. A PDR run on the other isolation,
+commit, abort and single-writer assertions left eight of its ten outputs open
+after four minutes, so they stay bounded.
+
+Times are wall-clock seconds from the start of the tasks in one run of ``make
+formal`` with all tasks in parallel, including the build of each model, on a
+machine loaded by other jobs (load average 30 to 37 on eight cores). The whole
+target took 27 minutes, of which 2.5 went to elaborating the harness. The
+snoop task was stopped in that run and rerun alone on the same model while the
+load fell from 30 to 13, and its time comes from that rerun (310 seconds of
+processor time).
 
 .. list-table::
    :header-rows: 1
@@ -177,40 +216,59 @@ for ``abort`` and ``swmr``.
    * - Task
      - Depth (cycles)
      - Result
+     - Time (s)
    * - ``isolation``
      - 21
      - No counterexample
+     - 790
    * - ``commit``
      - 24
      - No counterexample
+     - 1,479
    * - ``abort``
      - 21
      - No counterexample
+     - 679
    * - ``swmr``
      - 16
      - No counterexample
+     - 289
    * - ``snoop``
-     - 26
+     - 31
      - No counterexample
+     - 678
+   * - ``flash``
+     - unbounded
+     - Proved
+     - 1,068
    * - ``reach_commit``
-     - 30
+     - 32
      - Reached in cycle 21
+     - 1,297
    * - ``reach_abort``
-     - 30
-     - Reached in cycle 19
+     - 32
+     - Reached in cycle 20
+     - 925
    * - ``reach_writeback``
-     - 30
-     - Reached in cycle 24
+     - 32
+     - Reached in cycle 25
+     - 1,484
    * - ``reach_snoop``
-     - 30
-     - None up to cycle 25. The search from cycle 26 on does not end within
-       its time limit.
+     - 32
+     - Reached in cycle 30
+     - 736
 
-The bounds leave these gaps. A WriteBack data beat first leaves in cycle 24
-and a snoop data beat not before cycle 26, so within its 21 cycles the
-isolation task sees no DAT-out beat. There it rests on the line-read checks
-and on the write-back-buffer check, and no reach task shows that a
-write-back-buffer entry receives data within that bound. The abort task covers abort points up to
-cycle 20, and an abort point with W lines is first reached in cycle 19. The
-snoop task checks the response bound of every snoop accepted up to cycle 13.
-``reach_snoop`` is listed as a known failure.
+The bounds leave these gaps. The earliest DAT-out beats found are a WriteBack
+beat in cycle 25 and a snoop beat in cycle 30, both past the 21 cycles of the
+isolation task. On DAT-out that task rests on the line-read checks and on the
+write-back-buffer check, and no reach task shows that a
+write-back-buffer entry receives data within that bound. The abort task
+covers abort points up to cycle 20, and an abort point with W lines is found
+in cycle 20. The snoop task checks the response bound of every snoop
+accepted up to cycle 18 and the data bound of every snoop accepted up to
+cycle 16. Its depth takes in cycle 30, where the first snoop data beat leaves
+under the narrowed stimulus. In that trace a plain store to line 0 is
+accepted in cycle 1, its ReadUnique leaves in cycle 10 and the refill beats
+arrive in cycles 11 and 12. The woken store performs in cycle 19, CompAck
+leaves in cycle 23, and a SnpShared accepted in cycle 24 is answered with
+data in cycle 28, its first beat leaving in cycle 30.

@@ -1,32 +1,35 @@
 [tasks]
-isolation
-commit
-abort
-swmr
+isolation plain
+commit plain
+abort plain
+swmr plain
 snoop
+flash
 reach_commit reach
 reach_abort reach
 reach_snoop reach
 reach_writeback reach
 
 [options]
-mode bmc
+~flash: mode bmc
+flash: mode prove
 isolation: depth 21
 commit: depth 24
 abort: depth 21
 swmr: depth 16
-snoop: depth 26
-reach: depth 30
-~reach_snoop: timeout 600
-reach_snoop: timeout 300
+snoop: depth 31
+reach: depth 32
+timeout 1800
 aigsmt none
 reach: expect fail
 
 [engines]
-~reach: abc bmc3
+plain: abc bmc3
+snoop: abc scorr; dc2; bmc3
+flash: abc scorr; dc2; pdr
 reach_commit: abc bmc3 -S 20
 reach_abort: abc bmc3 -S 18
-reach_snoop: abc bmc3 -S 26
+reach_snoop: abc bmc3
 reach_writeback: abc bmc3 -S 22
 
 [script]
@@ -38,10 +41,12 @@ read_rtlil rbh_cache_formal.il
 ~abort: delete t:$check n:abort_* n:*.abort_* %u %i
 ~swmr: delete t:$check n:swmr_* n:*.swmr_* %u %i
 ~snoop: delete t:$check n:*.snoop_* %i
+~flash: delete t:$check n:flash_* %i
 ~reach_commit: delete t:$check n:reach_commit %i
 ~reach_abort: delete t:$check n:reach_abort %i
 ~reach_snoop: delete t:$check n:reach_snoop_data %i
 ~reach_writeback: delete t:$check n:reach_writeback_data %i
+~reach_snoop: delete t:$check n:focus_* %i
 
 [files]
 rbh_cache_formal.il

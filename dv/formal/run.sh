@@ -2,7 +2,7 @@
 # SymbiYosys proofs of the cache body
 # usage: run.sh <build dir>
 build=${1:-build/formal}
-tasks="isolation commit abort swmr snoop reach_commit reach_abort reach_snoop reach_writeback"
+tasks="isolation commit abort swmr snoop flash reach_commit reach_abort reach_snoop reach_writeback"
 jobs=${FORMAL_JOBS:-$(echo $tasks | wc -w)}
 
 for tool in yosys sby yosys-abc; do
@@ -47,6 +47,7 @@ for task in $tasks; do
   depth=$(sed -n "s/^$group: depth \([0-9]*\)$/\1/p" dv/formal/rbh_cache.sby)
   case $task in
     reach_*) want=FAIL; good="event reached in cycle $frame" ;;
+    flash) want=PASS; good="proved for every depth" ;;
     *) want=PASS; good="no counterexample up to depth $depth" ;;
   esac
   if grep -q "^formal $task " "$known" 2>/dev/null; then

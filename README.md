@@ -110,8 +110,10 @@ because each channel accepts one store per cycle.
 `dv/mutants/mutants.tsv`. Two stay waived with their reasons in
 `doc/mutants.rst`.
 
-`make formal` runs bounded checks of the cache body at 2 sets, 2 ways,
-2 MSHRs and one hart. No counterexample exists within these depths:
+`make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
+The clearing of the R and W bits and of the transactional buffer entries at
+the commit and abort points is proved for every depth. No counterexample
+exists to the other properties within these depths:
 
 | Property | Depth (cycles) |
 |---|---|
@@ -119,12 +121,11 @@ because each channel accepts one store per cycle.
 | Atomic commit | 24 |
 | Abort cleanliness | 21 |
 | Single writer or multiple readers | 16 |
-| Bounded snoop response | 26 |
+| Bounded snoop response | 31 |
 
-A commit with W lines is reached in cycle 21, an abort with W lines in cycle
-19 and a WriteBack data beat in cycle 24. No snoop data beat exists up to
-cycle 25, and none was found later within the time limit (see Known issues
-and `doc/formal.rst`).
+A commit with W lines is reached in cycle 21, an abort with W lines in
+cycle 20, a WriteBack data beat in cycle 25 and a snoop data
+beat in cycle 30 (see `doc/formal.rst`).
 
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
@@ -256,12 +257,12 @@ The small netlists of both tops pass the same test in under a minute.
   ReadUnique instead of the Upgrade that the interface specification
   requires (dir `model_upgrade_lost_before_send`). Its data and the store
   are correct.
-- The formal checks are bounded and shallow. The isolation bound (21 cycles)
-  ends before the first WriteBack data beat (cycle 24), so on DAT-out it rests
-  on the line-read and write-back-buffer checks. The single-writer check
-  reaches only 16 cycles. No snoop data beat was reached within the time
-  limit, so the snoop data bound is not shown to be exercised (`reach_snoop`
-  is a known failure). Nothing is proved by induction.
+- The formal checks are mostly bounded and shallow. The isolation bound
+  (21 cycles) ends before the first WriteBack data beat found (cycle 25), so
+  on DAT-out it rests on the line-read and write-back-buffer checks. The
+  single-writer check reaches only 16 cycles. Only the clearing at the
+  commit and abort points is proved for every depth. `make formal` took
+  27 minutes on a heavily loaded machine, past its ten-minute aim.
 - The full-size tops have been timed only before placement. The worst path
   still runs from the snoop's P2 line register through the line-state read
   into the PLRU and line-state flops.
