@@ -202,13 +202,10 @@ that induction would need are not written. A PDR run on the other isolation,
 commit, abort and single-writer assertions left eight of its ten outputs open
 after four minutes, so they stay bounded.
 
-Times are wall-clock seconds from the start of the tasks in one run of ``make
-formal`` with all tasks in parallel, including the build of each model, on a
-machine loaded by other jobs (load average 30 to 37 on eight cores). The whole
-target took 27 minutes, of which 2.5 went to elaborating the harness. The
-snoop task was stopped in that run and rerun alone on the same model while the
-load fell from 30 to 13, and its time comes from that rerun (310 seconds of
-processor time).
+Times are wall-clock seconds from the start of the tasks, including the build
+of each model, in one run of ``make formal`` with all tasks in parallel on a
+machine loaded by other jobs (load average 10 to 20 on eight cores). The whole
+target took 14.5 minutes, of which one minute went to elaborating the harness.
 
 .. list-table::
    :header-rows: 1
@@ -220,43 +217,43 @@ processor time).
    * - ``isolation``
      - 21
      - No counterexample
-     - 790
+     - 389
    * - ``commit``
      - 24
      - No counterexample
-     - 1,479
+     - 679
    * - ``abort``
      - 21
      - No counterexample
-     - 679
+     - 341
    * - ``swmr``
      - 16
      - No counterexample
-     - 289
+     - 111
    * - ``snoop``
      - 31
      - No counterexample
-     - 678
+     - 795
    * - ``flash``
      - unbounded
      - Proved
-     - 1,068
+     - 495
    * - ``reach_commit``
      - 32
      - Reached in cycle 21
-     - 1,297
+     - 574
    * - ``reach_abort``
      - 32
      - Reached in cycle 20
-     - 925
+     - 435
    * - ``reach_writeback``
      - 32
      - Reached in cycle 25
-     - 1,484
+     - 683
    * - ``reach_snoop``
      - 32
      - Reached in cycle 30
-     - 736
+     - 378
 
 The bounds leave these gaps. The earliest DAT-out beats found are a WriteBack
 beat in cycle 25 and a snoop beat in cycle 30, both past the 21 cycles of the

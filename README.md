@@ -262,7 +262,7 @@ The small netlists of both tops pass the same test in under a minute.
   on DAT-out it rests on the line-read and write-back-buffer checks. The
   single-writer check reaches only 16 cycles. Only the clearing at the
   commit and abort points is proved for every depth. `make formal` took
-  27 minutes on a heavily loaded machine, past its ten-minute aim.
+  14.5 minutes on a machine loaded by other jobs, past its ten-minute aim.
 - The full-size tops have been timed only before placement. The worst path
   still runs from the snoop's P2 line register through the line-state read
   into the PLRU and line-state flops.
