@@ -34,7 +34,7 @@ Proof size
      - 4
      - 2
    * - ``SMB_ENTRIES``
-     - 8
+     - 12
      - 4
 
 ``WBUF`` cannot go below 4, because the store port takes a transactional store
