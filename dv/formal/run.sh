@@ -42,6 +42,10 @@ for task in $tasks; do
   dir=$build/rbh_cache_$task
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$dir/engine_0/logfile.txt" 2>/dev/null | head -1)
+
+  # Fail a task whose model kept no assertion, because it would pass vacuously
+  asserts=$(grep -c 'FLAVOR "assert"' "$dir/model/design.il" 2>/dev/null)
+  [ "${asserts:-0}" -gt 0 ] || status="NO_ASSERTION"
   group=$task
   case $task in reach_*) group=reach ;; esac
   depth=$(sed -n "s/^$group: depth \([0-9]*\)$/\1/p" dv/formal/rbh_cache.sby)
