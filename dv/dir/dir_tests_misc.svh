@@ -23,8 +23,10 @@ task automatic test_reset_mid_traffic();
   foreach (lengths[k]) begin
     int reqs;
 
-    // Traffic with misses, hits, a transaction and snoops in flight
+    // Traffic with misses, hits, a transaction and snoops in flight. The snoops may meet lines that the
+    // random transactional accesses have read, so a conflict abort is allowed until the reset.
     hold_wb_acks = 1;
+    abort_any_ok[0] = 1;
     txn(0, `RBH_CMD_TBEGIN);
     for (int i = 0; i < 40; i++) begin
       logic [37:0] line = (i % 3 == 0) ? ln(420 + i + 50 * k, i) : pool[$urandom_range(15, 0)];
@@ -38,6 +40,7 @@ task automatic test_reset_mid_traffic();
     core_withdraw();
     hold_wb_acks = 0;
     do_reset(lengths[k]);
+    abort_any_ok[0] = 0;
 
     // The cache is empty
     reqs = req_log.size();
