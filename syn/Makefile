@@ -23,20 +23,21 @@ synth: check-flow
 	    RUN_SCRIPT=$(REPO_ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=timing_summary || exit 1; \
 	done
 
-# Lay out each top at the reduced size, check the result and simulate its netlist
-PNR_SIZE  ?= small
+# Lay out each unit of each top, then report and check it
+UNITS     ?= rbh_stpipe rbh_snoop rbh_wbuf rbh_arrays rbh_ldpipe rbh_mshr_entry \
+             rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc rbh_sig rbh_coh rbh_txctl \
+             rbh_victim rbh_csr
 
 pnr: check-flow
-	@status=0; for top in $(TOPS); do \
-	  work=$(BUILD)/$$top-$(PNR_SIZE); \
-	  echo "pnr: $$top at size $(PNR_SIZE)"; \
+	@status=0; for top in $(TOPS); do for unit in $(UNITS); do \
+	  work=$(BUILD)/$$top-$$unit; \
+	  echo "pnr: $$unit of $$top in $$work"; \
 	  mkdir -p $$work && cd $$work && \
-	  $(FLOW) TOP=$$top SIZE=$(PNR_SIZE) WORK_HOME=$$work finish && \
-	  $(FLOW) TOP=$$top SIZE=$(PNR_SIZE) WORK_HOME=$$work run \
+	  $(FLOW) TOP=$$top UNIT=$$unit WORK_HOME=$$work finish && \
+	  $(FLOW) TOP=$$top UNIT=$$unit WORK_HOME=$$work run \
 	    RUN_SCRIPT=$(REPO_ROOT)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report && \
-	  python3 $(REPO_ROOT)/syn/check_layout.py $$work $$top && \
-	  $(MAKE) -C $(REPO_ROOT)/syn gatesim-top GATE_TOP=$$top GATE_WORK=$$work || status=1; \
-	done; exit $$status
+	  python3 $(REPO_ROOT)/syn/check_layout.py $$work $$unit || status=1; \
+	done; done; exit $$status
 
 # Simulate the full-size netlist of each top from make synth
 gatesim: check-flow

@@ -1,8 +1,13 @@
 # OpenROAD flow configuration, one file for both tops
 export TOP           ?= rbh_top_st
+export UNIT          ?=
 export REPO_ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ifeq ($(UNIT),)
 export DESIGN_NAME    = $(TOP)
-export DESIGN_NICKNAME = $(TOP)
+else
+export DESIGN_NAME    = $(UNIT)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM       = asap7
 
 export VERILOG_FILES  = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/$(TOP).f))
@@ -16,6 +21,26 @@ ifeq ($(SIZE),small)
 export VERILOG_TOP_PARAMS = SETS 2 WAYS 2 MSHRS 2 WBUF 4 SIG_BITS 16
 else ifneq ($(SIZE),full)
 $(error SIZE must be full or small)
+endif
+
+# Unit layout: the unit is the design, read from the file list of its top.
+# Units with NUM_HARTS take the hart count of the top. The arrays keep 128
+# sets so that their RAMs stay macros, and lose ways instead. The signature
+# is laid out at a quarter of its bits. Both are over 40,000 cells at full
+# size.
+HARTS_rbh_top_st   = 1
+HARTS_rbh_top_smt2 = 2
+HART_UNITS   = rbh_arrays rbh_ldpipe rbh_stpipe rbh_st_smb rbh_mshr \
+               rbh_mshr_entry rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc \
+               rbh_wbuf rbh_snoop rbh_victim rbh_csr
+UNIT_PARAMS_rbh_arrays = SETS 128 WAYS 2
+UNIT_PARAMS_rbh_sig    = SIG_BITS 1024 STORE_QUERY $(if $(filter rbh_top_smt2,$(TOP)),1,0)
+ifneq ($(UNIT),)
+ifneq ($(SIZE),full)
+$(error UNIT takes its own sizes, leave SIZE at full)
+endif
+export VERILOG_TOP_PARAMS = $(strip \
+  $(if $(filter $(UNIT),$(HART_UNITS)),NUM_HARTS $(HARTS_$(TOP))) $(UNIT_PARAMS_$(UNIT)))
 endif
 
 # Front end and synthesis options
