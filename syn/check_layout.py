@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout checks of one routed top."""
+"""Layout checks of one routed design."""
 
 import re
 import sys
@@ -28,7 +28,7 @@ def find(pattern, text, what, last=False, flags=0):
 
 def main():
     if len(sys.argv) != 3:
-        print("usage: check_layout.py <flow work folder> <top>")
+        print("usage: check_layout.py <flow work folder> <design>")
         return 2
     work = Path(sys.argv[1])
     top = sys.argv[2]
@@ -43,12 +43,16 @@ def main():
 
     try:
         # Read cells and area after synthesis
+        # A design without kept submodules has no hierarchy section
         stat = read(reports / "synth_stat.txt")
-        hierarchy = find(r"=== design hierarchy ===(.*)\Z", stat, "synth_stat.txt hierarchy",
-                         flags=re.DOTALL)
-        cells = int(find(r"^\s*(\d+)\s+\S+\s+cells$", hierarchy, "synthesized cell count"))
-        area = float(find(rf"Chip area for top module '\\{top}': ([0-9.]+)", stat,
-                          "synthesized area"))
+        if "=== design hierarchy ===" in stat:
+            section = stat.split("=== design hierarchy ===")[1]
+        else:
+            section = find(rf"^=== {re.escape(top)} ===$(.*?)(?:^=== |\Z)", stat,
+                           f"synth_stat.txt section of {top}", flags=re.DOTALL)
+        cells = int(find(r"^\s*(\d+)\s+\S+\s+cells$", section, "synthesized cell count"))
+        area = float(find(rf"Chip area for (?:top )?module '\\{re.escape(top)}': ([0-9.]+)",
+                          stat, "synthesized area", last=True))
         print(f"check_layout: {top} synthesized cells {cells}, area {area:.0f} um2")
         check(cells <= CELL_LIMIT, f"synthesized cells {cells} within {CELL_LIMIT}")
 
