@@ -32,8 +32,10 @@ pnr: check-flow
 	@status=0; for top in $(TOPS); do for unit in $(UNITS); do \
 	  work=$(BUILD)/$$top-$$unit; \
 	  echo "pnr: $$unit of $$top in $$work"; \
+	  start=$$(date +%s); \
 	  mkdir -p $$work && cd $$work && \
 	  $(FLOW) TOP=$$top UNIT=$$unit WORK_HOME=$$work finish && \
+	  echo "pnr: $$unit of $$top flow took $$(( ($$(date +%s) - start) / 60 )) min" && \
 	  $(FLOW) TOP=$$top UNIT=$$unit WORK_HOME=$$work run \
 	    RUN_SCRIPT=$(REPO_ROOT)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report && \
 	  python3 $(REPO_ROOT)/syn/check_layout.py $$work $$unit || status=1; \

@@ -66,9 +66,14 @@ def main():
         layout = read(logs / "layout_report.log")
         placed = int(find(r"^layout: placed cells (\d+)$", layout, "placed cells"))
         cell_area = float(find(r"^layout: cell area ([0-9.]+) um2$", layout, "cell area"))
+        macros = int(find(r"^layout: macros (\d+), area [0-9.]+ um2$", layout, "macros"))
         die = find(r"^layout: die (\S+ x \S+ um)$", layout, "die size")
-        print(f"check_layout: placed cells {placed}, cell area {cell_area:.0f} um2, die {die}")
+        utilization = float(find(r"^layout: utilization ([0-9.]+) %$", layout, "utilization"))
+        print(f"check_layout: placed cells {placed}, cell area {cell_area:.0f} um2, "
+              f"macros {macros}, die {die}, utilization {utilization:.1f} %")
+        routed = int(find(r"^layout: routed nets (\d+)$", layout, "routed nets"))
         unrouted = int(find(r"^layout: unrouted nets (\d+)$", layout, "unrouted nets"))
+        print(f"check_layout: routed nets {routed}")
         check(unrouted == 0, f"unrouted nets {unrouted}")
         for corner in CORNERS:
             for kind in ("setup", "hold"):

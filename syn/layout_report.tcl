@@ -1,4 +1,4 @@
-# Layout figures of one routed top
+# Layout figures of one routed design
 source $::env(SCRIPTS_DIR)/load.tcl
 
 load_design 6_final.odb 6_final.sdc
@@ -6,11 +6,13 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
-puts "layout: top $::env(DESIGN_NAME)"
+puts "layout: design $::env(DESIGN_NAME)"
 
-# Count placed standard cells and their area
+# Count placed cells, macros and their area
 set cells 0
 set area 0.0
+set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if { [$master isCore] && ![$master isFiller] && ![$master isEndCap] } {
@@ -20,21 +22,35 @@ foreach inst [$block getInsts] {
     incr cells
     set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] * \
       [ord::dbu_to_microns [$master getHeight]] }]
+  } elseif { [$master isBlock] } {
+    incr macros
+    set macro_area [expr { $macro_area + [ord::dbu_to_microns [$master getWidth]] * \
+      [ord::dbu_to_microns [$master getHeight]] }]
   }
 }
 puts [format "layout: placed cells %d" $cells]
 puts [format "layout: cell area %.1f um2" $area]
+puts [format "layout: macros %d, area %.1f um2" $macros $macro_area]
 set die [$block getDieArea]
 puts [format "layout: die %.1f x %.1f um" [ord::dbu_to_microns [$die dx]] \
   [ord::dbu_to_microns [$die dy]]]
 
+# Compare the cell and macro area with the core
+set core [$block getCoreArea]
+set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]
+puts [format "layout: utilization %.1f %%" [expr { 100.0 * ($area + $macro_area) / $core_area }]]
+
 # Find signal nets with pins to connect but no routed wire
 set unrouted 0
+set routed 0
 foreach net [$block getNets] {
   if { [$net getSigType] ne "SIGNAL" } {
     continue
   }
   set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins > 1 && [$net getWire] ne "NULL" } {
+    incr routed
+  }
   if { $pins > 1 && [$net getWire] eq "NULL" } {
     incr unrouted
     if { $unrouted <= 10 } {
@@ -42,6 +58,7 @@ foreach net [$block getNets] {
     }
   }
 }
+puts "layout: routed nets $routed"
 puts "layout: unrouted nets $unrouted"
 
 # Report setup and hold at each corner
