@@ -1,12 +1,21 @@
 # Layout figures of one routed design
 source $::env(SCRIPTS_DIR)/load.tcl
 
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+# Load the routed design, or with LAYOUT_STAGE the last stage of a stopped run
+set stage 6_final
+if { [info exists ::env(LAYOUT_STAGE)] } {
+  set stage $::env(LAYOUT_STAGE)
+}
+load_design $stage.odb $stage.sdc
+if { $stage eq "6_final" } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  estimate_parasitics -placement
+}
 set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
-puts "layout: design $::env(DESIGN_NAME)"
+puts "layout: design $::env(DESIGN_NAME) at stage $stage"
 
 # Count placed cells, macros and their area
 set cells 0
