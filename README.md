@@ -72,7 +72,7 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state (outside CI) |
-| `make pnr` | OpenROAD layout of both tops at the small size, its checks and the gate-level test of each small netlist (outside CI) |
+| `make pnr` | OpenROAD layout of each unit of both tops and its layout checks (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 and,
 for synthesis and layout, the OpenROAD flow (`FLOW_HOME`) must be on the path.
@@ -169,67 +169,121 @@ and read the line again over its woken stores. It is fixed, and
 
 ## Layout
 
-`make pnr` places and routes both tops with the stock OpenROAD flow on ASAP7,
-from the same `syn/config.mk` and `syn/constraints.sdc` that `make synth`
-uses. A full top is far past the 40,000 cells that one layout run can take,
-so `make pnr` builds each top at the small size (`SIZE=small` in
-`syn/config.mk`, `PNR_SIZE` in `syn/Makefile`):
+`make pnr` places and routes the design unit by unit with the stock OpenROAD
+flow on ASAP7, from the same `syn/config.mk` and `syn/constraints.sdc` that
+`make synth` uses. One layout run can take 40,000 cells. A whole top is about
+360,000 cells at full size and still about 105,000 at the smallest size that
+works (2 sets, 2 ways, 2 MSHRs and 4 write-back entries), because the snoop,
+the store merge buffer, the write-back buffer and the refill buffers hold
+whole lines at any size. Each unit is therefore the design of its own run.
+`UNIT=<module>` in `syn/config.mk` makes the unit the design and reads it from
+the file list of its top (`TOP`), and a unit with a hart count takes that of
+its top.
 
-| Parameter | Full | Small |
+The cell counts below are those of the rbh_top_st units after synthesis.
+
+| Unit | Size | Cells after synthesis |
 |---|---|---|
-| `SETS` | 128 | 2 |
-| `WAYS` | 8 | 2 |
-| `MSHRS` | 16 | 2 |
-| `WBUF` | 8 | 4 |
-| `SIG_BITS` | 4,096 | 16 |
+| rbh_stpipe, with rbh_st_smb | full | 34,764 |
+| rbh_snoop | full | 17,224 |
+| rbh_wbuf | full | 33,021 |
+| rbh_arrays | 128 sets, 2 ways | 29,864 and 22 macros |
+| rbh_ldpipe | full | 4,641 |
+| rbh_mshr_entry (one of 16) | full | 4,187 |
+| rbh_mshr_wake | full | 10,360 |
+| rbh_mshr_rfb | full | 7,576 |
+| rbh_mshr_alloc | full | 5,528 |
+| rbh_sig | 1,024 bits | 19,815 |
+| rbh_coh | full | 3,032 |
+| rbh_txctl | full | 740 |
+| rbh_victim | full | 161 |
+| rbh_csr | full | 1,223 |
 
-These are the sizes that `make formal` checks, and 4 is the fewest write-back
-entries that work. The small tops are still 104,643 cells (rbh_top_st) and
-110,061 cells (rbh_top_smt2) after synthesis, because the snoop, the store
-merge buffer, the write-back buffer and the refill buffers hold whole 64-byte
-lines whatever the number of sets. The snoop and the store merge buffer alone
-take 32,000 cells, so the 40,000-cell check of `make pnr` fails for both tops.
-Note that the data and tag arrays are flops at this size, because the RAM
-wrapper maps to macros at 128 sets only.
+The arrays keep their 128 sets so that their tag and data RAMs stay
+`fakeram7` macros (the RAM wrapper maps to macros at 128 sets only), and are
+laid out with 2 of their 8 ways instead. At 8 ways they are 116,000 cells.
+The signature is laid out with 1,024 of its 4,096 bits, because at full size
+it is 61,000 cells. The MSHR is laid out as its four submodules. Its own body
+(about 7,700 cells) and the wiring logic of rbh_cache are not laid out on
+their own.
 
-After the flow, `syn/layout_report.tcl` times the routed design with
-extracted parasitics at both corners and `syn/check_layout.py` fails the run
-on a missing report or unreadable figure, on more than 40,000 cells after
-synthesis, on an unrouted net, on a router DRC violation, or on negative
-setup or hold slack at either corner. The synthesized small netlist of each
-top then runs the gate-level test.
+You select the tops and units with `TOPS` and `UNITS`, and the cores per run
+with `CORES`:
 
-The port budgets are timed against a virtual clock (`clk_ports`) with a
-source latency of 350 ps, because the core's and the home node's flops sit
-behind a clock tree of their own. The small layout's tree takes about 550 ps
-at WC, so timed against `clk` itself every input would need about 500 ps of
-hold buffers. The latency lies between the tree's delays at the two corners,
-so that hold can be met at both.
+```
+make -C syn pnr TOPS=rbh_top_st UNITS="rbh_snoop rbh_ldpipe" CORES=2
+```
 
-| Top | Die | Stage | Setup WC | Hold WC | Setup BC | Hold BC | Routing |
-|---|---|---|---|---|---|---|---|
-| rbh_top_st | 189 um x 189 um | clock tree | +46.2 ps | +0.1 ps | +585.3 ps | -70.7 ps, TNS -10.9 ns | not finished |
-| rbh_top_smt2 | 195 um x 195 um | clock tree | +84.1 ps | -0.1 ps | +557.2 ps | -66.7 ps, TNS -9.4 ns | not finished |
+The work folder of each run is `build/syn/<top>-<unit>`. After the flow,
+`syn/layout_report.tcl` times the routed unit with extracted parasitics at
+both corners, and `syn/check_layout.py` fails the run on a missing report or
+unreadable figure, on more than 40,000 cells after synthesis, on an unrouted
+net, on a router DRC violation, or on negative setup or hold slack at either
+corner. `make pnr` fails if any unit fails.
 
-The table gives the worst slack after clock tree synthesis and its hold
-repair, with wire parasitics estimated from placement, for a port latency of
-450 ps and 2 write-back entries (95,483 and 101,936 cells). Neither top has
-been routed yet, so the routing checks (unrouted nets, router DRC) and the
-timing on extracted parasitics are still open. Both tops miss hold at BC on
-outputs launched from the coherence data flops (`m_dat_data`), which the
-flow's hold repair left 70 ps short, and on a refill-buffer write 0.3 ps
-short. rbh_top_smt2 also misses hold at WC by 0.1 ps on an input. The
-constraints now set the port latency to 350 ps. Timed again with 350 ps and
-repaired for hold, the rbh_top_st clock-tree netlist meets every check at both
-corners: setup +37.0 ps at WC and +523.6 ps at BC, hold +0.2 ps at WC and 0.0
-ps at BC. Its worst setup path runs from `rst_n` through the port logic to
-`m_str_valid`.
+A unit is timed with the port budgets of the top: 780 ps of the 2,600 ps
+period outside each input and output, and 50 ps of minimum delay, against
+the virtual clock `clk_ports`. That clock has a source latency of 350 ps,
+because the flops around the block sit behind a clock tree of their own.
+A path from a unit input straight to a unit output has about 990 ps for its
+logic and can fail setup at WC by construction. Such paths are listed below
+instead of being relaxed.
 
-`make gatesim` ran the full-size netlists of `make synth` in Icarus: both tops
-leave reset with every control output known and pass the 23 checks of the
-gate-level test (rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in 11
-minutes and 5.1 GB, on the RTL before the lost-copy change of the MSHR entry).
-The small netlists of both tops pass the same test in under a minute.
+The gate-level check runs on the full-size netlists of `make synth`.
+`make gatesim` simulates the netlist of each top in Icarus from an unknown
+state, and checks that it leaves reset with every control output known and
+passes the 23 checks of the gate-level test. Both tops passed it at full size
+(rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in 11 minutes and 5.1 GB,
+on the RTL before the lost-copy change of the MSHR entry).
+
+### Results
+
+The three largest units of rbh_top_st were laid out first, together, with 2
+cores for rbh_stpipe and 1 each for the others, on a machine whose load
+average stayed between 17 and 34. None has finished the flow yet, so no unit
+passes `make pnr`. The other units of rbh_top_st have been synthesized only,
+and no unit of rbh_top_smt2 has been laid out. The figures are those of
+`syn/layout_report.tcl` at the last stage that each run finished
+(`LAYOUT_STAGE`), with wire parasitics estimated from placement.
+
+| Unit | Last stage | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| rbh_snoop | global route | 25,453 | 2,906 um2 | 45.4 % | +54.0 ps, TNS 0 | +540.8 ps, TNS 0 | +50.0 ps | +0.2 ps | not routed | not routed | 68 min |
+| rbh_wbuf | global route | 45,254 | 5,376 um2 | 43.6 % | +43.7 ps, TNS 0 | +525.8 ps, TNS 0 | +52.2 ps | +1.4 ps | not routed | not routed | 107 min |
+| rbh_stpipe | global route | 43,548 | 5,002 um2 | 41.2 % | +20.6 ps, TNS 0 | +507.8 ps, TNS 0 | +39.5 ps | -0.6 ps, TNS -1.2 ps | not routed | not routed | 114 min |
+
+The die is square, sized for 35 % utilization after synthesis (82 um for
+rbh_snoop, 112 um for rbh_stpipe, 113 um for rbh_wbuf), and the utilization
+in the table includes the flow's buffers. The wall time is from the start of
+the run to the end of its last stage. rbh_snoop was in detailed routing when
+the runs were stopped (1,427 violations at 90 % of the first pass), and
+rbh_wbuf and rbh_stpipe had just started it. Their work folders were kept, and
+`LAYOUT_STAGE=5_1_grt` (or `4_cts`) reproduces the figures.
+
+The worst setup path of every unit at WC runs from a unit input straight to
+a unit output. The closest are these, after clock tree synthesis:
+
+| Unit | Input | Output | Setup slack at WC |
+|---|---|---|---|
+| rbh_stpipe | `fwd_set` | `fwd_data` | +3.2 ps |
+| rbh_stpipe | `st_tag_rdata` | `hold_pop_slot` | +58.4 ps |
+| rbh_stpipe | `st_tag_rdata` | `wb_rsv_rel` | +73.3 ps |
+| rbh_stpipe | `st_tag_rdata` | `fwd_mask` | +83.2 ps |
+| rbh_wbuf | `wsq_line` | `wsq_clean_copy` | +18.9 ps |
+| rbh_wbuf | `wsq_line` | `wsq_has_data` | +19.6 ps |
+| rbh_wbuf | `wsr_id` | `wsr_data` | +156.0 ps |
+| rbh_snoop | `snp_tag_rdata` | `wsr_id` | +83.8 ps |
+
+Hold at BC is the harder check for a unit on its own. Its clock tree takes
+about 130 ps at BC against the 350 ps of `clk_ports`, so every output
+launched from a flop needs about 200 ps of hold buffers. The flow's repair
+adds them (about 2,600 in rbh_snoop and 3,000 in rbh_stpipe), but only
+after global routing for the widest outputs. After clock tree synthesis
+rbh_snoop missed hold at BC by 83 ps on `sdat_data`, and rbh_stpipe by
+22.7 ps on `fwd_data`, which carries merge-buffer data and is also reached
+from `fwd_set` with 3.2 ps of setup slack. rbh_stpipe still misses hold at BC
+by 0.6 ps after global routing, on a path between two of its own flops
+(`s2_tx_reg` to `u_hold.tx_reg[3]`).
 
 ## Known issues
 
@@ -265,9 +319,8 @@ The small netlists of both tops pass the same test in under a minute.
 - The full-size tops have been timed only before placement. The worst path
   still runs from the snoop's P2 line register through the line-state read
   into the PLRU and line-state flops.
-- `make pnr` does not pass. The small tops are past 40,000 cells, no layout
-  has been routed, and the clock-tree stage missed hold at BC with the former
-  port latency (see Layout).
+- `make pnr` does not pass. No unit has finished the flow, and units of
+  rbh_top_smt2 have not been laid out (see Layout).
 - `make soak` has not run in full (see the soak paragraph).
 - CI (`make -j6 lint test elab mutants coverage formal`, run by `.ci/run` on
   a clean clone with an empty HOME) took 46 minutes on eight cores while
