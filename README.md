@@ -256,7 +256,7 @@ The die is square, sized for 35 % utilization after synthesis (82 um for
 rbh_snoop, 112 um for rbh_stpipe, 113 um for rbh_wbuf), and the utilization
 in the table includes the flow's buffers. The wall time is from the start of
 the run to the end of its last stage. rbh_snoop was in detailed routing when
-the runs were stopped (1,427 violations at 90 % of the first pass), and
+the runs were stopped (2,358 violations after its first pass), and
 rbh_wbuf and rbh_stpipe had just started it. Their work folders were kept, and
 `LAYOUT_STAGE=5_1_grt` (or `4_cts`) reproduces the figures.
 
