@@ -392,6 +392,67 @@ Two-hart build
      - CompAck, then a new read for the line with the same ID. Both stores
        complete or are discarded as specified.
 
+Races with commands, registers and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``irq_commit_cycle``
+     - Raises an interrupt at every cycle from two cycles before a TCOMMIT to
+       just after its commit point, with a read set and with a write set.
+     - The transaction either commits or aborts with cause interrupt, never
+       both, and memory and the reference model agree on its stores.
+   * - ``reset_event_window``
+     - Asserts reset in each cycle from the one after TCOMMIT or TABORT until
+       after the event, including the aborted state waiting for TACK, with a
+       snoop in flight.
+     - Every control output is low in reset, the first access after reset
+       is served, and no transactional store reaches memory.
+   * - ``apb_tm_en_tbegin_cycle``
+     - Writes CTRL to clear or set TM_EN from three cycles before to three
+       cycles after an outermost TBEGIN, and clears it in a live transaction.
+     - A TBEGIN after the write's access cycle follows the new value, one
+       before it the old, and a live transaction is not affected.
+   * - ``apb_seed_tbegin_cycle``
+     - Writes SEED0 from two cycles before to two cycles after an outermost
+       TBEGIN, then snoops members and non-members of the signature.
+     - The signature uses the seed in force at the TBEGIN.
+   * - ``apb_event_register_cycle``
+     - Reads STATUS and the event counters from two cycles before to two
+       cycles after a commit or abort event.
+     - Each read returns the value the interface specification gives for its
+       access cycle.
+   * - ``apb_counters_under_traffic``
+     - Reads the counters and the abort cause back to back during 30
+       commits, TABORTs and conflict aborts.
+     - Every read matches the count and cause of the events before its
+       access cycle.
+   * - ``proto_err_in_txn``
+     - Sends unexpected DAT-in and RSP-in messages between the refill beats
+       of a live transaction, and clears ERR near a new error.
+     - The error bits are set as specified, a new error wins over the clear,
+       and the transaction and its refill complete.
+   * - ``snoop_pending_read``
+     - Snoops a line with a ReadShared or ReadUnique outstanding and no data
+       received, for four access kinds and both snoop kinds.
+     - The snoop is answered as for an absent line and the access completes
+       with the home's data.
+   * - ``miss_after_writeback``
+     - Accesses a line again 0 to 12 cycles after its WriteBack or Evict
+       left, before the acknowledgment.
+     - The new request waits for the acknowledgment and the access returns
+       the written data.
+   * - ``smt2_access_commit_window``
+     - Hart 1 loads or stores a line of hart 0's write set around hart 0's
+       TCOMMIT or TABORT.
+     - Hart 1 either sees the committed data or aborts hart 0
+       (requester-wins), and both outcomes are reached.
+
 Model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~
 
