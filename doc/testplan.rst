@@ -405,14 +405,15 @@ Races with commands, registers and reset
    * - ``irq_commit_cycle``
      - Raises an interrupt at every cycle from two cycles before a TCOMMIT to
        just after its commit point, with a read set and with a write set.
-     - The transaction either commits or aborts with cause interrupt, never
-       both, and memory and the reference model agree on its stores.
+     - Exactly one event, a commit in the planned cycle or an abort, and the
+       end checks of memory and the reference model pass.
    * - ``reset_event_window``
      - Asserts reset in each cycle from the one after TCOMMIT or TABORT until
        after the event, including the aborted state waiting for TACK, with a
        snoop in flight.
-     - Every control output is low in reset, the first access after reset
-       is served, and no transactional store reaches memory.
+     - The event is seen only when reset comes after it, home memory never
+       holds the transaction's data, and every credit is granted again
+       within 8 cycles after reset.
    * - ``apb_tm_en_tbegin_cycle``
      - Writes CTRL to clear or set TM_EN from three cycles before to three
        cycles after an outermost TBEGIN, and clears it in a live transaction.
@@ -435,23 +436,25 @@ Races with commands, registers and reset
    * - ``proto_err_in_txn``
      - Sends unexpected DAT-in and RSP-in messages between the refill beats
        of a live transaction, and clears ERR near a new error.
-     - The error bits are set as specified, a new error wins over the clear,
-       and the transaction and its refill complete.
+     - The transaction is not aborted, every dropped message returns its
+       credit, and a clear loses no error that arrives after it.
    * - ``snoop_pending_read``
      - Snoops a line with a ReadShared or ReadUnique outstanding and no data
        received, for four access kinds and both snoop kinds.
-     - The snoop is answered as for an absent line and the access completes
-       with the home's data.
+     - The transaction is not aborted and exactly one read request is sent
+       for the line.
    * - ``miss_after_writeback``
      - Accesses a line again 0 to 12 cycles after its WriteBack or Evict
        left, before the acknowledgment.
-     - The new request waits for the acknowledgment and the access returns
-       the written data.
+     - The new read request leaves only after the acknowledgment of the
+       write-back.
    * - ``smt2_access_commit_window``
      - Hart 1 loads or stores a line of hart 0's write set around hart 0's
        TCOMMIT or TABORT.
-     - Hart 1 either sees the committed data or aborts hart 0
-       (requester-wins), and both outcomes are reached.
+     - Hart 0 gets exactly one event. Hart 1's store performs no earlier
+       than the commit point and its load is not answered before the commit
+       event, and an abort names a conflict on the line (or explicit for a
+       TABORT). Both outcomes are reached.
 
 Model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~
