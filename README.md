@@ -145,18 +145,19 @@ ASAP7 (ABC area script) and times the netlist at the slow corner against the
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 371ed9c | 377,895 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,547 um2 | +148.3 ps | 13 CPU minutes |
-| rbh_top_smt2 | 3717b2d | 486,298 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 86,843 um2 | +1.2 ps | 18 CPU minutes |
+| rbh_top_st | 197557b | 383,124 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,263 um2 | +206.2 ps | 13 CPU minutes |
+| rbh_top_smt2 | 197557b | 505,693 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,353 um2 | +74.4 ps | 20 CPU minutes |
 
-At 371ed9c the port readies come from flops and the MSHR cancels an
-eviction against the pipe stages' line registers instead of the store pipe's
-S2 decision. The worst path of rbh_top_st still starts at the snoop's P2
-line register and runs through the line-state read into a PLRU flop
-(+148.3 ps). The next worst run from `rst_n` to the store port's open
-register (+366.5 ps) and from the snoop to an MSHR entry (+369.7 ps). The
-rbh_top_smt2 figures are from 3717b2d, before those changes, where the same
-snoop path ends in a PLRU flop at +1.2 ps and the abort point reaches
-`s_st_ready` at +83.3 ps.
+Both tops meet the clock before placement with no failing endpoint. At
+197557b the MSHR allocates a miss every cycle and drives its wake-ups from
+registers. The worst path of both tops starts at the snoop's P2 line register
+and runs through the line-state read into a PLRU flop (+206.2 ps on
+rbh_top_st, +74.4 ps on rbh_top_smt2). On rbh_top_st the next worst run from
+`rst_n` to the store port's open register (+231.0 ps) and from the snoop to
+an MSHR entry (+409.1 ps). On rbh_top_smt2 they run from the snoop to the
+store port's open register (+178.6 ps) and to an MSHR entry (+227.5 ps). The
+only later change of the RTL, an Upgrade that keeps its kind after losing its
+copy, removed logic from the MSHR entry and has not been synthesized.
 
 ## Soak
 
