@@ -257,11 +257,14 @@ module tb_gate;
   bit st_fire;
   bit cmd_fire;
 
+  event sampled;
+
   always @(negedge clk) begin
     cycle++;
     ld_fire  = s_ld_valid[0] & s_ld_ready[0];
     st_fire  = s_st_valid[0] & s_st_ready[0];
     cmd_fire = s_cmd_valid[0] & s_cmd_ready[0];
+    -> sampled;
     if (!in_reset) begin
       if ($isunknown(control)) begin
         x_cycles++;
@@ -298,7 +301,9 @@ module tb_gate;
   integer                      dat_beats = 0;
   integer                      dat_cycle = -1;
 
-  always @(negedge clk) begin
+  // Record after the cycle count of this edge, because two blocks on one
+  // edge run in no fixed order.
+  always @(sampled) begin
     if (!in_reset) begin
       if (m_ldr_valid[0] === 1'b1) begin
         ldr_tag   = m_ldr_tag[`RBH_CTAG_W-1:0];
