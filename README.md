@@ -257,9 +257,11 @@ instead of being relaxed.
 The gate-level check runs on the full-size netlists of `make synth`.
 `make gatesim` simulates the netlist of each top in Icarus from an unknown
 state, and checks that it leaves reset with every control output known and
-passes the 23 checks of the gate-level test. Both tops passed it at full size
-(rbh_top_st in 2 minutes and 3.8 GB, rbh_top_smt2 in 11 minutes and 5.1 GB,
-on the RTL before the lost-copy change of the MSHR entry).
+passes the 23 checks of the gate-level test. Both tops pass it at full size
+on the netlists of 197557b. The testbench used to record responses in a
+block that ran on the same edge as its cycle counter, in no fixed order, so
+with these netlists it read a 3-cycle hit as 2 cycles (also in Icarus on the
+RTL). It now records after the count.
 
 ### Results
 
