@@ -106,7 +106,7 @@ otherwise. The suite and test that measured it are named.
 | Signature false conflicts, 256 lines overflowed | 2 % or less | 1.25 % of 10,000 | dir `measure_sig_false_conflicts` |
 
 `make coverage` merged the unit and top-level runs of both tops: 99.5 % of
-lines (1,636 of 1,644) and 99.7 % of branches (634 of 636) of the shipped RTL,
+lines (1,689 of 1,697) and 99.7 % of branches (662 of 664) of the shipped RTL,
 with no exclusion, and every one of the 25 cover points of
 `rtl/sva/rbh_cover.sv` hit. The point for two harts storing to one line in one
 cycle counts both harts presenting such stores with one of them accepted,
@@ -350,10 +350,12 @@ by 0.6 ps after global routing, on a path between two of its own flops
 - `make soak` is short (2 seeds of 500 items per core), because the two
   testbench builds take over an hour on the shared machine.
 - CI (`make -j6 lint test elab mutants coverage formal`, run by `.ci/run` on
-  a clean clone with an empty HOME) took 46 minutes on eight cores while
-  other builds and a synthesis run shared the machine, past its half-hour
-  aim. It has not been timed on an idle machine since the formal tasks and
-  the new directed and race tests were added.
+  a clean clone with an empty HOME) passed in 45 minutes on eight cores at
+  aec2d18, while a layout run on two cores and two gate-level runs shared
+  the machine. That is past its half-hour aim. The mutant runs alone took
+  25 minutes of it, and its timeout of 1,200 s per mutant counts the build,
+  so on a heavily loaded machine a mutant can time out instead of being
+  killed.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
