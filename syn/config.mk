@@ -27,13 +27,16 @@ endif
 # Units with NUM_HARTS take the hart count of the top. The arrays keep 128
 # sets so that their RAMs stay macros, and lose ways instead. The signature
 # is laid out at a quarter of its bits. Both are over 40,000 cells at full
-# size.
+# size. The MSHR unit, with its entries, wake-up, refill buffers and
+# allocation, is laid out whole at 4 of its 16 entries, because at 16 it is
+# about 100,000 cells.
 HARTS_rbh_top_st   = 1
 HARTS_rbh_top_smt2 = 2
 HART_UNITS   = rbh_arrays rbh_ldpipe rbh_stpipe rbh_st_smb rbh_mshr \
                rbh_mshr_entry rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc \
                rbh_wbuf rbh_snoop rbh_victim rbh_csr
 UNIT_PARAMS_rbh_arrays = SETS 128 WAYS 2
+UNIT_PARAMS_rbh_mshr   = MSHRS 4
 UNIT_PARAMS_rbh_sig    = SIG_BITS 1024 STORE_QUERY $(if $(filter rbh_top_smt2,$(TOP)),1,0)
 ifneq ($(UNIT),)
 ifneq ($(SIZE),full)

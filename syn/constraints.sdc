@@ -6,21 +6,28 @@ set clk_period 2600
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Port budgets: the core, home node and APB launch from and capture into flops
-# Their flops sit behind a clock tree like ours, so the budgets are timed
-# against a virtual clock with an insertion delay as source latency. Without
-# it every input would need about 500 ps of hold buffers once our tree is
-# built. The value lies between our tree's delay at the fast and the slow
-# corner, so that hold can be met at both. Before the tree exists, clk gets
-# the same ideal latency.
-set port_latency 350
-create_clock -name clk_ports -period $clk_period
-set_clock_latency -source $port_latency [get_clocks clk_ports]
-set_clock_latency $port_latency [get_clocks clk]
-set_clock_uncertainty 50 [get_clocks clk_ports]
-
+# Port budgets against a flop of this block
+# The core, home node and APB launch from and capture into flops behind a
+# clock tree like ours, so every port delay is taken from the clock pin of
+# one of our own flops (-reference_pin). Once the tree is built that pin's
+# arrival is the tree's delay at the corner being timed, 130 ps or so at BC
+# and more at WC, so hold and setup at each corner see matching trees on
+# both sides. A fixed source latency cannot do this, because it is one value
+# for both corners. Before the tree exists the pin is ideal at 0 ps like
+# every other sink. A block without flops takes the budgets from the ideal
+# clock edge.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max 780 -clock clk_ports $data_inputs
-set_input_delay -min 50 -clock clk_ports $data_inputs
-set_output_delay -max 780 -clock clk_ports [all_outputs]
-set_output_delay -min 50 -clock clk_ports [all_outputs]
+set port_flops [get_cells -quiet -filter "ref_name =~ DFF*" \
+  [all_registers -edge_triggered]]
+if {[llength $port_flops] > 0} {
+  set port_ref [get_pins -of_objects [lindex $port_flops 0] -filter "direction == input && is_clock"]
+  set_input_delay -max 780 -clock clk -reference_pin $port_ref $data_inputs
+  set_input_delay -min 50 -clock clk -reference_pin $port_ref $data_inputs
+  set_output_delay -max 780 -clock clk -reference_pin $port_ref [all_outputs]
+  set_output_delay -min 50 -clock clk -reference_pin $port_ref [all_outputs]
+} else {
+  set_input_delay -max 780 -clock clk $data_inputs
+  set_input_delay -min 50 -clock clk $data_inputs
+  set_output_delay -max 780 -clock clk [all_outputs]
+  set_output_delay -min 50 -clock clk [all_outputs]
+}
