@@ -59,15 +59,23 @@ if [ -n "${COVERAGE:-}" ]; then
   instrument="--coverage-line --coverage-user"
   mkdir -p "$obj/coverage"
 fi
+
+# Keep every generated file a compile job of its own
+# A plain -j also sets the number of output groups, which pastes the whole
+# testbench into that many files of tens of megabytes each. It also runs
+# Verilator itself on that many threads, which spin on a loaded machine.
 echo "top: build $bench $variant testbench"
+start=$(date +%s)
 if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
-    --x-initial unique --x-assign unique -j "${JOBS:-2}" \
+    --x-initial unique --x-assign unique \
+    --build-jobs "${JOBS:-2}" --output-groups 0 -MAKEFLAGS "-f $(pwd)/dv/compile.mk process-objects default" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -30 "$obj/build.log"
   echo "top: $bench $variant build FAILED"
   exit 1
 fi
+echo "top: built $bench $variant in $(($(date +%s) - start)) s"
 
 # Run the listed tests in parallel on the one binary
 grep -Ev '^[[:space:]]*(#|$)' "$list" | awk -v only="${ONLY:-}" '
