@@ -42,8 +42,7 @@ records the result of the last full run.
      - The test passed, and the row's status in the table is ``WAIVED``. This
        does not fail the run.
    * - ``TIMEOUT``
-     - The wall-clock limit of the row or of the test was reached. This is not
-       a kill.
+     - The simulation reached its wall-clock limit. This is not a kill.
    * - ``NOBUILD``
      - The copy did not build. This is not a kill, and the row must leave the
        table.
@@ -54,7 +53,10 @@ records the result of the last full run.
 
 The runner compiles the testbench C++ at ``-O0`` (``MUTANT_MAKEFLAGS``), which
 roughly halves each build. The Verilator options, the testbench and its
-closing-line check are those of ``dv/run_unit.sh``.
+closing-line check are those of ``dv/run_unit.sh``. Only the simulation runs
+under ``MUTANT_TIMEOUT``. The build of a copy has no limit of its own, so a
+loaded machine slows it down but cannot turn it into a time-out. Each verdict
+line gives the build and test seconds of its row.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +72,7 @@ closing-line check are those of ``dv/run_unit.sh``.
      - Rows run at the same time
    * - ``MUTANT_TIMEOUT``
      - 1200
-     - Wall-clock limit of one row in seconds
+     - Wall-clock limit of the simulation of one row in seconds
    * - ``MUTANT_KEEP``
      - empty
      - Keeps the copies of killed rows when set

@@ -19,17 +19,22 @@ fi
 
 # Build the unit testbench with its checkers
 # Unit runs are short, so the C++ is compiled without optimization to save
-# build time.
+# build time. The generated files are pasted into one file per compile job.
+# Verilator itself runs on one thread, because its worker threads spin on a
+# loaded machine.
 echo "unit: build $unit"
+start=$(date +%s)
 if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    --x-initial unique --x-assign unique -j "${JOBS:-2}" \
+    --x-initial unique --x-assign unique \
+    --build-jobs "${JOBS:-2}" --output-groups "${JOBS:-2}" --verilate-jobs 1 \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -20 "$obj/build.log"
   echo "unit: $unit build FAILED"
   exit 1
 fi
+echo "unit: built $unit in $(($(date +%s) - start)) s"
 
 # Run it and read its closing line
 timeout "$limit" "$obj/Vtb_$unit" +verilator+rand+reset+2 $coverage > "$obj/run.log" 2>&1

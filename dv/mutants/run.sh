@@ -62,12 +62,15 @@ apply_row() {
 }
 
 # Build and run one row in its copy and print its verdict
+# Only the simulation runs under the time limit. A build on a loaded machine
+# can take many times its usual length and is bounded by the limit of CI.
 run_row() {
   id=$1
   dir=$build/$id
   test=$(field "$id" 9)
   file=$(field "$id" 3)
   start=$(date +%s)
+  built_in=""
 
   if ! apply_row "$id"; then
     verdict=GONE
@@ -76,23 +79,22 @@ run_row() {
     case "$test" in
       */*)
         suite=${test%%/*}
-        (cd "$dir/tree" && timeout "$limit" env JOBS=1 PARALLEL=1 MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           ONLY="${test#*/}" sh dv/run_suite.sh "$dir/obj" ${suite%-*} ${suite#*-}) > "$dir/run.log" 2>&1
-        status=$?
         label="top: ${suite%-*} ${suite#*-} ${test#*/}"
         built="top: ${suite%-*} ${suite#*-} build FAILED"
         ;;
       *)
-        (cd "$dir/tree" && timeout "$limit" env JOBS=1 MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
-        status=$?
         label="unit: $test"
         built="unit: $test build FAILED"
         ;;
     esac
 
-    # Read the verdict, a timeout inside or outside the test is no kill
-    if [ $status -eq 124 ] || grep -q "^$label .*timed out after" "$dir/run.log"; then
+    # Read the verdict, a timeout of the test is no kill
+    built_in=$(sed -n 's/^[a-z]*: built .* in \([0-9]*\) s$/\1/p' "$dir/run.log" | tail -1)
+    if grep -q "^$label .*timed out after" "$dir/run.log"; then
       verdict=TIMEOUT
     elif grep -qF "$built" "$dir/run.log"; then
       verdict=NOBUILD
@@ -107,13 +109,16 @@ run_row() {
   fi
 
   seconds=$(($(date +%s) - start))
+  build_seconds=${built_in:-0}
+  test_seconds=$((seconds - build_seconds))
 
   # Drop the copy of a killed row to save space
   if [ "$verdict" = KILLED ] && [ -z "${MUTANT_KEEP:-}" ]; then
     rm -rf "$dir/tree" "$dir/obj"
   fi
-  printf '%s\t%s\t%s\t%s\t%ds\n' "$id" "$verdict" "$test" "$file" "$seconds" > "$dir/verdict"
-  echo "mutant: $id $verdict $test $file ${seconds}s"
+  printf '%s\t%s\t%s\t%s\t%ds\t%ds\n' "$id" "$verdict" "$test" "$file" "$build_seconds" "$test_seconds" \
+    > "$dir/verdict"
+  echo "mutant: $id $verdict $test $file, build ${build_seconds} s, test ${test_seconds} s"
 }
 
 # Serve the parallel workers
