@@ -163,11 +163,23 @@ if [ $dry -eq 1 ]; then
   exit 0
 fi
 
+# Start the rows of the largest testbenches first
+# A build takes longer the more source its testbench reads, so ordering by
+# size keeps a long build from starting last and running alone.
+order=$(for id in $rows; do
+  test=$(field "$id" 9)
+  case "$test" in
+    */*) size=1000000000 ;;
+    *) size=$(cat $(cat "dv/unit/$test/tb.f") 2>/dev/null | wc -c) ;;
+  esac
+  echo "$size $id"
+done | sort -s -k1,1nr | awk '{ print $2 }')
+
 # Run the rows in parallel
 count=$(echo "$rows" | wc -w)
-echo "mutant: running $count rows, $parallel at a time"
+echo "mutant: running $count rows, $parallel at a time, largest testbench first"
 begin=$(date +%s)
-echo "$rows" | tr ' ' '\n' | xargs -P "$parallel" -n 1 sh "$root/dv/mutants/run.sh" --row
+echo "$order" | xargs -P "$parallel" -n 1 sh "$root/dv/mutants/run.sh" --row
 
 # Sum up
 for id in $rows; do
