@@ -10,9 +10,9 @@ PARALLEL   ?= 4
 COVERAGE   ?= 1
 
 VFLAGS     := -Wall -Irtl/include
-SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
-              --x-initial unique --x-assign unique -j $(JOBS)
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
+UNIT_RUNS  := $(addprefix unit-,$(UNITS))
+SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
 .PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
@@ -31,15 +31,12 @@ lint:
 # Run unit testbenches and top-level suites
 # The test builds are instrumented for coverage by default, so make coverage
 # reads the data of these runs instead of building again.
-UNIT_RUNS  := $(addprefix unit-,$(UNITS))
-SUITES     := tb-st tb-smt2 dir-st dir-smt2
-
 # Start the long top-level builds first
 test: top unit
 
 unit: $(UNIT_RUNS)
 
-unit-%:
+$(UNIT_RUNS): unit-%:
 	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) sh dv/run_unit.sh $(BUILD)/unit $*
 
 top: $(SUITES)
