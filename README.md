@@ -60,7 +60,7 @@ review in `doc/design_review.rst`. The formal checks are described in
 
 ## Building and testing
 
-Test command: `make -j6 lint test elab mutants coverage formal`.
+Test command: `make -j6 mutants formal lint test elab coverage`.
 
 | Target | What it does |
 |---|---|
@@ -85,6 +85,55 @@ fail the run.
 To follow a directed test cycle by cycle, run its binary with `+trace`. With
 `+trace_ready` it also prints every cycle in which a presented load or store
 sees ready low, and why each port closes for the next cycle.
+
+### Build time
+
+The test command names `mutants` and `formal` first, so that make starts the
+two longest chains of work before the testbench builds take every job slot.
+Each Verilator build runs `JOBS` compile jobs (2 by default). The runners pass
+`--build-jobs` and `--output-groups` to Verilator instead of `-j`, because
+`-j` also pastes the generated C++ into that many files and runs Verilator
+itself on that many threads.
+
+A top-level testbench is compiled one generated file per job, with the RTL
+model at `-Os`. Its test programs are the exception. Verilator turns each
+into a coroutine, and gcc takes many minutes to optimize one with a few
+hundred suspension points, although it does little work per cycle. A file
+with more than 128 `co_await` points is therefore compiled at `-O0` and
+started first (`dv/compile.mk`). Unit testbenches and mutant copies are
+compiled at `-O0`, pasted into one file per job.
+
+`make mutants` builds each copy without a time limit of its own and applies
+`MUTANT_TIMEOUT` (1,200 s) to the simulation only. A hung mutant is killed by
+the cycle watchdog of its testbench. The rows of the largest testbenches are
+started first.
+
+Coverage instrumentation adds about half to the generated C++ (128 MB
+against 83 MB for the rbh_top_st system testbench). The test builds keep it,
+because `make coverage` reads the data of the test runs.
+
+The figures below were measured one step at a time on the shared eight-core
+machine while layout runs and other builds were using it. A single file was
+timed by compiling it alone in the build folder of the named target. The
+test CPU times come from two binaries, with the system test program at `-Os`
+and at `-O0`, run side by side.
+
+| Step | Make target | Before | After | Load average |
+|---|---|---|---|---|
+| C++ of the system test program (`Vtb_top___024root__0.cpp`, 1,000 `co_await` points) | `make tb-st` | 531 s at `-Os` | 113 s at `-O0` | 13 to 30 |
+| C++ of one directed test file (`Vtb_dir_tb_dir__18.cpp`, 250 `co_await` points) | `make dir-st` | 872 s at `-Os` | 16 s at `-O0` | 22 to 35 |
+| C++ of the rbh_top_st system testbench with 2 jobs | `make tb-st` | 685 s, every file at `-Os` | 639 s | 13 to 20 |
+| Whole build of the rbh_top_st system testbench | `make tb-st` | not finished | 725 s, test program started last | 15 to 20 |
+| CPU time of `random_races` 9, `random_reset` 7, `random_mixed` 1 and `measure_sig_false_conflicts` 1 | `make tb-st ONLY=<test>` | 6.9, 4.8, 7.1 and 28.2 s | 6.4, 4.9, 7.0 and 29.9 s | about 15 |
+| Mutant rows m05, m06, m09 and m24, two at a time | `make mutants` | not reported | builds 35 to 266 s, simulations 6 s or less | 18 to 20 |
+
+The old flow pasted the fast C++ of the system testbench into two files of
+47 MB and 40 MB. Its build was stopped after the two had compiled for three
+minutes, because the machine ran out of free memory. The first of them holds
+the system test program, so it takes at least as long as that file alone at
+`-Os`. Verilator's conversion of the directed testbench with `-j 2`
+ran for 16 minutes, nearly all of it in system time, against 34 s on one
+thread at a lower load.
 
 ## Measured results
 
@@ -353,9 +402,8 @@ by 0.6 ps after global routing, on a path between two of its own flops
   a clean clone with an empty HOME) passed in 45 minutes on eight cores at
   aec2d18, while a layout run on two cores and two gate-level runs shared
   the machine. That is past its half-hour aim. The mutant runs alone took
-  25 minutes of it, and its timeout of 1,200 s per mutant counts the build,
-  so on a heavily loaded machine a mutant can time out instead of being
-  killed.
+  25 minutes of it. The changes described under Build time came later, and
+  CI has not been timed again with them.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
