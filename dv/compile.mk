@@ -18,7 +18,3 @@ PROCESS_OBJS := $(if $(PROCESS_SOURCES),$(addsuffix .o,$(shell awk -v limit=$(PR
 $(PROCESS_OBJS): private OPT_FAST = $(OPT_SLOW)
 $(PROCESS_OBJS): private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(PROCESS_OBJS): $(VK_PCH_H).slow.gch
-
-# Start them first, because they take longest
-process-objects: $(PROCESS_OBJS)
-.PHONY: process-objects

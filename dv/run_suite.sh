@@ -68,7 +68,7 @@ echo "top: build $bench $variant testbench"
 start=$(date +%s)
 if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
     --x-initial unique --x-assign unique \
-    --build-jobs "${JOBS:-2}" --output-groups 0 -MAKEFLAGS "-f $(pwd)/dv/compile.mk process-objects default" \
+    --build-jobs "${JOBS:-2}" --output-groups 0 -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -30 "$obj/build.log"

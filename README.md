@@ -99,8 +99,8 @@ A top-level testbench is compiled one generated file per job, with the RTL
 model at `-Os`. Its test programs are the exception. Verilator turns each
 into a coroutine, and gcc takes many minutes to optimize one with a few
 hundred suspension points, although it does little work per cycle. A file
-with more than 128 `co_await` points is therefore compiled at `-O0` and
-started first (`dv/compile.mk`). Unit testbenches and mutant copies are
+with more than 128 `co_await` points is therefore compiled at `-O0`
+(`dv/compile.mk`). Unit testbenches and mutant copies are
 compiled at `-O0`, pasted into one file per job.
 
 `make mutants` builds each copy without a time limit of its own and applies
@@ -123,7 +123,7 @@ and at `-O0`, run side by side.
 | C++ of the system test program (`Vtb_top___024root__0.cpp`, 1,000 `co_await` points) | `make tb-st` | 531 s at `-Os` | 113 s at `-O0` | 13 to 30 |
 | C++ of one directed test file (`Vtb_dir_tb_dir__18.cpp`, 250 `co_await` points) | `make dir-st` | 872 s at `-Os` | 16 s at `-O0` | 22 to 35 |
 | C++ of the rbh_top_st system testbench with 2 jobs | `make tb-st` | 685 s, every file at `-Os` | 639 s | 13 to 20 |
-| Whole build of the rbh_top_st system testbench | `make tb-st` | not finished | 725 s, test program started last | 15 to 20 |
+| Whole build of the rbh_top_st system testbench | `make tb-st` | not finished | 725 s | 15 to 20 |
 | CPU time of `random_races` 9, `random_reset` 7, `random_mixed` 1 and `measure_sig_false_conflicts` 1 | `make tb-st ONLY=<test>` | 6.9, 4.8, 7.1 and 28.2 s | 6.4, 4.9, 7.0 and 29.9 s | about 15 |
 | Mutant rows m05, m06, m09 and m24, two at a time | `make mutants` | not reported | builds 35 to 266 s, simulations 6 s or less | 18 to 20 |
 
