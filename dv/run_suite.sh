@@ -62,13 +62,15 @@ fi
 
 # Keep every generated file a compile job of its own
 # A plain -j also sets the number of output groups, which pastes the whole
-# testbench into that many files of tens of megabytes each. It also runs
-# Verilator itself on that many threads, which spin on a loaded machine.
+# testbench into that many files of tens of megabytes each. The passes of
+# Verilator itself run on one thread, because in parallel they spin on a
+# loaded machine.
 echo "top: build $bench $variant testbench"
 start=$(date +%s)
 if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
     --x-initial unique --x-assign unique \
-    --build-jobs "${JOBS:-2}" --output-groups 0 -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
+    --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
+    -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -30 "$obj/build.log"

@@ -20,8 +20,8 @@ fi
 # Build the unit testbench with its checkers
 # Unit runs are short, so the C++ is compiled without optimization to save
 # build time. The generated files are pasted into one file per compile job.
-# Verilator itself runs on one thread, because its worker threads spin on a
-# loaded machine.
+# The passes of Verilator itself run on one thread, because in parallel they
+# spin on a loaded machine.
 echo "unit: build $unit"
 start=$(date +%s)
 if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
