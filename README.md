@@ -91,9 +91,10 @@ sees ready low, and why each port closes for the next cycle.
 The test command names `mutants` and `formal` first, so that make starts the
 two longest chains of work before the testbench builds take every job slot.
 Each Verilator build runs `JOBS` compile jobs (2 by default). The runners pass
-`--build-jobs` and `--output-groups` to Verilator instead of `-j`, because
-`-j` also pastes the generated C++ into that many files and runs Verilator
-itself on that many threads.
+`--build-jobs`, `--output-groups` and `--verilate-jobs 1` to Verilator instead
+of `-j`, because `-j` also pastes the generated C++ into that many files and
+runs the passes of Verilator itself on that many threads, which spin on a
+loaded machine.
 
 A top-level testbench is compiled one generated file per job, with the RTL
 model at `-Os`. Its test programs are the exception. Verilator turns each
