@@ -2,9 +2,9 @@
 
 # Find the test-program files
 # gcc spends up to a quarter of an hour at -Os on a coroutine with a few
-# hundred suspension points, and a test program does little work per cycle. Files
-# with more than PROCESS_AWAITS co_await points are compiled like the slow
-# files, without optimization.
+# hundred suspension points, and a test program does little work per cycle.
+# Files with more than PROCESS_AWAITS co_await points are compiled like the
+# slow files, without optimization.
 PROCESS_AWAITS ?= 128
 PROCESS_SOURCES := $(addsuffix .cpp,$(VM_CLASSES_FAST))
 PROCESS_OBJS := $(if $(PROCESS_SOURCES),$(addsuffix .o,$(shell awk -v limit=$(PROCESS_AWAITS) \
