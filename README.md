@@ -116,7 +116,7 @@ because `make coverage` reads the data of the test runs.
 The figures below were measured one step at a time on the shared eight-core
 machine while layout runs and other builds were using it. A single file was
 timed by compiling it alone in the build folder of the named target. The
-test CPU times come from two binaries, with the system test program at `-Os`
+test CPU times come from two binaries, with the test program files at `-Os`
 and at `-O0`, run side by side.
 
 | Step | Make target | Before | After | Load average |
@@ -125,8 +125,15 @@ and at `-O0`, run side by side.
 | C++ of one directed test file (`Vtb_dir_tb_dir__18.cpp`, 250 `co_await` points) | `make dir-st` | 872 s at `-Os` | 16 s at `-O0` | 22 to 35 |
 | C++ of the rbh_top_st system testbench with 2 jobs | `make tb-st` | 685 s, every file at `-Os` | 639 s | 13 to 20 |
 | Whole build of the rbh_top_st system testbench | `make tb-st` | not finished | 725 s | 15 to 20 |
+| Whole build of the rbh_top_st directed testbench | `make dir-st` | not measured | 2,173 s | 20 to 36 |
 | CPU time of `random_races` 9, `random_reset` 7, `random_mixed` 1 and `measure_sig_false_conflicts` 1 | `make tb-st ONLY=<test>` | 6.9, 4.8, 7.1 and 28.2 s | 6.4, 4.9, 7.0 and 29.9 s | about 15 |
+| CPU time of `measure_abort_latency`, with `Vtb_dir_tb_dir__18.cpp` and `__19.cpp` at `-Os` before | `make dir-st ONLY=measure_abort_latency` | 50.0 s | 50.3 s | 20 to 30 |
 | Mutant rows m05, m06, m09 and m24, two at a time | `make mutants` | not reported | builds 35 to 266 s, simulations 6 s or less | 18 to 20 |
+
+With these builds, `make tb-st ONLY=random_mixed` passed its 8 runs and
+`make dir-st` passed 66 tests with its 3 known failures. They were made
+before the passes of Verilator were held to one thread, and the two-hart
+suites have not been built with the new flow yet.
 
 The old flow pasted the fast C++ of the system testbench into two files of
 47 MB and 40 MB. Its build was stopped after the two had compiled for three
