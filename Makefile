@@ -8,6 +8,7 @@ YOSYS      ?= yosys
 JOBS       ?= 2
 PARALLEL   ?= 4
 COVERAGE   ?= 1
+FORMAL_RUN ?= ci
 
 VFLAGS     := -Wall -Irtl/include
 SIMFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
@@ -65,9 +66,9 @@ mutants:
 coverage: test
 	@python3 dv/coverage/check.py $(BUILD)
 
-# Bounded SymbiYosys proofs of the cache body at proof size
+# SymbiYosys proofs of the cache body at proof size (FORMAL_RUN=deep outside CI)
 formal:
-	@sh dv/formal/run.sh $(BUILD)/formal
+	@sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_RUN)
 
 # Protocol models (outside CI)
 model:

@@ -1,52 +1,62 @@
 [tasks]
-isolation plain
-commit plain
-abort plain
-swmr plain
-snoop
+isolation iso plain
+commit com plain
+abort abt plain
+swmr swr plain
+snoop snp
 flash
-reach_commit reach
-reach_abort reach
-reach_snoop reach
-reach_writeback reach
+isolation_deep iso deep
+swmr_deep swr deep
+snoop_deep snp deep
+cover_events cover
+cover_eviction cover focus
+cover_snoop cover focus
 
 [options]
-~flash: mode bmc
+plain: mode bmc
+snp: mode bmc
+deep: mode bmc
 flash: mode prove
+cover: mode cover
 isolation: depth 21
 commit: depth 24
-abort: depth 21
+abort: depth 23
 swmr: depth 16
 snoop: depth 31
-reach: depth 32
+isolation_deep: depth 32
+swmr_deep: depth 34
+snoop_deep: depth 40
+cover: depth 34
 timeout 1800
-aigsmt none
-reach: expect fail
+deep: timeout 7200
+cover: timeout 3600
+~cover: aigsmt none
 
 [engines]
 plain: abc bmc3
 snoop: abc scorr; dc2; bmc3
+deep: smtbmc yices
 flash: abc scorr; dc2; pdr
-reach_commit: abc bmc3 -S 20
-reach_abort: abc bmc3 -S 18
-reach_snoop: abc bmc3
-reach_writeback: abc bmc3 -S 22
+cover: smtbmc yices
 
 [script]
-# Drop the other tasks' assertions by cell type and name. A name pattern alone
+# Drop the other tasks' checks by cell type and name. A name pattern alone
 # also deletes design nets such as abort_point, which then become free inputs.
 read_rtlil rbh_cache_formal.il
-~isolation: delete t:$check n:isolation_* n:*.isolation_* %u %i
-~commit: delete t:$check n:commit_* %i
-~abort: delete t:$check n:abort_* n:*.abort_* %u %i
-~swmr: delete t:$check n:swmr_* n:*.swmr_* %u %i
-~snoop: delete t:$check n:*.snoop_* %i
+~iso: delete t:$check n:isolation_* n:*.isolation_* %u %i
+~com: delete t:$check n:commit_* %i
+~abt: delete t:$check n:abort_* n:*.abort_* %u %i
+~swr: delete t:$check n:swmr_* n:*.swmr_* %u %i
+~snp: delete t:$check n:*.snoop_* %i
 ~flash: delete t:$check n:flash_* %i
-~reach_commit: delete t:$check n:reach_commit %i
-~reach_abort: delete t:$check n:reach_abort %i
-~reach_snoop: delete t:$check n:reach_snoop_data %i
-~reach_writeback: delete t:$check n:reach_writeback_data %i
-~reach_snoop: delete t:$check n:focus_* %i
+~cover: delete t:$check n:reach_* %i
+cover: delete t:$check r:FLAVOR=assert %i
+~focus: delete t:$check n:focus_* %i
+cover_snoop: delete t:$check n:focus_evict_* %i
+cover_eviction: delete t:$check n:focus_snoop_* %i
+cover_events: delete t:$check n:reach_snoop_* n:reach_eviction_* %u %i
+cover_snoop: delete t:$check n:reach_* %i n:reach_snoop_* %d
+cover_eviction: delete t:$check n:reach_* %i n:reach_eviction_* %d
 
 [files]
 rbh_cache_formal.il

@@ -345,20 +345,24 @@ module rbh_cache_formal (
     end
   end
 
-  // Narrow the stimulus for the snoop-data search
-  // Only the reach_snoop task keeps these assumptions. Each one removes legal
-  // traces and adds none, so a trace found under them is a trace of every task.
+  // Narrow the stimulus for the snoop and eviction searches
+  // Only the cover_snoop and cover_eviction tasks keep these assumptions. Each
+  // one removes legal traces and adds none, so a trace found under them is a
+  // trace of every task.
   wire [LINE_IDX_W-1:0] st_line = st_addr[ADDR_LOW_W-1:`RBH_LINE_OFF_W];
+  wire st_plain = !s_st_tx && !s_st_uc;
 
   always @* begin
     if (rst_n) begin
       focus_no_load : assume (!s_ld_valid);
       focus_no_cmd : assume (!s_cmd_valid && !irq);
-      focus_store : assume (!s_st_valid || (!s_st_tx && !s_st_uc && st_line == 0));
-      focus_snoop : assume (!s_snp_valid || snp_addr == 0);
       focus_req_crd : assume (m_req_crd == (u_home.req_crd_cnt < 14));
       focus_rsp_crd : assume (m_rsp_crd == (u_home.rsp_crd_cnt < 14));
       focus_dat_crd : assume (m_dat_crd == (u_home.dat_crd_cnt < 14));
+      focus_snoop_store : assume (!s_st_valid || (st_plain && st_line == 0));
+      focus_snoop_line : assume (!s_snp_valid || snp_addr == 0);
+      focus_evict_store : assume (!s_st_valid || (st_plain && st_line[0] == 1'b0));
+      focus_evict_no_snoop : assume (!s_snp_valid);
     end
   end
 
@@ -496,13 +500,30 @@ module rbh_cache_formal (
     end
   endgenerate
 
-  // Reachability of the checked events, each shown by a counterexample
+  // Events that the bounded checks must reach
+  wire [LINES-1:0] snp_hit_valid;
+
+  generate
+    for (slot = 0; slot < LINES; slot = slot + 1) begin : g_snp_hit
+      assign snp_hit_valid[slot] = line_valid[slot] &&
+          {tag_shadow[slot][1:0], slot[1]} == snp_addr[LINE_IDX_W-1:0];
+    end
+  endgenerate
+
+  wire wb_dat_now = m_dat_valid && m_dat_src == `RBH_DATO_SRC_WB;
+  wire [`RBH_VK_W-1:0] wb_dat_kind = u_cache.u_wbuf.kind_reg[m_dat_id[1:0]*`RBH_VK_W+:`RBH_VK_W];
+
   always @* begin
     if (rst_n) begin
-      reach_commit : assert (!(commit_point && line_w != 0));
-      reach_abort : assert (!(abort_point && line_w != 0));
-      reach_snoop_data : assert (!(m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP));
-      reach_writeback_data : assert (!(m_dat_valid && m_dat_src == `RBH_DATO_SRC_WB));
+      reach_commit_w : cover (commit_point && line_w != 0);
+      reach_abort_w : cover (abort_point && line_w != 0);
+      reach_refill_e : cover (s_dat_valid && s_dat_beat && s_dat_state == `RBH_ST_E);
+      reach_inval_unique :
+      cover (s_snp_valid && s_snp_op == `RBH_SNP_INVALIDATE && (snp_hit_valid & line_unique) != 0);
+      reach_snoop_dirty : cover (s_snp_valid && (snp_hit_valid & line_dirty) != 0);
+      reach_clean_copy_data : cover (wb_dat_now && wb_dat_kind == `RBH_VK_WB_KEEP);
+      reach_eviction_data : cover (wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
+      reach_snoop_data : cover (m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
     end
   end
 

@@ -1,17 +1,23 @@
 #!/bin/sh
 # SymbiYosys proofs of the cache body
-# usage: run.sh <build dir>
+# usage: run.sh <build dir> [ci|deep]
 build=${1:-build/formal}
-tasks="isolation commit abort swmr snoop flash reach_commit reach_abort reach_snoop reach_writeback"
-jobs=${FORMAL_JOBS:-$(echo $tasks | wc -w)}
+run=${2:-ci}
+case $run in
+  ci) tasks="isolation commit abort swmr snoop flash" ;;
+  deep) tasks="isolation_deep swmr_deep snoop_deep cover_events cover_eviction cover_snoop" ;;
+  *) echo "formal: unknown run '$run', use ci or deep"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
+jobs=${FORMAL_JOBS:-3}
+sbyfile=dv/formal/rbh_cache.sby
 
-for tool in yosys sby yosys-abc; do
+for tool in yosys sby yosys-abc yices-smt2; do
   command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
 mkdir -p "$build"
 harness="dv/formal/rbh_formal_home.sv dv/formal/rbh_cache_formal.sv"
 
-# Elaborate the harness once, every task then keeps only its own assertions
+# Elaborate the harness once, every task then keeps only its own checks
 echo "formal: elaborate the harness at proof size"
 if ! yosys -q -l "$build/elaborate.log" -p "
     read_slang -Irtl/include -f rtl/rbh_top_st.f $harness --top rbh_cache_formal
@@ -27,12 +33,12 @@ if ! yosys -q -l "$build/elaborate.log" -p "
   exit 1
 fi
 
-# Run the tasks, each bounded to its depth in the task file
-echo "formal: run $(echo $tasks | wc -w) tasks, $jobs at a time"
-cp dv/formal/rbh_cache.sby "$build/rbh_cache.sby"
+# Run the tasks, each bounded to its own depth in the task file
+echo "formal: run the $run tasks ($(echo $tasks | wc -w)), $jobs at a time"
+cp $sbyfile "$build/rbh_cache.sby"
 (cd "$build" && sby -f -j "$jobs" --prefix rbh_cache rbh_cache.sby $tasks) > "$build/sby.log" 2>&1
 
-# Report each task, a reach task passes when its event is found
+# Report each task
 pass=0
 fail=0
 xfail=0
@@ -40,37 +46,46 @@ xpass=0
 known=dv/known_failures.lst
 for task in $tasks; do
   dir=$build/rbh_cache_$task
+  log=$dir/engine_0/logfile.txt
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
-  frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$dir/engine_0/logfile.txt" 2>/dev/null | head -1)
+  frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$log" 2>/dev/null | head -1)
+  depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" $sbyfile)
+  seconds=$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: .*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2>/dev/null | tail -1)
 
-  # Fail a task whose model kept no assertion, because it would pass vacuously
-  asserts=$(grep -c 'FLAVOR "assert"' "$dir/model/design.il" 2>/dev/null)
-  [ "${asserts:-0}" -gt 0 ] || status="NO_ASSERTION"
-  group=$task
-  case $task in reach_*) group=reach ;; esac
-  depth=$(sed -n "s/^$group: depth \([0-9]*\)$/\1/p" dv/formal/rbh_cache.sby)
+  # Fail a task whose model kept no check, because it would pass vacuously
   case $task in
-    reach_*) want=FAIL; good="event reached in cycle $frame" ;;
-    flash) want=PASS; good="proved for every depth" ;;
-    *) want=PASS; good="no counterexample up to depth $depth" ;;
+    cover_*) flavor=cover ;;
+    *) flavor=assert ;;
+  esac
+  checks=$(grep -c "FLAVOR \"$flavor\"" "$dir/model/design.il" 2>/dev/null)
+  [ "${checks:-0}" -gt 0 ] || status="NO_CHECK"
+
+  # List the reach cycle of every cover point, and any left unreached
+  case $task in
+    cover_*)
+      good="every event reached"
+      sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/formal: \2 reached in cycle \1/p' "$log" 2>/dev/null
+      awk '/unreached cover statements:/ { open = 1; next }
+           open && /summary:   / { sub(/.*summary: +[^.]*\./, ""); print "formal: " $1 " NOT reached"; next }
+           { open = 0 }' "$dir/logfile.txt" 2>/dev/null
+      ;;
+    flash) good="proved for every depth" ;;
+    *) good="no counterexample up to depth $depth" ;;
   esac
   if grep -q "^formal $task " "$known" 2>/dev/null; then
-    if [ "$status" = "$want" ]; then
+    if [ "$status" = PASS ]; then
       xpass=$((xpass + 1))
-      echo "formal: $task XPASS (listed as known failure, $good)"
+      echo "formal: $task XPASS (listed as known failure, $good, ${seconds:-?} s)"
     else
       xfail=$((xfail + 1))
       echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame})"
     fi
-  elif [ "$status" = "$want" ]; then
+  elif [ "$status" = PASS ]; then
     pass=$((pass + 1))
-    echo "formal: $task PASS ($good)"
+    echo "formal: $task PASS ($good, ${seconds:-?} s)"
   else
     fail=$((fail + 1))
-    case $task in
-      reach_*) echo "formal: $task FAIL (${status:-no status}, event not reached)" ;;
-      *) echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame})" ;;
-    esac
+    echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame})"
   fi
 done
 
