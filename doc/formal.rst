@@ -79,13 +79,15 @@ errors sections of the interface specification:
 The directory record follows the grants, the SnpResp states, WriteBackRelease
 from the owner and Evict. Refill data is otherwise free.
 
-The search for a snoop data beat (``reach_snoop``) does not end in this full
-environment, so that task alone keeps the ``focus_*`` assumptions of the
-harness. They allow no loads and no commands, only plain cacheable stores to
-line 0 and snoops to line 0, and they make the home grant a credit on every
-channel in every cycle while fewer than 14 are unspent. Each of them removes
-traces and adds none, so a trace found under them is also a trace of every
-other task. All other tasks delete them.
+The searches for a snoop data beat and an eviction beat did not end within
+half an hour in this full environment, so the ``cover_snoop`` and ``cover_eviction`` tasks keep the
+``focus_*`` assumptions of the harness. Both allow no loads and no commands,
+and make the home grant a credit on every channel in every cycle while fewer
+than 14 are unspent. ``cover_snoop`` allows only plain cacheable stores to line
+0 and snoops to line 0. ``cover_eviction`` allows only plain cacheable stores to
+the four lines of set 0 and no snoops. Each assumption removes traces and adds
+none, so a trace found under them is also a trace of every other task. All
+other tasks delete them.
 
 Properties
 ----------
@@ -140,132 +142,297 @@ transactional data a few cycles before its beats could leave.
        the cache from the snoop's acceptance on, its SnpResp is driven within
        12 cycles and its second data beat within 14.
 
-A bounded check only means something if the events it guards can happen within
-its depth. The four ``reach`` tasks assert that an event never happens and
-pass when the model checker finds the counterexample: a commit point with W
-lines, an abort point with W lines, a snoop data beat and a WriteBack data beat.
-To save time the commit, abort and WriteBack searches start a few cycles
-before the event can first occur, so the cycle they report is where the event
-was found, not necessarily the earliest one. The snoop search starts at reset,
-so its cycle is the earliest under its narrowed stimulus.
+The ``isolation``, ``commit``, ``abort`` and ``swmr`` tasks (and their deep
+forms) name the same assertions, so a task differs from its deep form only in
+depth.
+
+Events and their reach
+----------------------
+
+A bounded check says nothing about an event that cannot happen within its
+depth. Every event that a bounded property constrains is therefore a cover
+point of the harness, and the cover tasks report the first cycle in which each
+one is reached. Cycle 0 is the reset cycle, and a depth of N covers cycles 0 to
+N-1. The SMT engine checks the cover points cycle by cycle from reset, so the
+cycle that ``cover_events`` reports is the earliest in the full environment.
+``cover_eviction`` and ``cover_snoop`` search under narrowed stimulus (see
+Environment), so their cycles are the earliest under that stimulus and can
+only be later than the earliest in the full environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 18 12
+
+   * - Cover point
+     - Event
+     - Task
+     - Cycle
+   * - ``reach_refill_e``
+     - Second refill beat granted E
+     - ``cover_events``
+     - 12
+   * - ``reach_abort_w``
+     - Abort point with W lines
+     - ``cover_events``
+     - 20
+   * - ``reach_commit_w``
+     - Commit point with W lines
+     - ``cover_events``
+     - 21
+   * - ``reach_inval_unique``
+     - SnpInvalidate accepted for a valid unique line
+     - ``cover_events``
+     - 21
+   * - ``reach_clean_copy_data``
+     - DAT-out beat of a clean copy (WriteBack that keeps the line)
+     - ``cover_events``
+     - 25
+   * - ``reach_snoop_dirty``
+     - Snoop accepted for a dirty line, which is answered with data
+     - ``cover_snoop``
+     - 24
+   * - ``reach_snoop_data``
+     - DAT-out beat of a snoop response
+     - ``cover_snoop``
+     - 30
+   * - ``reach_eviction_data``
+     - DAT-out beat of an eviction (WriteBack that releases the line)
+     - ``cover_eviction``
+     - 31
+
+A property is checked on an event only if its depth exceeds the event's cycle
+plus the time that the property allows the event to complete. The assertions of
+``commit`` and ``abort`` look at the cycle after the commit or abort point. A
+SnpInvalidate of a unique line changes the directory record only with its
+SnpResp, which is due within 12 cycles. A snoop accepted in cycle c must drive
+its SnpResp by cycle c+12 and its second data beat by cycle c+14, and a late
+one fails in the cycle after. A snoop task of depth N therefore checks the
+response bound of every snoop accepted up to cycle N-14 and the data bound of
+every snoop accepted up to cycle N-16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Property
+     - Events that it constrains
+     - Depth needed
+   * - Isolation
+     - DAT-out beats of a clean copy (25), a snoop (30) and an eviction (31),
+       snoop line reads for a unique line (21)
+     - 32
+   * - Atomic commit
+     - Commit point with W lines (21)
+     - 23
+   * - Abort cleanliness
+     - Abort point with W lines (20)
+     - 22
+   * - Single writer
+     - Refill in E (12), SnpInvalidate of a unique line (21, answered by 33),
+       eviction (31)
+     - 34
+   * - Snoop bound
+     - SnpInvalidate of a unique line (21), snoop answered with data (24)
+     - 40
 
 Running the proofs
 ------------------
 
-``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC. All tasks
-run at once (``FORMAL_JOBS`` sets another count), each bounded to its own
-depth in ``dv/formal/rbh_cache.sby``, except ``flash``, which is a full proof.
-The work folders and logs are placed under ``build/formal``. A task that runs
-past its time limit (1,800 seconds), stops with an error, finds a
-counterexample or leaves a proof undecided fails the target, unless it is
-listed in ``dv/known_failures.lst`` with its reason. The runner prints the
-cycle of every counterexample.
+``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC, and the
+deep run also needs Yices. It
+elaborates the harness once and then runs the CI set: ``isolation``,
+``commit``, ``abort``, ``swmr`` and ``snoop`` at their CI depths and the
+``flash`` proof. ``make formal FORMAL_RUN=deep`` runs the deep set outside CI:
+``isolation_deep``, ``swmr_deep`` and ``snoop_deep`` at the depths needed
+above, and the three cover tasks. Three tasks run at once unless
+``FORMAL_JOBS`` gives another count. The depths are set in
+``dv/formal/rbh_cache.sby``, and the work folders and logs are placed under
+``build/formal``.
 
-The engines are chosen per task.
+A task fails the target if it runs past its time limit (1,800 seconds in the
+CI set, 7,200 seconds for a deep task and 3,600 seconds for a cover task),
+stops with an error, finds a counterexample, leaves a proof undecided, keeps
+no assertion or cover point, or leaves a cover point unreached. A task listed
+in ``dv/known_failures.lst`` with its reason does not fail the target. The
+runner prints the cycle of every counterexample and the reach cycle of every
+cover point.
 
 .. list-table::
    :header-rows: 1
 
    * - Tasks
      - Engine
-   * - ``isolation``, ``commit``, ``abort``, ``swmr`` and the ``reach`` tasks
+   * - ``isolation``, ``commit``, ``abort``, ``swmr`` and the deep forms
      - ``abc bmc3``
-   * - ``snoop``
+   * - ``snoop``, ``snoop_deep``
      - ``abc scorr; dc2; bmc3``
    * - ``flash``
      - ``abc scorr; dc2; pdr``
+   * - Cover tasks
+     - ``smtbmc yices``
 
 Signal correspondence (``scorr``) merges the registers that hold equal or
 constant values in every reachable state. In the snoop task it cuts the
-latches from 4,081 to 2,892. In one comparison on a loaded machine, frame 29
-of that task took 157 seconds with it and 307 seconds without it. The other
-bounded tasks keep plain ``bmc3``, with which their depths were chosen.
+latches from 4,081 to 2,892. Yices was tried on ``isolation_deep`` and ``swmr_deep`` and was slower
+than ``bmc3`` on both (see Results).
 
 The ABC witness cannot be replayed into a trace (``aigsmt none``), because the
-RAM models become flops named like memory words. To study a counterexample,
-change the engine of its task to ``smtbmc yices`` and rerun it with
-``sby -f rbh_cache.sby <task>`` in ``build/formal``. The engine writes
+RAM models become flops named like memory words. To study a counterexample of
+a CI task, change its engine to ``smtbmc yices`` and rerun it with
+``sby -f rbh_cache.sby <task>`` in ``build/formal``. The SMT engine writes
 ``engine_0/trace.vcd`` and the witness ``engine_0/trace.yw``. This command,
 run in the task folder, replays the witness with every net of the body::
 
    yosys -p 'read_rtlil model/design_prep.il; sim -r engine_0/trace.yw -scope rbh_cache_formal -vcd sim.vcd'
 
-
 Results
 -------
 
 The ``flash`` task is proved for every depth by PDR. Every other property is
-checked by bounded model checking from reset to the depth in the table, where
-a depth of 31 covers cycles 0 to 30. These are not proved by induction,
-because the body holds about 4,000 latches at proof size and the invariants
-that induction would need are not written. A PDR run on the other isolation,
-commit, abort and single-writer assertions left eight of its ten outputs open
-after four minutes, so they stay bounded.
-
-Times are wall-clock seconds from the start of the tasks, including the build
-of each model, in one run of ``make formal`` with all tasks in parallel on a
-machine loaded by other jobs (load average 10 to 20 on eight cores). The whole
-target took 14.5 minutes, of which one minute went to elaborating the harness.
+checked by bounded model checking from reset to its depth. Times are engine
+seconds of one run of ``make formal`` with ``FORMAL_JOBS=1`` on a machine
+loaded by other jobs (load average 20 to 35 on eight cores). The whole target
+took about 13 minutes, of which one minute went to elaborating the harness and
+three to building the task models.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Depth (cycles)
+     - Property
+     - Proved or bounded
+     - Depth
+     - Depth needed
+     - Engine
      - Result
      - Time (s)
    * - ``isolation``
+     - Strong isolation
+     - Bounded
      - 21
+     - 32
+     - ``bmc3``
      - No counterexample
-     - 389
+     - 55
    * - ``commit``
+     - Atomic commit
+     - Bounded
      - 24
+     - 23
+     - ``bmc3``
      - No counterexample
-     - 679
+     - 155
    * - ``abort``
-     - 21
+     - Abort cleanliness
+     - Bounded
+     - 23
+     - 22
+     - ``bmc3``
      - No counterexample
-     - 341
+     - 97
    * - ``swmr``
+     - Single writer or multiple readers
+     - Bounded
      - 16
+     - 34
+     - ``bmc3``
      - No counterexample
-     - 111
+     - 2
    * - ``snoop``
+     - Bounded snoop response
+     - Bounded
      - 31
+     - 40
+     - ``scorr; dc2; bmc3``
      - No counterexample
-     - 795
+     - 195
    * - ``flash``
+     - Commit and abort clears
+     - Proved for every depth
      - unbounded
+     - unbounded
+     - ``scorr; dc2; pdr``
      - Proved
-     - 495
-   * - ``reach_commit``
-     - 32
-     - Reached in cycle 21
-     - 574
-   * - ``reach_abort``
-     - 32
-     - Reached in cycle 20
-     - 435
-   * - ``reach_writeback``
-     - 32
-     - Reached in cycle 25
-     - 683
-   * - ``reach_snoop``
-     - 32
-     - Reached in cycle 30
-     - 378
+     - 69
 
-The bounds leave these gaps. The earliest DAT-out beats found are a WriteBack
-beat in cycle 25 and a snoop beat in cycle 30, both past the 21 cycles of the
-isolation task. On DAT-out that task rests on the line-read checks and on the
-write-back-buffer check, and no reach task shows that a
-write-back-buffer entry receives data within that bound. The abort task
-covers abort points up to cycle 20, and an abort point with W lines is found
-in cycle 20. The snoop task checks the response bound of every snoop
-accepted up to cycle 18 and the data bound of every snoop accepted up to
-cycle 16. Its depth takes in cycle 30, where the first snoop data beat leaves
-under the narrowed stimulus. In that trace a plain store to line 0 is
-accepted in cycle 1, its ReadUnique leaves in cycle 10 and the refill beats
-arrive in cycles 11 and 12. The woken store performs in cycle 19, CompAck
-leaves in cycle 23, and a SnpShared accepted in cycle 24 is answered with
-data in cycle 28, its first beat leaving in cycle 30.
+Atomic commit and abort cleanliness reach their events within CI. The deep
+tasks were run one at a time with ``sby`` on the same task file, because the
+shared machine allowed at most two solvers at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Engine
+     - Result
+     - Time (s)
+   * - ``isolation_deep``
+     - 32
+     - ``bmc3``
+     - Not completed (stopped in cycle 23)
+     - 1,300
+   * - ``swmr_deep``
+     - 34
+     - ``bmc3``
+     - Not completed
+     - 
+   * - ``snoop_deep``
+     - 40
+     - ``scorr; dc2; bmc3``
+     - Not completed
+     - 
+   * - ``cover_events``
+     - 34
+     - ``smtbmc yices``
+     - Reached all five points
+     - 639
+   * - ``cover_eviction``
+     - 34
+     - ``smtbmc yices``
+     - Reached in cycle 31
+     - 144
+   * - ``cover_snoop``
+     - 34
+     - ``smtbmc yices``
+     - Reached in cycles 24 and 30
+     - 203
+
+``isolation_deep`` did not finish. ``bmc3`` completed cycle 22 after 184
+seconds and had not completed cycle 23 after a further 18 minutes. Yices
+completed cycle 22 after 631 seconds and had not completed cycle 23 after a
+further 7 minutes. On ``swmr_deep`` Yices had not completed cycle 18 after 20
+minutes, so that task was run with ``bmc3``. The ``cover_events`` time is that
+of a run that also searched for the eviction beat in the full environment.
+That search had not ended after 37 minutes (cycle 27), which is why the
+eviction beat has its own narrowed task.
+
+Unbounded proofs
+~~~~~~~~~~~~~~~~
+
+PDR (``abc scorr; dc2; pdr``) was run on each property group on its own. On
+``commit`` it reached frame 9 after 799 seconds with no proof, and on
+``abort`` it reached frame 8 after 372 seconds while two of its five outputs
+timed out in every frame. Both runs were stopped there. K-induction would need
+strengthening invariants over the MSHR way allocation, the victim pipeline and
+the data paths. A W bit can be cleared by a fill or a victim allocation as
+well as by the commit and abort points, and a snoop invalidation leaves the W
+bit of an invalid line set until the abort point. These invariants are not
+written, so no property other than ``flash`` is proved for every depth.
+
+Open gaps
+~~~~~~~~~
+
+The isolation check of the CI set ends at cycle 20, before the first DAT-out
+beat of a clean copy (25), a snoop (30) and an eviction (31), and its deep run
+did not finish. No DAT-out beat is therefore checked against the marker. The
+isolation task still checks the snoop and eviction line reads and the
+write-back-buffer data up to cycle 20.
+
+The snoop task of the CI set checks the response bound of every snoop
+accepted up to cycle 17 and the data bound up to cycle 15. The first snoop
+answered with data is accepted in cycle 24.
+
+The single-writer task of the CI set reaches the refill in E (12) but not the
+SnpResp of a SnpInvalidate of a unique line (due by cycle 33) or an eviction
+(31).

@@ -1,12 +1,12 @@
 [tasks]
-isolation iso plain
-commit com plain
-abort abt plain
-swmr swr plain
-snoop snp
-flash
-isolation_deep iso deep
-swmr_deep swr deep
+isolation iso plain ci
+commit com plain ci
+abort abt plain ci
+swmr swr plain ci
+snoop snp ci
+flash ci
+isolation_deep iso plain deep
+swmr_deep swr plain deep
 snoop_deep snp deep
 cover_events cover
 cover_eviction cover focus
@@ -15,7 +15,6 @@ cover_snoop cover focus
 [options]
 plain: mode bmc
 snp: mode bmc
-deep: mode bmc
 flash: mode prove
 cover: mode cover
 isolation: depth 21
@@ -27,15 +26,14 @@ isolation_deep: depth 32
 swmr_deep: depth 34
 snoop_deep: depth 40
 cover: depth 34
-timeout 1800
+ci: timeout 1800
 deep: timeout 7200
 cover: timeout 3600
 ~cover: aigsmt none
 
 [engines]
 plain: abc bmc3
-snoop: abc scorr; dc2; bmc3
-deep: smtbmc yices
+snp: abc scorr; dc2; bmc3
 flash: abc scorr; dc2; pdr
 cover: smtbmc yices
 

@@ -11,7 +11,9 @@ esac
 jobs=${FORMAL_JOBS:-3}
 sbyfile=dv/formal/rbh_cache.sby
 
-for tool in yosys sby yosys-abc yices-smt2; do
+tools="yosys sby yosys-abc"
+[ "$run" = deep ] && tools="$tools yices-smt2"
+for tool in $tools; do
   command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
 mkdir -p "$build"
@@ -50,7 +52,12 @@ for task in $tasks; do
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$log" 2>/dev/null | head -1)
   depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" $sbyfile)
-  seconds=$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: .*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2>/dev/null | tail -1)
+
+  # Time the engine alone, because tasks queue for the job slots
+  seconds=$(awk '/engine_0: starting process/ && !start { start = $2 }
+                 /engine_0: finished/ { end = $2 }
+                 function sec(t, f) { split(t, f, ":"); return f[1] * 3600 + f[2] * 60 + f[3] }
+                 END { if (start && end) print (sec(end) - sec(start) + 86400) % 86400 }' "$dir/logfile.txt" 2>/dev/null)
 
   # Fail a task whose model kept no check, because it would pass vacuously
   case $task in
@@ -75,14 +82,14 @@ for task in $tasks; do
   if grep -q "^formal $task " "$known" 2>/dev/null; then
     if [ "$status" = PASS ]; then
       xpass=$((xpass + 1))
-      echo "formal: $task XPASS (listed as known failure, $good, ${seconds:-?} s)"
+      echo "formal: $task XPASS (listed as known failure, $good, engine ${seconds:-?} s)"
     else
       xfail=$((xfail + 1))
       echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame})"
     fi
   elif [ "$status" = PASS ]; then
     pass=$((pass + 1))
-    echo "formal: $task PASS ($good, ${seconds:-?} s)"
+    echo "formal: $task PASS ($good, engine ${seconds:-?} s)"
   else
     fail=$((fail + 1))
     echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame})"

@@ -69,7 +69,7 @@ Test command: `make -j6 lint test elab mutants coverage formal`.
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see `doc/mutants.rst`) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
-| `make formal` | SymbiYosys bounded checks of the cache body at proof size (see `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs and bounded checks of the cache body at proof size, with `FORMAL_RUN=deep` the deep depths and the reach covers outside CI (see `doc/formal.rst`) |
 | `make soak` | the eight random tests of both tops for 2 seeds of 500 items per core (outside CI) |
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
@@ -118,20 +118,25 @@ because each channel accepts one store per cycle.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
 The clearing of the R and W bits and of the transactional buffer entries at
-the commit and abort points is proved for every depth. No counterexample
-exists to the other properties within these depths:
+the commit and abort points is proved for every depth. The other properties
+are bounded, and no counterexample exists within the CI depths below. A
+bounded depth checks an event only if it exceeds the cycle in which the event
+is first reached plus the time the property allows it. The deep depths are
+run by `make formal FORMAL_RUN=deep` outside CI (see `doc/formal.rst`).
+`make formal` took about 13 minutes with one task at a time
+(`FORMAL_JOBS=1`) on a machine loaded by other jobs.
 
-| Property | Depth (cycles) |
-|---|---|
-| Strong isolation | 21 |
-| Atomic commit | 24 |
-| Abort cleanliness | 21 |
-| Single writer or multiple readers | 16 |
-| Bounded snoop response | 31 |
+| Property | Proved or bounded | CI depth | Depth needed | Deep run | Events (first cycle) |
+|---|---|---|---|---|---|
+| Strong isolation | Bounded | 21 | 32 | Not completed | clean-copy beat 25, snoop beat 30, eviction beat 31 |
+| Atomic commit | Bounded | 24 | 23 | Not needed | commit with W lines 21 |
+| Abort cleanliness | Bounded | 23 | 22 | Not needed | abort with W lines 20 |
+| Single writer or multiple readers | Bounded | 16 | 34 | Not completed | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
+| Bounded snoop response | Bounded | 31 | 40 | Not completed | SnpInvalidate of a unique line 21, snoop answered with data 24 |
 
-A commit with W lines is reached in cycle 21, an abort with W lines in
-cycle 20, a WriteBack data beat in cycle 25 and a snoop data
-beat in cycle 30 (see `doc/formal.rst`).
+The cycles are the cover points of `make formal FORMAL_RUN=deep`. The snoop
+and eviction cycles were found under narrowed stimulus, so the earliest cycle
+in the full environment can only be earlier.
 
 The Rumur models of `make model` completed without error: the message model
 with 1,035,659 states and the pipeline model in three runs of 128,622,
@@ -333,15 +338,17 @@ by 0.6 ps after global routing, on a path between two of its own flops
   The read data is registered in the setup phase, so an access in the cycle
   after an event pulse still reads the old counts and cause, and STATUS read
   in the cycle after an abort point still shows the hart active.
-- The formal checks are mostly bounded and shallow. The isolation bound
-  (21 cycles) ends before the first WriteBack data beat found (cycle 25), so
-  on DAT-out it rests on the line-read and write-back-buffer checks. The
-  single-writer check reaches only 16 cycles. Only the clearing at the
-  commit and abort points is proved for every depth. `make formal` took
-  14.5 minutes on a machine loaded by other jobs, past its ten-minute aim.
-  The snoop task checks the data bound only for snoops accepted up to
-  cycle 16, and the first snoop answered with data is accepted in cycle 24,
-  so no snoop data beat is checked against its bound.
+- The formal checks are bounded except for the commit and abort clears. PDR
+  gave no proof of the other properties within 13 minutes, and the
+  invariants that k-induction would need are not written. Strong isolation
+  is checked to 21 cycles in CI and needs 32, because the first DAT-out
+  beats are a clean copy in cycle 25, a snoop in cycle 30 and an eviction
+  in cycle 31. Its deep run stopped in cycle 23 after 22 minutes, so no
+  DAT-out beat is checked against the marker.
+- The single-writer check reaches 16 cycles in CI and needs 34. The snoop
+  check reaches 31 cycles in CI and needs 40, because the first snoop
+  answered with data is accepted in cycle 24 and CI checks the data bound
+  only for snoops accepted up to cycle 15.
 - The full-size tops have been timed only before placement. The worst path
   still runs from the snoop's P2 line register through the line-state read
   into the PLRU and line-state flops.
