@@ -375,13 +375,13 @@ shared machine allowed at most two solvers at once.
    * - ``swmr_deep``
      - 34
      - ``bmc3``
-     - Not completed
-     - 
+     - Not completed (stopped in cycle 19)
+     - 1,620
    * - ``snoop_deep``
      - 40
      - ``scorr; dc2; bmc3``
-     - Not completed
-     - 
+     - Not completed (stopped in cycle 33)
+     - 1,620
    * - ``cover_events``
      - 34
      - ``smtbmc yices``
@@ -398,11 +398,15 @@ shared machine allowed at most two solvers at once.
      - Reached in cycles 24 and 30
      - 203
 
-``isolation_deep`` did not finish. ``bmc3`` completed cycle 22 after 184
+No deep task finished. Each was stopped by hand before the deadline of this
+run, so the cycles below are the last that each checked without a
+counterexample. ``isolation_deep`` with ``bmc3`` completed cycle 22 after 184
 seconds and had not completed cycle 23 after a further 18 minutes. Yices
 completed cycle 22 after 631 seconds and had not completed cycle 23 after a
 further 7 minutes. On ``swmr_deep`` Yices had not completed cycle 18 after 20
-minutes, so that task was run with ``bmc3``. The ``cover_events`` time is that
+minutes, and ``bmc3`` completed cycle 18 after 700 seconds. ``snoop_deep``
+completed cycle 32 after 1,430 seconds, so it checked the response bound of
+every snoop accepted up to cycle 19 and the data bound up to cycle 17. The ``cover_events`` time is that
 of a run that also searched for the eviction beat in the full environment.
 That search had not ended after 37 minutes (cycle 27), which is why the
 eviction beat has its own narrowed task.

@@ -128,11 +128,11 @@ run by `make formal FORMAL_RUN=deep` outside CI (see `doc/formal.rst`).
 
 | Property | Proved or bounded | CI depth | Depth needed | Deep run | Events (first cycle) |
 |---|---|---|---|---|---|
-| Strong isolation | Bounded | 21 | 32 | Not completed | clean-copy beat 25, snoop beat 30, eviction beat 31 |
+| Strong isolation | Bounded | 21 | 32 | Stopped after cycle 22 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
 | Atomic commit | Bounded | 24 | 23 | Not needed | commit with W lines 21 |
 | Abort cleanliness | Bounded | 23 | 22 | Not needed | abort with W lines 20 |
-| Single writer or multiple readers | Bounded | 16 | 34 | Not completed | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
-| Bounded snoop response | Bounded | 31 | 40 | Not completed | SnpInvalidate of a unique line 21, snoop answered with data 24 |
+| Single writer or multiple readers | Bounded | 16 | 34 | Stopped after cycle 18 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
+| Bounded snoop response | Bounded | 31 | 40 | Stopped after cycle 32 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
 
 The cycles are the cover points of `make formal FORMAL_RUN=deep`. The snoop
 and eviction cycles were found under narrowed stimulus, so the earliest cycle
@@ -343,12 +343,14 @@ by 0.6 ps after global routing, on a path between two of its own flops
   invariants that k-induction would need are not written. Strong isolation
   is checked to 21 cycles in CI and needs 32, because the first DAT-out
   beats are a clean copy in cycle 25, a snoop in cycle 30 and an eviction
-  in cycle 31. Its deep run stopped in cycle 23 after 22 minutes, so no
+  in cycle 31. Its deep run was stopped in cycle 23 after 21 minutes, so no
   DAT-out beat is checked against the marker.
-- The single-writer check reaches 16 cycles in CI and needs 34. The snoop
-  check reaches 31 cycles in CI and needs 40, because the first snoop
-  answered with data is accepted in cycle 24 and CI checks the data bound
-  only for snoops accepted up to cycle 15.
+- The single-writer check reaches 16 cycles in CI and needs 34, and its deep
+  run was stopped in cycle 19 after 27 minutes. The snoop check reaches 31
+  cycles in CI and needs 40, because the first snoop answered with data is
+  accepted in cycle 24. CI checks the data bound only for snoops accepted up
+  to cycle 15, and the deep run, stopped in cycle 33 after 27 minutes, up to
+  cycle 17.
 - The full-size tops have been timed only before placement. The worst path
   still runs from the snoop's P2 line register through the line-state read
   into the PLRU and line-state flops.
