@@ -238,24 +238,24 @@ plain one.
    * - Output
      - Driven from
    * - ``s_ld_ready``
-     - The load pipe's port-open register, its hart-turn register, the
-       hart's port-hold register and ``rst_n``. The port is open in a cycle
-       when, at the end of the previous one, the replay queue and the
-       wake-up skid register were left empty.
+     - The load pipe's port-open register, its load skid registers (two-hart
+       build), the hart's port-hold register and ``rst_n``. The port is open
+       in a cycle when, at the end of the previous one, the replay queue and
+       the wake-up skid register were left empty.
    * - ``s_st_ready``
-     - The store pipe's port-open register, its hart-turn register, the
-       hart's port-hold register and ``rst_n``. The port is open when the
-       merge buffer and the hold FIFO have room for every store in flight
-       plus one, and no wake-up or hold-FIFO retry was left waiting.
+     - The store pipe's port-open register, its store skid registers
+       (two-hart build), the hart's port-hold register and ``rst_n``. The
+       port is open when the merge buffer and the hold FIFO have room for
+       every store in flight plus the next ones, and no wake-up or hold-FIFO
+       retry was left waiting.
    * - ``s_cmd_ready``
      - The hart's port-hold register, its transaction state and ``rst_n``.
 
 A load or store whose ready was high is taken ahead of wake-ups, replays and
 hold-FIFO retries, which then close the port for the next cycle. In the
-two-hart build at most one hart sees each ready high in a cycle. The turn
-passes to the other hart when that hart presented a request in the previous
-cycle and either the turn's holder was accepted or did not present one, so the
-two harts alternate while both present requests. The store port also stays
+two-hart build both harts can see ready high in the same cycle and both can
+be accepted. A request that cannot enter its pipe at once then waits one cycle
+in a skid register of its hart (see `Two-hart build`_). The store port also stays
 closed while fewer than three write-back-buffer entries are free of
 reservations, because every transactional store reserves one entry in its
 acceptance cycle for a possible clean copy.
@@ -292,7 +292,8 @@ allocation took its tag lookup. A miss responds after its refill.
 
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
-load responds 3 cycles after acceptance. This holds for stores with full and
+load responds 3 cycles after it enters the load pipe. In the one-hart build
+every request enters in its acceptance cycle. This holds for stores with full and
 partial byte enables to random banks, for back-to-back byte stores to one
 doubleword, and for loads and stores of one hart to one doubleword in either
 order and at any distance. A load never waits at the port for a store of its
@@ -1035,31 +1036,152 @@ The two harts share the arrays, MSHRs, write-back buffer, store merge buffer
 and coherence port. Each hart has its own core port, transaction state, R and
 W bits, signature, TM_EN bit and per-hart registers.
 
-At most one load and one store are accepted per cycle in total. Each of the
-two channels keeps a turn, and only the hart that holds it can see ready high.
-The turn passes to the other hart at the end of a cycle in which the other
-hart presented a request and the holder either transferred one or presented
-none. After reset hart 0 holds both turns. While both harts present requests
-they alternate. A hart that starts presenting while the other one holds the
-turn is accepted one cycle later, whether the holder streams or is idle.
+Acceptance and entry
+~~~~~~~~~~~~~~~~~~~~
 
-Accesses of one hart check the other hart's sets, requester-wins:
+Each hart has two one-entry skid registers, one for loads and one for stores.
+A request that has been accepted enters its pipe either in its acceptance
+cycle or, when it waits in its hart's skid register, in the next cycle. It
+never waits longer. At most one load and one store enter the pipes per cycle,
+in total over both harts.
+
+``s_ld_ready`` is high for both harts in a cycle in which the load port is
+open, no load waits in a skid register and the hart's port is not held. The
+same holds for ``s_st_ready`` with the store port and the store skid
+registers. Both harts can therefore be accepted in one cycle. The rules for
+each channel are these:
+
+- A request accepted in a cycle in which no other request of its channel is
+  accepted enters in that cycle.
+- When both harts are accepted in one cycle, one request enters in that cycle
+  and the other waits and enters in the next cycle. Among loads, hart 0's
+  load enters first. Among stores, hart 0's store enters first unless hart 1's
+  load is accepted in that cycle and hart 0's load is not. In that case hart
+  1's store enters first.
+- In the cycle in which a request waits in a skid register, that request
+  enters and ready is low for both harts on its channel.
+
+So in every cycle in which a load is presented with ready high or waits in a
+skid register, exactly one load enters the load pipe, and the same holds for
+stores. A presented request sees ready low only while a request of its channel
+waits, while the port is closed (`Handshakes`_) or while its hart's port is
+held (`Port hold`_). At 100 % hits the cache therefore takes one load and one
+store per cycle whatever the pattern in which the harts present them: in
+alternate cycles, in bursts with gaps, or one hart streaming while the other
+presents now and then.
+
+Note that the order of entry follows from the port alone. The entry order in
+each channel is the acceptance order, with the rule above for two requests
+accepted in one cycle.
+
+Requests in a skid register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request that waits in a skid register has been accepted. Every rule of this
+document that covers an accepted request covers it:
+
+- It is ordered against the loads and stores of its own hart by its acceptance
+  cycle (`Accesses`_), and against the commands of its hart by its acceptance
+  cycle (`Commands`_).
+- A snoop is ordered against it as `Requests that meet`_ gives for its
+  acceptance cycle. A snoop accepted in its entry cycle falls in the interval
+  in which the order is free.
+- A transactional request is handled in the transaction state of its
+  acceptance cycle. It is discarded when its hart is aborted in that cycle or
+  reaches its abort point in the acceptance or the entry cycle, with no
+  response and no effect.
+- A transactional store that waits counts as not yet performed, so the commit
+  point is not reached before it has performed.
+- A reset discards it with no response, like every other accepted request.
+
+The hit latencies count from entry. A load that waits and hits responds 4
+cycles after acceptance, and a store that waits and hits a unique line
+responds 4 cycles after acceptance. A transactional store that waits and was
+accepted together with its hart's TCOMMIT moves the commit point to 4 cycles
+after the TCOMMIT.
+
+Accesses of different harts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accesses of different harts are ordered by their entry cycles. Accesses of
+one hart check the other hart's sets, requester-wins:
 
 - A load (plain or transactional) that hits a write-set line of the other hart
   aborts the other hart, cause conflict, and replays.
 - A store that hits a read-set or write-set line of the other hart aborts the
   other hart. When the line was in its write set, the store replays after the
   abort.
-- A store accepted in the same cycle as a transactional load of the other
+- A store that enters in the same cycle as a transactional load of the other
   hart to the same line sees that load's R bit.
 - A store miss whose line hits the other hart's signature aborts the other
   hart.
 - A refill sets the R bit of each hart with a live transaction whose signature
   hits the line, so a later store of the other hart to that line aborts it.
 
-The conflict address is the line of the access. Two stores of different harts
-to one line are never accepted in the same cycle, so they are ordered, and the
-second one is the requester that wins.
+The conflict address is the line of the access.
+
+Two stores to one line in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two stores of different harts to one line can be accepted in one cycle. They
+then enter in consecutive cycles by the rule of `Acceptance and entry`_, and
+they are performed in that order. Call the store that enters first X (of hart
+A) and the one that enters second Y (of hart B). Y is the requester that wins.
+The table gives the outcome when the line is in neither hart's read or write
+set before the two stores. "Hit" means that the line is held E or M. "Miss"
+means that it is absent or held S, or that an MSHR already has a miss of the
+line in progress. In every miss case X and Y are parked in that line's MSHR
+in entry order behind any earlier requests, and they are woken and performed
+in that order after the refill or UpgradeGrant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 36 36
+
+   * - X
+     - Y
+     - Hit
+     - Miss
+   * - Plain
+     - Plain
+     - X then Y is performed, and each responds 3 cycles after its entry. The
+       line holds Y's bytes over X's bytes over its old data. No hart aborts.
+     - The same result after the refill. One ReadUnique (or Upgrade) is sent
+       for the line.
+   * - Plain
+     - Transactional
+     - X is performed, then Y. The line is dirty after X, so Y (the first
+       transactional store of hart B to the line) pushes a clean copy that
+       contains X's bytes. Y's bytes are in hart B's write set. No hart
+       aborts.
+     - The same result after the refill, with the clean copy taken once Y is
+       performed.
+   * - Transactional
+     - Plain
+     - X is performed and responds, and the line enters hart A's write set.
+       Y hits that write-set line and aborts hart A (cause conflict, address
+       the line). X has no effect after the abort, and the line is invalid
+       from hart A's abort point on. Y replays, misses, and is performed
+       after the refill of a new ReadUnique. The line then holds Y's bytes
+       over the line's data from before hart A's first transactional store
+       to it.
+     - X is woken first, performed and responds. Y is woken, aborts hart A
+       as in the hit case and finds the line invalid after the abort. The
+       MSHR sends CompAck and a new ReadUnique, and Y is performed after its
+       refill. The line holds the same data as in the hit case.
+   * - Transactional
+     - Transactional
+     - As for a plain Y, and Y's bytes are in hart B's write set. Hart A
+       aborts and hart B's transaction continues.
+     - As for a plain Y, and Y's bytes are in hart B's write set.
+
+In the cases where hart A aborts, every other store of hart A's transaction is
+discarded with it, as `Aborts`_ gives. When the line was dirty before hart A's
+TBEGIN, X pushed its clean copy first, so the data that Y's refill returns is
+the line's data from before the transaction.
+
+MSHRs shared by the harts
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Requests of both harts can be parked in one MSHR. When a woken request finds
 its line invalid (the other hart's abort invalidated it), the MSHR sends
