@@ -238,12 +238,12 @@ plain one.
    * - Output
      - Driven from
    * - ``s_ld_ready``
-     - The load pipe's port-open register, its load skid registers (two-hart
+     - The load pipe's port-open register, its load skid register (two-hart
        build), the hart's port-hold register and ``rst_n``. The port is open
        in a cycle when, at the end of the previous one, the replay queue and
        the wake-up skid register were left empty.
    * - ``s_st_ready``
-     - The store pipe's port-open register, its store skid registers
+     - The store pipe's port-open register, its store skid register
        (two-hart build), the hart's port-hold register and ``rst_n``. The
        port is open when the merge buffer and the hold FIFO have room for
        every store in flight plus the next ones, and no wake-up or hold-FIFO
@@ -254,9 +254,9 @@ plain one.
 A load or store whose ready was high is taken ahead of wake-ups, replays and
 hold-FIFO retries, which then close the port for the next cycle. In the
 two-hart build both harts can see ready high in the same cycle and both can
-be accepted. A request that cannot enter its pipe at once then waits one cycle
-in a skid register of its hart (see `Two-hart build`_). The store port also stays
-closed while fewer than three write-back-buffer entries are free of
+be accepted. A request that cannot enter its pipe at once then waits one
+cycle in the skid register of its channel (see `Two-hart build`_). The store
+port also stays closed while fewer than three write-back-buffer entries are free of
 reservations, because every transactional store reserves one entry in its
 acceptance cycle for a possible clean copy.
 
@@ -1039,16 +1039,16 @@ W bits, signature, TM_EN bit and per-hart registers.
 Acceptance and entry
 ~~~~~~~~~~~~~~~~~~~~
 
-Each hart has two one-entry skid registers, one for loads and one for stores.
-A request that has been accepted enters its pipe either in its acceptance
-cycle or, when it waits in its hart's skid register, in the next cycle. It
+The load and store channels each have a one-entry skid register. A request
+that has been accepted enters its pipe either in its acceptance cycle or,
+when it waits in the skid register of its channel, in the next cycle. It
 never waits longer. At most one load and one store enter the pipes per cycle,
 in total over both harts.
 
 ``s_ld_ready`` is high for both harts in a cycle in which the load port is
-open, no load waits in a skid register and the hart's port is not held. The
-same holds for ``s_st_ready`` with the store port and the store skid
-registers. Both harts can therefore be accepted in one cycle. The rules for
+open, no load waits in the load skid register and the hart's port is not
+held. The same holds for ``s_st_ready`` with the store port and the store
+skid register. Both harts can therefore be accepted in one cycle. The rules for
 each channel are these:
 
 - A request accepted in a cycle in which no other request of its channel is
@@ -1058,7 +1058,7 @@ each channel are these:
   load enters first. Among stores, hart 0's store enters first unless hart 1's
   load is accepted in that cycle and hart 0's load is not. In that case hart
   1's store enters first.
-- In the cycle in which a request waits in a skid register, that request
+- In the cycle in which a request waits in the skid register, that request
   enters and ready is low for both harts on its channel.
 
 So in every cycle in which a load is presented with ready high or waits in a
