@@ -309,13 +309,13 @@ hold FIFO keeps acceptance order and a store only waits for older loads, which
 only wait for older stores, so the wait always ends.
 
 Both core ports drive ready from flops only. Each pipe keeps a port-open
-register and, in the two-hart build, a turn register. A request promised a
-slot goes ahead of wake-ups, replays and hold-FIFO retries, and any of those
-that has to wait closes the port for the next cycle. The load pipe opens its
-port only when its wake-up skid register and its replay queue end the cycle
-empty. The store pipe opens its port only when the merge buffer and the hold
-FIFO, as they will be after the cycle, keep room for every store then in S1
-and S2 plus one more, and ``wb_rsv_room`` is high.
+register. A request promised a slot goes ahead of wake-ups, replays and
+hold-FIFO retries, and any of those that has to wait closes the port for the
+next cycle. The load pipe opens its port only when its wake-up skid register
+and its replay queue end the cycle empty. The store pipe opens its port only
+when the merge buffer and the hold FIFO, as they will be after the cycle, keep
+room for every store then in S1 and S2 plus the next ones, and
+``wb_rsv_room`` is high.
 
 A woken load skips the store check, because every older store to its line
 is older in its entry, which wakes requests in age order, or has performed.
@@ -351,8 +351,8 @@ Each pipe has a wake-up register, loaded with the oldest wakeable request of
 the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and
 a request is in flight from the cycle it is picked. The load pipe takes every
 wake-up (``wkl_valid``) ahead of the replay queue, either in the cycle it is
-offered or, when a port load was promised that cycle, one cycle later from its
-skid register. The store pipe accepts one when ``wks_ready`` is high, which
+offered or, when a port load was promised that cycle, later from its skid
+register (two entries deep in the two-hart build). The store pipe accepts one when ``wks_ready`` is high, which
 guarantees a merge-buffer entry, and the register holds it until then. A held
 transactional store is dropped at the abort point of its hart, because it
 could otherwise reach the store pipe after the abort is acknowledged. A woken
@@ -374,6 +374,57 @@ An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
 its Upgrade and its way. From then on it expects refill data and no
 UpgradeGrant, also when the request has not yet left, for example while it
 waits for a write-back of the same line.
+
+Port skid registers
+-------------------
+
+In the two-hart build each pipe has one port skid register, and both harts
+see ready high whenever the port is open, the skid register is empty and the
+hart's port is not held. When both harts are accepted in one cycle, one
+request enters L0 or S0 and the other is written into the skid register. In
+the next cycle the skid register enters ahead of everything else, and ready
+is low for both harts, so a request never waits more than one cycle and the
+skid register never holds more than one. The one-hart build generates no skid
+register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Contents
+   * - Load pipe skid
+     - Hart 1's load (hart 0 always enters first), its tx flag as qualified
+       by the transaction state of the acceptance cycle, and a discard flag
+       for a transactional load of a hart that was aborted or at its abort
+       point in that cycle.
+   * - Store pipe skid
+     - The store of the hart that waits, with its tx, drop and reservation
+       flags taken in the acceptance cycle. Hart 0's store enters first unless
+       ``ld_accept`` shows that only hart 1's load was accepted in that cycle.
+   * - Load pipe wake-up spare
+     - A second wake-up skid entry. The port can take L0 in two cycles
+       running (a port load, then the skid register), so a second wake-up can
+       arrive while the first one still waits.
+
+The store order rule keeps a store from entering after a load of its hart
+accepted in the same cycle, which the L2/S2 check would read the wrong way
+round. The opposite case cannot be avoided by the order rule. A load that
+waited (accepted in cycle ``t``) can reach L2 beside a store of its hart that
+was accepted in ``t+1`` and did not wait. Each pipe therefore carries a late
+bit through its stages (``l1_late_reg``, ``l2_late_reg``, ``s1_late_reg``,
+``s2_late_reg``). When a late load meets a store in S2 that is not late, the
+store is younger. The store pipe then leaves it out of the load's check and
+forwarding (``ldchk_late``), the load pipe leaves its hold slot out of the
+load's hold mask, and the store is blocked by the load like any store that
+meets an older load (``stblk_direct``).
+
+A held store takes its write-back-buffer reservation in the cycle it enters
+S0, one cycle after the ``wb_rsv_room`` promise covered, and a victim may
+have taken the last unreserved entry in between. It then enters without a
+reservation (``skid_rsv`` low), and in S2 a clean copy that it would need
+blocks it (``rsv_missing``). The store goes to the hold FIFO and retries with
+a reservation like any held store.
 
 Refill and fill
 ---------------

@@ -262,6 +262,7 @@ module rbh_cache #(
   // load and store pipe cross checks
   wire                              ldchk_valid;
   wire                              ldchk_fresh;
+  wire                              ldchk_late;
   wire [           `RBH_HART_W-1:0] ldchk_hart;
   wire [            `RBH_DWA_W-1:0] ldchk_dwa;
   wire [             `RBH_BE_W-1:0] ldchk_be;
@@ -275,6 +276,8 @@ module rbh_cache #(
   wire [            `RBH_DWA_W-1:0] stblk_dwa;
   wire [             `RBH_BE_W-1:0] stblk_be;
   wire [          HOLD_ENTRIES-1:0] stblk_slot;
+  wire                              stblk_direct;
+  wire [             NUM_HARTS-1:0] ld_accept = s_ld_valid & s_ld_ready;
   wire                              stblk_hit;
   wire                              fwd_valid;
   wire [                 SET_W-1:0] fwd_set;
@@ -628,6 +631,7 @@ module rbh_cache #(
       .ld_upd_rset  (ld_upd_rset),
       .ldchk_valid  (ldchk_valid),
       .ldchk_fresh  (ldchk_fresh),
+      .ldchk_late   (ldchk_late),
       .ldchk_hart   (ldchk_hart),
       .ldchk_dwa    (ldchk_dwa),
       .ldchk_be     (ldchk_be),
@@ -669,6 +673,7 @@ module rbh_cache #(
       .stblk_dwa    (stblk_dwa),
       .stblk_be     (stblk_be),
       .stblk_slot   (stblk_slot),
+      .stblk_direct (stblk_direct),
       .stblk_hit    (stblk_hit)
   );
 
@@ -684,6 +689,7 @@ module rbh_cache #(
   ) u_stpipe (
       .clk               (clk),
       .rst_n             (rst_n),
+      .ld_accept         (ld_accept),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
       .s_st_addr         (s_st_addr),
@@ -738,6 +744,7 @@ module rbh_cache #(
       .cc_lr_gnt         (cc_lr_gnt),
       .ldchk_valid       (ldchk_valid),
       .ldchk_fresh       (ldchk_fresh),
+      .ldchk_late        (ldchk_late),
       .ldchk_hart        (ldchk_hart),
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
@@ -751,6 +758,7 @@ module rbh_cache #(
       .stblk_dwa         (stblk_dwa),
       .stblk_be          (stblk_be),
       .stblk_slot        (stblk_slot),
+      .stblk_direct      (stblk_direct),
       .stblk_hit         (stblk_hit),
       .fwd_valid         (fwd_valid),
       .fwd_set           (fwd_set),

@@ -67,6 +67,7 @@ module rbh_ldpipe #(
     // L2 check against older same-hart stores (comb)
     output wire                   ldchk_valid,
     output wire                   ldchk_fresh,
+    output wire                   ldchk_late,
     output wire [`RBH_HART_W-1:0] ldchk_hart,
     output wire [ `RBH_DWA_W-1:0] ldchk_dwa,
     output wire [  `RBH_BE_W-1:0] ldchk_be,
@@ -122,6 +123,7 @@ module rbh_ldpipe #(
     input  wire [ `RBH_DWA_W-1:0] stblk_dwa,
     input  wire [  `RBH_BE_W-1:0] stblk_be,
     input  wire [     HOLD_W-1:0] stblk_slot,
+    input  wire                   stblk_direct,
     output wire                   stblk_hit
 );
 
@@ -206,8 +208,10 @@ module rbh_ldpipe #(
   reg [MSHR_W-1:0] l3_mshr_id_reg;
   reg [SLOT_W-1:0] l3_slot_reg;
 
+  reg l1_late_reg;
+  reg l2_late_reg;
+
   reg open_reg;
-  wire [NUM_HARTS-1:0] turn;
   reg skid_valid_reg;
   reg [LINE_W-1:0] skid_line_reg;
   reg [ACC_W-1:0] skid_acc_reg;
@@ -217,11 +221,14 @@ module rbh_ldpipe #(
   // Match a store in S2 against older loads still to read
   // A replayed load in L1 or L2 is older than any store first seen in S2 now,
   // and older than a store retried from a hold slot missing from its mask.
+  // A port load that waited in the skid register and reaches L2 together
+  // with a store that did not wait was accepted a cycle before that store.
   wire [NUM_HARTS-1:0] stblk_hart_oh = hart_onehot(stblk_hart);
+  wire l2_older_port = ~l2_fresh_reg | (l2_late_reg & stblk_direct);
   wire l1_blocks = stblk_valid && l1_valid_reg && !l1_woken_reg && !l1_fresh_reg &&
       !l1_discard_reg && |(l1_hart_oh_reg & stblk_hart_oh) && (l1_dwa_reg == stblk_dwa) &&
       |(l1_be_reg & stblk_be) && !(|(l1_hold_reg & stblk_slot));
-  wire l2_blocks = stblk_valid && l2_valid_reg && !l2_woken_reg && !l2_fresh_reg &&
+  wire l2_blocks = stblk_valid && l2_valid_reg && !l2_woken_reg && l2_older_port &&
       !l2_discard_reg && |(l2_hart_oh_reg & stblk_hart_oh) && (l2_dwa_reg == stblk_dwa) &&
       |(l2_be_reg & stblk_be) && !(|(l2_hold_reg & stblk_slot));
   wire queue_blocks;
@@ -273,50 +280,164 @@ module rbh_ldpipe #(
   );
 
   // Admit port loads
-  // Ready comes from flops only. A load promised a slot in the previous cycle
-  // goes ahead of wake-ups and replays. A wake-up that meets it waits one
-  // cycle in the skid register, and the port stays closed until the skid
-  // register and the replay queue are empty, so the queue always has room for
-  // every load in L0 to L2.
+  // Ready comes from flops only. A port load goes ahead of wake-ups and
+  // replays. A wake-up that meets it waits in the wake-up skid register, and
+  // the port stays closed until that register and the replay queue are empty,
+  // so the queue always has room for every load in L0 to L2 and in the port
+  // skid register.
   wire [NUM_HARTS-1:0] port_accept = s_ld_valid & s_ld_ready;
-  wire                 port_take = |port_accept;
+  wire [NUM_HARTS-1:0] port_direct;
+  wire                 port_skid_valid;
+  wire [NUM_HARTS-1:0] skid_hart_oh;
+  wire [   CTAG_W-1:0] skid_core_tag;
+  wire [    DWA_W-1:0] skid_dwa;
+  wire [     BE_W-1:0] skid_be;
+  wire                 skid_tx;
+  wire                 skid_uc;
+  wire                 skid_discard;
+  wire                 port_take = (|port_direct) | port_skid_valid;
 
   genvar h;
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_ready
-      assign s_ld_ready[h] = rst_n & open_reg & turn[h] & ~port_hold[h];
+      assign s_ld_ready[h] = rst_n & open_reg & ~port_skid_valid & ~port_hold[h];
+    end
+  endgenerate
+
+  // Hold hart 1 for a cycle when both harts are accepted
+  // Hart 1's load enters L0 in the next cycle, ahead of everything else, and
+  // both readies stay low meanwhile. The transaction state is taken now,
+  // because the load belongs to the state of its acceptance cycle.
+  generate
+    if (NUM_HARTS > 1) begin : g_port_skid
+      reg              valid_reg;
+      reg [CTAG_W-1:0] core_tag_reg;
+      reg [ DWA_W-1:0] dwa_reg;
+      reg [  BE_W-1:0] be_reg;
+      reg              tx_reg;
+      reg              uc_reg;
+      reg              discard_reg;
+
+      wire both = port_accept[0] & port_accept[1];
+      wire tx_now = s_ld_tx[1] & (tx_active[1] | tx_aborted[1]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= both;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (both) begin
+          core_tag_reg <= s_ld_tag[CTAG_W+:CTAG_W];
+          dwa_reg      <= s_ld_addr[PA_W+DWA_LSB+:DWA_W];
+          be_reg       <= s_ld_be[BE_W+:BE_W];
+          tx_reg       <= tx_now;
+          uc_reg       <= s_ld_uc[1];
+          discard_reg  <= tx_now & (tx_aborted[1] | abort_point[1]);
+        end
+      end
+
+      assign port_direct     = {port_accept[1] & ~port_accept[0], port_accept[0]};
+      assign port_skid_valid = valid_reg;
+      assign skid_hart_oh    = {valid_reg, 1'b0};
+      assign skid_core_tag   = {CTAG_W{valid_reg}} & core_tag_reg;
+      assign skid_dwa        = {DWA_W{valid_reg}} & dwa_reg;
+      assign skid_be         = {BE_W{valid_reg}} & be_reg;
+      assign skid_tx         = valid_reg & tx_reg;
+      assign skid_uc         = valid_reg & uc_reg;
+      assign skid_discard    = valid_reg & discard_reg;
+    end else begin : g_no_port_skid
+      assign port_direct     = port_accept;
+      assign port_skid_valid = 1'b0;
+      assign skid_hart_oh    = {NUM_HARTS{1'b0}};
+      assign skid_core_tag   = {CTAG_W{1'b0}};
+      assign skid_dwa        = {DWA_W{1'b0}};
+      assign skid_be         = {BE_W{1'b0}};
+      assign skid_tx         = 1'b0;
+      assign skid_uc         = 1'b0;
+      assign skid_discard    = 1'b0;
     end
   endgenerate
 
   // Pick the L0 source
+  wire              spare_valid;
+  wire [LINE_W-1:0] spare_line;
+  wire [ ACC_W-1:0] spare_acc;
+  wire [MSHR_W-1:0] spare_id;
+  wire [SLOT_W-1:0] spare_slot;
   wire              wake_valid = skid_valid_reg | wk_valid;
   wire [LINE_W-1:0] wake_line = skid_valid_reg ? skid_line_reg : wk_line;
   wire [ ACC_W-1:0] wake_acc = skid_valid_reg ? skid_acc_reg : wk_acc;
   wire [MSHR_W-1:0] wake_id = skid_valid_reg ? skid_id_reg : wk_id;
   wire [SLOT_W-1:0] wake_slot = skid_valid_reg ? skid_slot_reg : wk_slot;
   wire              wake_go = ~port_take & wake_valid;
-  wire              skid_next = wk_valid & (port_take | skid_valid_reg);
 
   assign replay_pop  = ~port_take & ~wake_go & queue_head_valid;
   assign replay_take = replay_pop & queue_head_live;
+
+  // Queue waiting wake-ups, oldest at the head
+  // The port can take L0 in two cycles running (a port load, then the port
+  // skid register), so a second wake-up can arrive while the first waits.
+  wire head_keep = skid_valid_reg & ~wake_go;
+  wire head_from_spare = skid_valid_reg & wake_go & spare_valid;
+  wire wake_direct = wake_go & ~skid_valid_reg;
+  wire head_from_wk = wk_valid & ~wake_direct & ~head_keep & ~head_from_spare;
+  wire skid_next = head_keep | head_from_spare | head_from_wk;
+  wire spare_from_wk = wk_valid & ~wake_direct & ~head_from_wk;
+  wire spare_next = (head_keep & spare_valid) | spare_from_wk;
+
+  generate
+    if (NUM_HARTS > 1) begin : g_wake_spare
+      reg              valid_reg;
+      reg [LINE_W-1:0] line_reg;
+      reg [ ACC_W-1:0] acc_reg;
+      reg [MSHR_W-1:0] id_reg;
+      reg [SLOT_W-1:0] slot_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= spare_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (spare_from_wk) begin
+          line_reg <= wk_line;
+          acc_reg  <= wk_acc;
+          id_reg   <= wk_id;
+          slot_reg <= wk_slot;
+        end
+      end
+
+      assign spare_valid = valid_reg;
+      assign spare_line  = line_reg;
+      assign spare_acc   = acc_reg;
+      assign spare_id    = id_reg;
+      assign spare_slot  = slot_reg;
+    end else begin : g_no_wake_spare
+      // Drop the spare entry, the port never takes L0 twice in a row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_spare = &{1'b0, spare_from_wk, spare_next};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign spare_valid = 1'b0;
+      assign spare_line  = {LINE_W{1'b0}};
+      assign spare_acc   = {ACC_W{1'b0}};
+      assign spare_id    = {MSHR_W{1'b0}};
+      assign spare_slot  = {SLOT_W{1'b0}};
+    end
+  endgenerate
 
   // Open the port when nothing else waits for L0
   wire [REPLAY_COUNT_W-1:0] queue_used = REPLAY_FULL - queue_free;
   wire [REPLAY_COUNT_W-1:0] queue_used_next = queue_used
       + {{(REPLAY_COUNT_W - 1) {1'b0}}, queue_push}
       - {{(REPLAY_COUNT_W - 1) {1'b0}}, replay_pop};
-  wire open_next = ~skid_next & (queue_used_next == {REPLAY_COUNT_W{1'b0}});
-
-  // Pass the turn to another presenting hart
-  rbh_port_turn #(
-      .NUM_HARTS(NUM_HARTS)
-  ) u_turn (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .presenting(s_ld_valid & ~port_hold),
-      .take      (port_take),
-      .turn      (turn)
-  );
+  wire open_next = ~skid_next & ~spare_next & (queue_used_next == {REPLAY_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -330,7 +451,12 @@ module rbh_ldpipe #(
 
   // Capture a wake-up that has to wait
   always @(posedge clk) begin
-    if (wk_valid) begin
+    if (head_from_spare) begin
+      skid_line_reg <= spare_line;
+      skid_acc_reg  <= spare_acc;
+      skid_id_reg   <= spare_id;
+      skid_slot_reg <= spare_slot;
+    end else if (head_from_wk) begin
       skid_line_reg <= wk_line;
       skid_acc_reg  <= wk_acc;
       skid_id_reg   <= wk_id;
@@ -338,30 +464,29 @@ module rbh_ldpipe #(
     end
   end
 
-  // Select the accepted port request
+  // Select the port load, held or direct
   reg     [ DWA_W-1:0] port_dwa;
   reg     [  BE_W-1:0] port_be;
   reg     [CTAG_W-1:0] port_core_tag;
   reg                  port_tx;
   reg                  port_uc;
-  wire    [HART_W-1:0] port_hart = hart_number(port_accept);
-  wire                 port_in_tx = |(port_accept & (tx_active | tx_aborted));
   integer              port_index;
 
   always @* begin
-    port_dwa      = {DWA_W{1'b0}};
-    port_be       = {BE_W{1'b0}};
-    port_core_tag = {CTAG_W{1'b0}};
-    port_tx       = 1'b0;
-    port_uc       = 1'b0;
+    port_dwa      = skid_dwa;
+    port_be       = skid_be;
+    port_core_tag = skid_core_tag;
+    port_tx       = skid_tx;
+    port_uc       = skid_uc;
     for (port_index = 0; port_index < NUM_HARTS; port_index = port_index + 1) begin
       port_dwa = port_dwa
-                | ({DWA_W{port_accept[port_index]}} & s_ld_addr[port_index*PA_W+DWA_LSB+:DWA_W]);
-      port_be = port_be | ({BE_W{port_accept[port_index]}} & s_ld_be[port_index*BE_W+:BE_W]);
+                | ({DWA_W{port_direct[port_index]}} & s_ld_addr[port_index*PA_W+DWA_LSB+:DWA_W]);
+      port_be = port_be | ({BE_W{port_direct[port_index]}} & s_ld_be[port_index*BE_W+:BE_W]);
       port_core_tag = port_core_tag
-                | ({CTAG_W{port_accept[port_index]}} & s_ld_tag[port_index*CTAG_W+:CTAG_W]);
-      port_tx = port_tx | (port_accept[port_index] & s_ld_tx[port_index]);
-      port_uc = port_uc | (port_accept[port_index] & s_ld_uc[port_index]);
+                | ({CTAG_W{port_direct[port_index]}} & s_ld_tag[port_index*CTAG_W+:CTAG_W]);
+      port_tx = port_tx | (port_direct[port_index] & s_ld_tx[port_index] &
+                (tx_active[port_index] | tx_aborted[port_index]));
+      port_uc = port_uc | (port_direct[port_index] & s_ld_uc[port_index]);
     end
   end
 
@@ -369,7 +494,7 @@ module rbh_ldpipe #(
   // Wake-ups of this pipe carry loads only, so the store flag and data are
   // never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire wake_unused = &{1'b0, wake_acc[`RBH_ACC_STORE], wake_acc[`RBH_ACC_DATA], port_hart};
+  wire wake_unused = &{1'b0, wake_acc[`RBH_ACC_STORE], wake_acc[`RBH_ACC_DATA]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Merge the three L0 sources
@@ -385,17 +510,17 @@ module rbh_ldpipe #(
   wire [BE_W-1:0] l0_be;
   wire l0_discard;
 
-  assign l0_hart_oh = port_take ? port_accept : wake_go ? hart_onehot(
+  assign l0_hart_oh = port_take ? (port_direct | skid_hart_oh) : wake_go ? hart_onehot(
       wake_hart
   ) : queue_head_hart_oh;
-  assign l0_tx = port_take ? (port_tx & port_in_tx) : wake_go ? wake_acc[`RBH_ACC_TX] : queue_head_tx;
+  assign l0_tx = port_take ? port_tx : wake_go ? wake_acc[`RBH_ACC_TX] : queue_head_tx;
   assign l0_uc = port_take & port_uc;
   assign l0_core_tag = port_take ? port_core_tag : wake_go ? wake_acc[`RBH_ACC_TAG]
       : queue_head_data[REPLAY_W-1-:CTAG_W];
   assign l0_dwa = port_take ? port_dwa : wake_go ? {wake_line, wake_acc[`RBH_ACC_DW]}
       : queue_head_data[BE_W+:DWA_W];
   assign l0_be = port_take ? port_be : wake_go ? wake_acc[`RBH_ACC_BE] : queue_head_data[BE_W-1:0];
-  assign l0_discard = l0_tx & (|(l0_hart_oh & (tx_aborted | abort_point)));
+  assign l0_discard = (l0_tx & (|(l0_hart_oh & (tx_aborted | abort_point)))) | skid_discard;
 
   // Carry the mask of older held stores, fresh loads have none yet
   wire [HOLD_W-1:0] l0_hold = replay_take ? queue_head_hold : {HOLD_W{1'b0}};
@@ -406,11 +531,13 @@ module rbh_ldpipe #(
       l1_valid_reg <= 1'b0;
       l1_woken_reg <= 1'b0;
       l1_fresh_reg <= 1'b0;
+      l1_late_reg  <= 1'b0;
       l1_hold_reg  <= {HOLD_W{1'b0}};
     end else begin
       l1_valid_reg <= l0_valid;
       l1_woken_reg <= wake_go;
       l1_fresh_reg <= port_take;
+      l1_late_reg  <= port_skid_valid;
       l1_hold_reg  <= l0_hold & ~hold_pop;
     end
   end
@@ -450,11 +577,13 @@ module rbh_ldpipe #(
       l2_valid_reg <= 1'b0;
       l2_woken_reg <= 1'b0;
       l2_fresh_reg <= 1'b0;
+      l2_late_reg  <= 1'b0;
       l2_hold_reg  <= {HOLD_W{1'b0}};
     end else begin
       l2_valid_reg <= l1_valid_reg;
       l2_woken_reg <= l1_woken_reg;
       l2_fresh_reg <= l1_fresh_reg;
+      l2_late_reg  <= l1_late_reg;
       l2_hold_reg  <= l1_hold_reg & ~hold_pop;
     end
   end
@@ -539,12 +668,13 @@ module rbh_ldpipe #(
   // is older than a fresh load, so its mask is taken here.
   assign ldchk_valid = l2_look & ~l2_woken_reg;
   assign ldchk_fresh = l2_fresh_reg;
+  assign ldchk_late = l2_late_reg;
   assign ldchk_hart = hart_number(l2_hart_oh_reg);
   assign ldchk_dwa = l2_dwa_reg;
   assign ldchk_be = l2_be_reg;
   assign ldchk_hold = l2_fresh_reg ? hold_live : l2_hold_reg;
   assign queue_push_hold = ((l2_fresh_reg ? hold_live : l2_hold_reg) & ~hold_pop) |
-      ({HOLD_W{l2_fresh_reg}} & hold_push);
+      ({HOLD_W{l2_fresh_reg & ~(l2_late_reg & stblk_direct)}} & hold_push);
 
   // Present to the MSHRs
   assign ldm_valid = l2_go & ~l2_woken_reg;

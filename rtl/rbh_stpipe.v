@@ -28,6 +28,9 @@ module rbh_stpipe #(
     input  wire [            NUM_HARTS-1:0] s_st_tx,
     input  wire [            NUM_HARTS-1:0] s_st_uc,
 
+    // loads accepted this cycle, for the order of two stores
+    input wire [NUM_HARTS-1:0] ld_accept,
+
     // core store response, per hart
     output wire [            NUM_HARTS-1:0] m_str_valid,
     output wire [NUM_HARTS*`RBH_CTAG_W-1:0] m_str_tag,
@@ -89,6 +92,7 @@ module rbh_stpipe #(
     // load pipe checks
     input  wire                     ldchk_valid,
     input  wire                     ldchk_fresh,
+    input  wire                     ldchk_late,
     input  wire [  `RBH_HART_W-1:0] ldchk_hart,
     input  wire [   `RBH_DWA_W-1:0] ldchk_dwa,
     input  wire [    `RBH_BE_W-1:0] ldchk_be,
@@ -102,6 +106,7 @@ module rbh_stpipe #(
     output wire [   `RBH_DWA_W-1:0] stblk_dwa,
     output wire [    `RBH_BE_W-1:0] stblk_be,
     output wire [ HOLD_ENTRIES-1:0] stblk_slot,
+    output wire                     stblk_direct,
     input  wire                     stblk_hit,
     input  wire                     fwd_valid,
     input  wire [        SET_W-1:0] fwd_set,
@@ -253,6 +258,7 @@ module rbh_stpipe #(
   reg                       s1_uc_reg;
   reg                       s1_kill_reg;
   reg                       s1_rsv_reg;
+  reg                       s1_late_reg;
   reg  [        HART_W-1:0] s1_hart_reg;
   reg  [        CTAG_W-1:0] s1_ctag_reg;
   reg  [         DWA_W-1:0] s1_dwa_reg;
@@ -268,6 +274,7 @@ module rbh_stpipe #(
   reg                       s2_uc_reg;
   reg                       s2_kill_reg;
   reg                       s2_rsv_reg;
+  reg                       s2_late_reg;
   reg                       s2_tag_ok_reg;
   reg  [        HART_W-1:0] s2_hart_reg;
   reg  [        CTAG_W-1:0] s2_ctag_reg;
@@ -290,7 +297,6 @@ module rbh_stpipe #(
   reg  [        MSHR_W-1:0] s3_wk_id_reg;
   reg  [               2:0] s3_wk_slot_reg;
 
-  wire [     NUM_HARTS-1:0] turn;
   reg                       open_reg;
   reg                       inflight_reg;
   reg  [         GAP_W-1:0] backoff_reg;
@@ -340,11 +346,99 @@ module rbh_stpipe #(
   // goes ahead of wake-ups and hold retries, which close the port for the next
   // cycle when they have to wait.
   wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
-  wire port_take = |port_take_vec;
+  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
+  wire [NUM_HARTS-1:0] port_direct;
+  wire                 port_skid_valid;
+  wire [   HART_W-1:0] skid_hart;
+  wire                 skid_tx;
+  wire                 skid_drop;
+  wire                 skid_uc;
+  wire                 skid_rsv;
+  wire [   CTAG_W-1:0] skid_ctag;
+  wire [    DWA_W-1:0] skid_dwa;
+  wire [     BE_W-1:0] skid_be;
+  wire [   DATA_W-1:0] skid_data;
+  wire                 port_take = (|port_direct) || port_skid_valid;
 
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_port
-      assign s_st_ready[h] = rst_n && open_reg && turn[h] && !port_hold[h];
+      assign s_st_ready[h] = rst_n && open_reg && !port_skid_valid && !port_hold[h];
+    end
+  endgenerate
+
+  // Hold one of two stores accepted together
+  // Hart 0 goes first unless only hart 1 has a load accepted now, so that a
+  // store never enters after a load of its hart accepted in the same cycle.
+  // The held store enters S0 in the next cycle, ahead of everything else.
+  // Its transaction state is taken now, and its reservation is made when it
+  // enters, so it may find none left (see the S2 clean-copy check).
+  generate
+    if (NUM_HARTS > 1) begin : g_port_skid
+      reg              valid_reg;
+      reg [HART_W-1:0] hart_reg;
+      reg              tx_reg;
+      reg              drop_reg;
+      reg              uc_reg;
+      reg              rsv_reg;
+      reg [CTAG_W-1:0] ctag_reg;
+      reg [ DWA_W-1:0] dwa_reg;
+      reg [  BE_W-1:0] be_reg;
+      reg [DATA_W-1:0] data_reg;
+
+      wire both = port_take_vec[0] && port_take_vec[1];
+      wire hart1_first = ld_accept[1] && !ld_accept[0];
+      wire [HART_W-1:0] wait_hart = hart1_first ? {HART_W{1'b0}} : {{(HART_W - 1) {1'b0}}, 1'b1};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= both;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (both) begin
+          hart_reg <= wait_hart;
+          tx_reg   <= sel_hart(s_st_tx & tx_active, wait_hart);
+          drop_reg <= sel_hart(s_st_tx & ((~tx_active & tx_aborted) | (tx_active & abort_point)),
+                               wait_hart);
+          uc_reg   <= sel_hart(s_st_uc, wait_hart);
+          rsv_reg  <= sel_hart(need_rsv, wait_hart);
+          ctag_reg <= s_st_tag[wait_hart*CTAG_W+:CTAG_W];
+          dwa_reg  <= s_st_addr[wait_hart*`RBH_PA_W+DW_W+:DWA_W];
+          be_reg   <= s_st_be[wait_hart*BE_W+:BE_W];
+          data_reg <= s_st_data[wait_hart*DATA_W+:DATA_W];
+        end
+      end
+
+      assign port_direct     = both ? {hart1_first, !hart1_first} : port_take_vec;
+      assign port_skid_valid = valid_reg;
+      assign skid_hart       = hart_reg;
+      assign skid_tx         = tx_reg;
+      assign skid_drop       = drop_reg;
+      assign skid_uc         = uc_reg;
+      assign skid_rsv        = rsv_reg && wb_rsv_ok;
+      assign skid_ctag       = ctag_reg;
+      assign skid_dwa        = dwa_reg;
+      assign skid_be         = be_reg;
+      assign skid_data       = data_reg;
+    end else begin : g_no_port_skid
+      // Load acceptances only order two stores of different harts
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_ld_accept = &{1'b0, ld_accept};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign port_direct     = port_take_vec;
+      assign port_skid_valid = 1'b0;
+      assign skid_hart       = {HART_W{1'b0}};
+      assign skid_tx         = 1'b0;
+      assign skid_drop       = 1'b0;
+      assign skid_uc         = 1'b0;
+      assign skid_rsv        = 1'b0;
+      assign skid_ctag       = {CTAG_W{1'b0}};
+      assign skid_dwa        = {DWA_W{1'b0}};
+      assign skid_be         = {BE_W{1'b0}};
+      assign skid_data       = {DATA_W{1'b0}};
     end
   endgenerate
 
@@ -367,40 +461,54 @@ module rbh_stpipe #(
       (!hold_head_tx || wb_rsv_ok);
   wire pop_dead = hold_head_valid && hold_head_dead && !inflight_reg;
 
-  // Pass the turn to another presenting hart
-  rbh_port_turn #(
-      .NUM_HARTS(NUM_HARTS)
-  ) u_turn (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .presenting(s_st_valid & ~port_hold),
-      .take      (port_take),
-      .turn      (turn)
-  );
+  // Select the port store, held or direct
+  reg     [HART_W-1:0] port_hart;
+  reg                  port_tx;
+  reg                  port_drop;
+  reg                  port_uc;
+  reg                  port_rsv;
+  reg     [CTAG_W-1:0] port_ctag;
+  reg     [ DWA_W-1:0] port_dwa;
+  reg     [  BE_W-1:0] port_be;
+  reg     [DATA_W-1:0] port_data;
+  integer              ph;
 
-  reg [HART_W-1:0] port_hart;
-  integer ph;
   always @(*) begin
-    port_hart = {HART_W{1'b0}};
+    port_hart = {HART_W{port_skid_valid}} & skid_hart;
+    port_tx   = port_skid_valid && skid_tx;
+    port_drop = port_skid_valid && skid_drop;
+    port_uc   = port_skid_valid && skid_uc;
+    port_rsv  = port_skid_valid && skid_rsv;
+    port_ctag = {CTAG_W{port_skid_valid}} & skid_ctag;
+    port_dwa  = {DWA_W{port_skid_valid}} & skid_dwa;
+    port_be   = {BE_W{port_skid_valid}} & skid_be;
+    port_data = {DATA_W{port_skid_valid}} & skid_data;
     for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
-      if (port_take_vec[ph]) port_hart = ph[HART_W-1:0];
+      port_hart = port_hart | ({HART_W{port_direct[ph]}} & ph[HART_W-1:0]);
+      port_tx   = port_tx | (port_direct[ph] && s_st_tx[ph] && tx_active[ph]);
+      port_drop = port_drop | (port_direct[ph] && s_st_tx[ph] && !tx_active[ph] && tx_aborted[ph]);
+      port_uc   = port_uc | (port_direct[ph] && s_st_uc[ph]);
+      port_rsv  = port_rsv | (port_direct[ph] && need_rsv[ph]);
+      port_ctag = port_ctag | ({CTAG_W{port_direct[ph]}} & s_st_tag[ph*CTAG_W+:CTAG_W]);
+      port_dwa  = port_dwa | ({DWA_W{port_direct[ph]}} & s_st_addr[ph*`RBH_PA_W+DW_W+:DWA_W]);
+      port_be   = port_be | ({BE_W{port_direct[ph]}} & s_st_be[ph*BE_W+:BE_W]);
+      port_data = port_data | ({DATA_W{port_direct[ph]}} & s_st_data[ph*DATA_W+:DATA_W]);
     end
   end
 
   // S0 selection
-  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
-  reg                  s0_valid;
-  reg                  s0_retry;
-  reg                  s0_wake;
-  reg                  s0_tx;
-  reg                  s0_drop;
-  reg                  s0_uc;
-  reg                  s0_rsv;
-  reg  [   HART_W-1:0] s0_hart;
-  reg  [   CTAG_W-1:0] s0_ctag;
-  reg  [    DWA_W-1:0] s0_dwa;
-  reg  [     BE_W-1:0] s0_be;
-  reg  [   DATA_W-1:0] s0_data;
+  reg              s0_valid;
+  reg              s0_retry;
+  reg              s0_wake;
+  reg              s0_tx;
+  reg              s0_drop;
+  reg              s0_uc;
+  reg              s0_rsv;
+  reg [HART_W-1:0] s0_hart;
+  reg [CTAG_W-1:0] s0_ctag;
+  reg [ DWA_W-1:0] s0_dwa;
+  reg [  BE_W-1:0] s0_be;
+  reg [DATA_W-1:0] s0_data;
 
   always @(*) begin
     s0_valid = wake_take || retry_go || port_take;
@@ -408,14 +516,14 @@ module rbh_stpipe #(
     s0_wake  = wake_take;
     if (port_take) begin
       s0_hart = port_hart;
-      s0_tx   = sel_hart(s_st_tx & tx_active, port_hart);
-      s0_drop = sel_hart(s_st_tx & ~tx_active & tx_aborted, port_hart);
-      s0_uc   = sel_hart(s_st_uc, port_hart);
-      s0_rsv  = sel_hart(need_rsv, port_hart);
-      s0_ctag = s_st_tag[port_hart*CTAG_W+:CTAG_W];
-      s0_dwa  = s_st_addr[port_hart*`RBH_PA_W+DW_W+:DWA_W];
-      s0_be   = s_st_be[port_hart*BE_W+:BE_W];
-      s0_data = s_st_data[port_hart*DATA_W+:DATA_W];
+      s0_tx   = port_tx;
+      s0_drop = port_drop;
+      s0_uc   = port_uc;
+      s0_rsv  = port_rsv;
+      s0_ctag = port_ctag;
+      s0_dwa  = port_dwa;
+      s0_be   = port_be;
+      s0_data = port_data;
     end else if (wake_take) begin
       s0_hart = wk_hart;
       s0_tx   = wk_tx;
@@ -541,7 +649,8 @@ module rbh_stpipe #(
   wire order_block = stblk_hit;
   wire collide = s2_xdet && stq_det;
   wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
-  wire cc_block = cc_need && (cc_full || cc_line_pend);
+  wire rsv_missing = (NUM_HARTS > 1) && !s2_rsv_reg;
+  wire cc_block = cc_need && (cc_full || cc_line_pend || rsv_missing);
   wire present = s2_eval && !s2_wake_reg && !fifo_block && !order_block && !s2_xw;
 
   // A plain store on a write-set line of its own hart waits at that hart's
@@ -600,6 +709,8 @@ module rbh_stpipe #(
       s2_kill_reg  <= 1'b0;
       s1_rsv_reg   <= 1'b0;
       s2_rsv_reg   <= 1'b0;
+      s1_late_reg  <= 1'b0;
+      s2_late_reg  <= 1'b0;
     end else begin
       s1_valid_reg <= s0_valid;
       s1_kill_reg  <= s0_kill;
@@ -607,6 +718,8 @@ module rbh_stpipe #(
       s2_valid_reg <= s1_valid_reg;
       s2_kill_reg  <= s1_kill_now || s1_uc_drop;
       s2_rsv_reg   <= s1_valid_reg && s1_rsv_reg;
+      s1_late_reg  <= port_skid_valid;
+      s2_late_reg  <= s1_late_reg;
       s3_resp_reg  <= perform || err_resp;
       s3_wake_reg  <= s2_valid_reg && s2_wake_reg;
       s3_stq_reg   <= stq_valid;
@@ -682,7 +795,10 @@ module rbh_stpipe #(
   wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
       {{(HOLD_CNT_W + 1) {1'b0}}, hold_push} + {{(HOLD_CNT_W + 1) {1'b0}}, s0_port} +
       {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} - {{(HOLD_CNT_W + 1) {1'b0}}, hold_pop};
-  wire open_next = (smb_claim_next < SMB_ENTRIES) && (hold_claim_next < HOLD_ENTRIES) &&
+  // Two harts can both be accepted, so they keep room for one more store.
+  localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
+  wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
+      (hold_claim_next < HOLD_ENTRIES - EXTRA) &&
       wb_rsv_room && !(wk_valid && !wake_take) && !(retry_want && !retry_go);
 
   always @(posedge clk) begin
@@ -702,7 +818,8 @@ module rbh_stpipe #(
   // Transactional stores not yet performed
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
-      wire accept_tx = port_take_vec[h] && s_st_tx[h];
+      wire accept_tx = (port_take_vec[h] && s_st_tx[h]) ||
+          (port_skid_valid && skid_tx && (skid_hart == h));
       wire wake_tx = wake_take && wk_tx_raw && (wk_hart == h);
       wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_now && (s1_hart_reg == h);
       wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_now && !perform && (s2_hart_reg == h);
@@ -718,12 +835,15 @@ module rbh_stpipe #(
   assign stblk_dwa = s2_dwa_reg;
   assign stblk_be = s2_be_reg;
   assign stblk_slot = s2_retry_reg ? hold_head_slot : {HOLD_ENTRIES{1'b0}};
+  assign stblk_direct = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_late_reg;
 
   // Check the load in L2 against older stores of its hart
   // A fresh load is younger than every held store and than a store seen in S2
   // for the first time. It takes that store's bytes when it performs now, and
-  // replays when it does not.
+  // replays when it does not. A load that waited in its skid register is older
+  // than a store beside it that did not.
   wire s2_older = ldchk_valid && ldchk_fresh && s2_live && !s2_retry_reg && !s2_wake_reg &&
+      !(ldchk_late && !s2_late_reg) &&
       (s2_hart_reg == ldchk_hart) && (s2_dwa_reg == ldchk_dwa) && |(s2_be_reg & ldchk_be);
   wire held_older = |(hold_chk_hit & ldchk_hold);
 

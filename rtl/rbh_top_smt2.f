@@ -1,6 +1,5 @@
 rtl/lib/rbh_credit.v
 rtl/lib/rbh_h3.v
-rtl/lib/rbh_port_turn.v
 rtl/lib/rbh_ram_sp.v
 rtl/rbh_arrays.v
 rtl/rbh_coh.v

@@ -11,12 +11,12 @@ always @(posedge clk) begin
     // Print each hart held off a port
     for (int h = 0; h < NH; h++) begin
       if (s_ld_valid[h] && !s_ld_ready[h])
-        $display("[%0d] LDLOST h%0d open=%b turn=%b hold=%b skid=%b qfree=%0d", cyc, h,
-                 dut.u_cache.u_ldpipe.open_reg, dut.u_cache.u_ldpipe.turn, dut.u_cache.u_ldpipe.port_hold,
+        $display("[%0d] LDLOST h%0d open=%b pskid=%b hold=%b skid=%b qfree=%0d", cyc, h,
+                 dut.u_cache.u_ldpipe.open_reg, dut.u_cache.u_ldpipe.port_skid_valid, dut.u_cache.u_ldpipe.port_hold,
                  dut.u_cache.u_ldpipe.skid_valid_reg, dut.u_cache.u_ldpipe.queue_free);
       if (s_st_valid[h] && !s_st_ready[h])
-        $display("[%0d] STLOST h%0d open=%b turn=%b hold=%b smb_used=%0d hold_count=%0d", cyc, h,
-                 dut.u_cache.u_stpipe.open_reg, dut.u_cache.u_stpipe.turn, dut.u_cache.u_stpipe.port_hold,
+        $display("[%0d] STLOST h%0d open=%b pskid=%b hold=%b smb_used=%0d hold_count=%0d", cyc, h,
+                 dut.u_cache.u_stpipe.open_reg, dut.u_cache.u_stpipe.port_skid_valid, dut.u_cache.u_stpipe.port_hold,
                  dut.u_cache.u_stpipe.smb_used, dut.u_cache.u_stpipe.hold_count);
     end
     // Print why a port closes for the next cycle

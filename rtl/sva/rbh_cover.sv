@@ -231,7 +231,7 @@ module rbh_cover #(
   cp_snp_invalidate_on_m :
   cover property (@(posedge clk) disable iff (!rst_n) snoop_inv_kind && snoop_modified);
 
-  // Both harts store to one line in one cycle
+  // Accept stores of both harts to one line in one cycle
   generate
     if (NUM_HARTS > 1) begin : g_smt2
       wire [`RBH_LINE_W-1:0] line0 = s_st_addr[LINE_OFF+:`RBH_LINE_W];
@@ -239,7 +239,7 @@ module rbh_cover #(
 
       cp_smt2_same_line_stores :
       cover property (@(posedge clk) disable iff (!rst_n)
-          &s_st_valid && |(s_st_valid & s_st_ready) && line0 == line1);
+          &(s_st_valid & s_st_ready) && line0 == line1);
     end
   endgenerate
 

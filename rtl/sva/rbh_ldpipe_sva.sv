@@ -12,6 +12,10 @@ module rbh_ldpipe_sva #(
     input logic [            NUM_HARTS-1:0] s_ld_valid,
     input logic [            NUM_HARTS-1:0] s_ld_ready,
     input logic [            NUM_HARTS-1:0] port_hold,
+    input logic                             open_reg,
+    input logic                             port_take,
+    input logic                             port_skid_valid,
+    input logic                             spare_valid,
     input logic [            NUM_HARTS-1:0] abort_point,
     input logic [            NUM_HARTS-1:0] m_ldr_valid,
     input logic [NUM_HARTS*`RBH_CTAG_W-1:0] m_ldr_tag,
@@ -85,7 +89,7 @@ module rbh_ldpipe_sva #(
       wake_history     <= '0;
     end else begin
       l0_valid_history <= {l0_valid_history[1:0], l0_valid};
-      uc_error_history <= {uc_error_history[1:0], (port_accept != '0) && l0_uc && !l0_tx};
+      uc_error_history <= {uc_error_history[1:0], port_take && l0_uc && !l0_tx};
       discard_history  <= {discard_history[1:0], l0_valid && l0_discard};
       wake_history     <= {wake_history[1:0], wk_valid};
     end
@@ -101,7 +105,7 @@ module rbh_ldpipe_sva #(
     end
     l0_hart_history[0]   <= l0_hart_oh;
     l0_tag_history[0]    <= l0_core_tag;
-    uc_hart_history[0]   <= port_accept;
+    uc_hart_history[0]   <= l0_hart_oh;
     wake_id_history[0]   <= wk_id;
     wake_slot_history[0] <= wk_slot;
     l3_be_mask           <= be_mask;
@@ -115,24 +119,43 @@ module rbh_ldpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (s_ld_ready & port_hold) == '0);
 
   // Take at most one load into L0 per cycle
-  a_one_port_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_accept));
-
   a_one_load_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {wk_valid, replay_take, port_accept != '0}
+      {wk_valid, replay_take, port_take}
   ));
+
+  // Enter one port load whenever one is presented and no stall applies
+  // A load waits in the skid register for one cycle only, and no load is
+  // accepted while it waits.
+  a_port_load_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_reg && (s_ld_valid & ~port_hold) != '0) || port_skid_valid |-> port_take);
+
+  a_port_skid_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_skid_valid |-> port_accept == '0 ##1 !port_skid_valid);
+
+  a_port_skid_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(port_accept) == '1 && NUM_HARTS > 1 |-> port_skid_valid);
 
   // Keep a waiting wake-up until L0 takes it
   a_skid_free_for_port :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> port_accept == '0);
 
   a_skid_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> wk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg && !port_take |-> wk_valid);
+
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> skid_valid_reg);
+
+  a_spare_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(spare_valid && port_take && wk_arrive));
 
   a_wake_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wk_arrive && port_accept != '0 |=> skid_valid_reg);
+      wk_arrive && port_take |=> skid_valid_reg);
 
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) l0_valid |=> l1_valid_reg ##1 l2_valid_reg);
@@ -221,6 +244,10 @@ bind rbh_ldpipe rbh_ldpipe_sva #(
     .s_ld_valid    (s_ld_valid),
     .s_ld_ready    (s_ld_ready),
     .port_hold     (port_hold),
+    .open_reg      (open_reg),
+    .port_take     (port_take),
+    .port_skid_valid(port_skid_valid),
+    .spare_valid   (spare_valid),
     .abort_point   (abort_point),
     .m_ldr_valid   (m_ldr_valid),
     .m_ldr_tag     (m_ldr_tag),

@@ -18,6 +18,11 @@ module rbh_stpipe_sva #(
     input wire                  wake_take,
     input wire                  retry_go,
     input wire [ NUM_HARTS-1:0] port_take_vec,
+    input wire [ NUM_HARTS-1:0] s_st_valid,
+    input wire [ NUM_HARTS-1:0] port_direct,
+    input wire                  port_take,
+    input wire                  port_skid_valid,
+    input wire                  open_reg,
     input wire [   SMB_CNT_W:0] smb_claimed,
     input wire [HOLD_CNT_W-1:0] hold_count,
     input wire                  hold_push,
@@ -70,8 +75,25 @@ module rbh_stpipe_sva #(
   // One store enters S0 per cycle
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {wake_take, retry_go, port_take_vec}
+      {wake_take, retry_go, port_take}
   ));
+
+  a_one_port_store :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({port_direct, port_skid_valid}));
+
+  // Enter one port store whenever one is presented and no stall applies
+  // A store waits in the skid register for one cycle only, and no store is
+  // accepted while it waits.
+  a_port_store_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_reg && (s_st_valid & ~port_hold) != '0) || port_skid_valid |-> port_take);
+
+  a_port_skid_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_skid_valid |-> port_take_vec == '0 ##1 !port_skid_valid);
+
+  a_direct_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) (port_direct & ~port_take_vec) == '0);
 
   // Merge buffer never promised beyond its size
   a_smb_reserve :
@@ -131,9 +153,9 @@ module rbh_stpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       stblk_valid && stblk_hit |-> !perform && !stm_valid);
 
-  // At most one hart sees ready, never in reset or port hold
-  a_ready_one :
-  assert property (@(posedge clk) $onehot0(s_st_ready));
+  // Ready never in reset, in port hold or while a store waits
+  a_ready_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) port_skid_valid |-> s_st_ready == '0);
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> s_st_ready == '0);
   a_ready_hold :
@@ -193,6 +215,11 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .wake_take     (wake_take),
     .retry_go      (retry_go),
     .port_take_vec (port_take_vec),
+    .s_st_valid    (s_st_valid),
+    .port_direct   (port_direct),
+    .port_take     (port_take),
+    .port_skid_valid(port_skid_valid),
+    .open_reg      (open_reg),
     .smb_claimed   (smb_claimed),
     .hold_count    (hold_count),
     .hold_push     (hold_push),

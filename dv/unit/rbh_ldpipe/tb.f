@@ -1,4 +1,3 @@
-rtl/lib/rbh_port_turn.v
 rtl/rbh_ld_replayq.v
 rtl/rbh_ldpipe.v
 rtl/sva/rbh_ldpipe_sva.sv

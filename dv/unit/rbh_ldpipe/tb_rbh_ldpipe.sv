@@ -156,6 +156,7 @@ module tb_rbh_ldpipe;
       .ld_upd_rset  (ld_upd_rset),
       .ldchk_valid  (ldchk_valid),
       .ldchk_fresh  (ldchk_fresh),
+      .ldchk_late   (),
       .ldchk_hart   (ldchk_hart),
       .ldchk_dwa    (ldchk_dwa),
       .ldchk_be     (ldchk_be),
@@ -196,6 +197,7 @@ module tb_rbh_ldpipe;
       .stblk_dwa    ('0),
       .stblk_be     ('0),
       .stblk_slot   ('0),
+      .stblk_direct (1'b0),
       .stblk_hit    ()
   );
 
@@ -594,6 +596,9 @@ module tb_rbh_ldpipe;
   int n_hold_waits;
   int n_contended;
   int n_skids;
+  int n_port_skids;
+  int n_demand;
+  int n_entry_missed;
   int n_first_after_reset;
 
   task automatic fail(string what);
@@ -610,6 +615,10 @@ module tb_rbh_ldpipe;
     for (int h = 0; h < HARTS; h++) begin
       if (!abort_point[h]) continue;
       n_aborts++;
+      if (port_skid_model && stage_tx_of(port_skid_stage, h) && !port_skid_stage.discard) begin
+        port_skid_stage.discard = 1'b1;
+        n_discard_inflight++;
+      end
       if (stage_tx_of(injected, h) && !injected.discard) begin
         injected.discard = 1'b1;
         n_discard_inflight++;
@@ -651,11 +660,14 @@ module tb_rbh_ldpipe;
   endtask
 
   // Predict ready from the registered admission rule
+  typedef struct packed {
+    logic [MSHR_W-1:0] id;
+    logic [2:0] slot;
+  } wake_t;
   bit open_model;
-  int turn_model;
-  bit skid_model;
-  logic [MSHR_W-1:0] skid_id_model;
-  logic [2:0] skid_slot_model;
+  bit port_skid_model;
+  stage_t port_skid_stage;
+  wake_t wake_q[$];
 
   task automatic check_ready(output bit head_live);
     bit [HARTS-1:0] presenting;
@@ -663,7 +675,7 @@ module tb_rbh_ldpipe;
     head_live = replay_queue.size() > 0 && !replay_queue[0].discard;
     presenting = s_ld_valid & ~port_hold;
     for (int h = 0; h < HARTS; h++) begin
-      expected[h] = open_model && turn_model == h && !port_hold[h];
+      expected[h] = open_model && !port_skid_model && !port_hold[h];
       if (s_ld_valid[h] && port_hold[h]) n_hold_waits++;
     end
     if ($countones(presenting) > 1) n_contended++;
@@ -691,30 +703,29 @@ module tb_rbh_ldpipe;
     n_wakes++;
   endtask
 
-  // Find the load entering L0, a promised port load first
+  // Find the load entering L0, a waiting or accepted port load first
   task automatic take_l0(output stage_t injected);
     bit port = (s_ld_valid & sn.ready) != '0;
-    bit [HARTS-1:0] presenting = s_ld_valid & ~port_hold;
     injected = '{default: 0};
-    if (HARTS > 1 && (presenting & ~(HARTS'(1) << turn_model)) != '0
-        && (port || !presenting[turn_model]))
-      turn_model = (turn_model + 1) % HARTS;
-    if (port) begin
-      take_port(injected);
+    if (port_skid_model || port) begin
+      if (port_skid_model) begin
+        if (port) fail("load accepted while another one waits");
+        injected = port_skid_stage;
+        port_skid_model = 1'b0;
+      end else begin
+        take_port(injected);
+      end
       if (wk_valid) begin
-        if (skid_model) fail("wake-up skid register overflows");
-        skid_model = 1'b1;
-        skid_id_model = wk_id;
-        skid_slot_model = wk_slot;
+        if (wake_q.size() >= HARTS) fail("wake-up skid register overflows");
+        wake_q.push_back('{wk_id, wk_slot});
         n_skids++;
       end
       return;
     end
-    if (skid_model) begin
-      make_wake(skid_id_model, skid_slot_model, injected);
-      skid_model = wk_valid;
-      skid_id_model = wk_id;
-      skid_slot_model = wk_slot;
+    if (wake_q.size() > 0) begin
+      wake_t head = wake_q.pop_front();
+      make_wake(head.id, head.slot, injected);
+      if (wk_valid) wake_q.push_back('{wk_id, wk_slot});
       return;
     end
     if (wk_valid) begin
@@ -731,28 +742,38 @@ module tb_rbh_ldpipe;
     end
   endtask
 
-  // Take the accepted port load
+  // Take the accepted port loads, hart 0 first and the other one held
   task automatic take_port(output stage_t injected);
+    bit first = 1'b1;
     injected = '{default: 0};
     for (int h = 0; h < HARTS; h++) begin
+      stage_t taken = '{default: 0};
       if (!(s_ld_valid[h] && sn.ready[h])) continue;
       n_accepted[h]++;
-      injected.valid = 1'b1;
-      injected.hart = h;
-      injected.tag = req_tag[h];
-      injected.dwa = req_addr[h][PA_W-1:3];
-      injected.be = req_be[h];
-      injected.uc = req_uc[h];
-      injected.tx = req_tx[h] && tx_state[h] != IDLE;
-      injected.discard = injected.tx && tx_state[h] == ABORTED;
-      injected.accept_cycle = cycle;
+      taken.valid = 1'b1;
+      taken.hart = h;
+      taken.tag = req_tag[h];
+      taken.dwa = req_addr[h][PA_W-1:3];
+      taken.be = req_be[h];
+      taken.uc = req_uc[h];
+      taken.tx = req_tx[h] && tx_state[h] != IDLE;
+      taken.discard = taken.tx && tx_state[h] == ABORTED;
+      taken.accept_cycle = cycle;
       if (out_valid[h][req_tag[h]]) fail($sformatf("tag %0d of hart %0d reused", req_tag[h], h));
       out_valid[h][req_tag[h]] = 1'b1;
-      out_tx[h][req_tag[h]] = injected.tx;
-      out_discard[h][req_tag[h]] = injected.discard;
-      if (injected.discard) begin
+      out_tx[h][req_tag[h]] = taken.tx;
+      out_discard[h][req_tag[h]] = taken.discard;
+      if (taken.discard) begin
         out_retire[h][req_tag[h]] = cycle + 6;
         n_discard_accept++;
+      end
+      if (first) begin
+        injected = taken;
+        first = 1'b0;
+      end else begin
+        port_skid_stage = taken;
+        port_skid_model = 1'b1;
+        n_port_skids++;
       end
     end
   endtask
@@ -949,8 +970,8 @@ module tb_rbh_ldpipe;
     stage3 = '{default: 0};
     replay_queue.delete();
     open_model = 1'b1;
-    turn_model = 0;
-    skid_model = 1'b0;
+    port_skid_model = 1'b0;
+    wake_q.delete();
     for (int h = 0; h < HARTS; h++) begin
       for (int t = 0; t < TAGS; t++) out_valid[h][t] = 1'b0;
       for (int s = 0; s < STORES; s++) stores[h][s].valid = 1'b0;
@@ -1131,6 +1152,32 @@ module tb_rbh_ldpipe;
   endtask
 
   // Issue core loads and hold them until accepted
+  // Let a hart present by the turn-taking pattern of the test
+  int cfg_pattern;
+  int burst_left[HARTS];
+  int gap_left[HARTS];
+
+  function automatic bit pattern_allows(int h);
+    case (cfg_pattern)
+      1: return (cycle % 2) == h;
+      2: begin
+        if (burst_left[h] > 0) begin
+          burst_left[h]--;
+          if (burst_left[h] == 0) gap_left[h] = rnd(6);
+          return 1'b1;
+        end
+        if (gap_left[h] > 0) begin
+          gap_left[h]--;
+          return 1'b0;
+        end
+        burst_left[h] = 1 + rnd(12);
+        return 1'b1;
+      end
+      3: return h == 0 || chance(10);
+      default: return 1'b1;
+    endcase
+  endfunction
+
   task automatic step_core();
     for (int h = 0; h < HARTS; h++) begin
       int busy = 0;
@@ -1141,6 +1188,7 @@ module tb_rbh_ldpipe;
       end
       if (req_valid[h] && s_ld_valid[h] && sn.ready[h]) req_valid[h] = 1'b0;
       if (req_valid[h] || !generate_on || !cfg_hart_mask[h] || !chance(cfg_load_pct)) continue;
+      if (!pattern_allows(h)) continue;
       if (busy >= MAX_OUTSTANDING) continue;
       begin
         int tag = rnd(TAGS);
@@ -1164,6 +1212,7 @@ module tb_rbh_ldpipe;
   task automatic process_cycle();
     stage_t injected;
     bit head_live;
+    bit demand;
     cycle++;
     if (!sn.rst_n) begin
       reset_cycle(reset_first);
@@ -1185,7 +1234,12 @@ module tb_rbh_ldpipe;
 
     // Check the cycle stage by stage
     check_ready(head_live);
+    demand = (open_model && (s_ld_valid & ~port_hold) != '0) || port_skid_model;
     take_l0(injected);
+    if (demand) begin
+      n_demand++;
+      if (!injected.valid || injected.woken || injected.replay) n_entry_missed++;
+    end
     if (trace_on)
       $display(
           "T %0d wk=%b q=%0d hl=%b acc=%b ab=%b st=%0d/%0d inj v=%b w=%b r=%b h=%0d t=%0d dwa=%h tx=%b d=%b | L1 req=%b dwa=%h | ld_rdy=%b",
@@ -1213,7 +1267,7 @@ module tb_rbh_ldpipe;
     check_l3(stage3);
     check_l2(stage2);
     check_l1(stage1);
-    open_model = !skid_model && replay_queue.size() == 0;
+    open_model = wake_q.size() == 0 && replay_queue.size() == 0;
     stage3 = stage2;
     stage2 = stage1;
     stage1 = injected;
@@ -1272,6 +1326,7 @@ module tb_rbh_ldpipe;
     cfg_hold_pct = 0;
     cfg_entries = ENTRIES;
     cfg_tx_stores = 1'b0;
+    cfg_pattern = 0;
   endtask
 
   task automatic clear_counters();
@@ -1297,6 +1352,9 @@ module tb_rbh_ldpipe;
     n_hold_waits = 0;
     n_contended = 0;
     n_skids = 0;
+    n_port_skids = 0;
+    n_demand = 0;
+    n_entry_missed = 0;
   endtask
 
   // Run traffic, then drain until every load has finished
@@ -1469,6 +1527,36 @@ module tb_rbh_ldpipe;
                 "%0d contended cycles, fewest loads of one hart %0d", n_contended, min_accepted));
   endtask
 
+  // Take turns at the port and count the cycles with no load entering
+  task automatic test_turn_patterns();
+    string names[3] = '{"alternate cycles", "bursts with gaps", "one hart streams"};
+    for (int p = 1; p <= 3; p++) begin
+      int accepted;
+      int cycles;
+      clear_counters();
+      set_defaults();
+      cfg_hart_mask = (1 << HARTS) - 1;
+      cfg_load_pct  = 100;
+      cfg_pattern   = p;
+      for (int h = 0; h < HARTS; h++) begin
+        burst_left[h] = 0;
+        gap_left[h]   = rnd(4);
+      end
+      generate_on = 1'b1;
+      repeat (400) step();
+      accepted = 0;
+      for (int h = 0; h < HARTS; h++) accepted += n_accepted[h];
+      cycles = n_demand;
+      run_traffic(0);
+      $display("MEASURE turn_patterns %s: %0d loads accepted, %0d cycles with a load waiting or presented, %0d without entry",
+               names[p-1], accepted, cycles, n_entry_missed);
+      finish_test($sformatf("turn taking, %s", names[p-1]),
+                  n_entry_missed == 0 && cycles > 0 && (HARTS == 1 || p == 1 || n_port_skids > 0),
+                  $sformatf("%0d loads in %0d cycles with demand, %0d held a cycle, %0d cycles lost",
+                            accepted, cycles, n_port_skids, n_entry_missed));
+    end
+  endtask
+
   task automatic test_cross_hart();
     clear_counters();
     set_defaults();
@@ -1607,6 +1695,7 @@ module tb_rbh_ldpipe;
     test_aborts();
     test_uncacheable();
     test_round_robin();
+    test_turn_patterns();
     test_cross_hart();
     test_port_hold();
     test_random(1);

@@ -1,4 +1,3 @@
-rtl/lib/rbh_port_turn.v
 rtl/rbh_st_hold.v
 rtl/rbh_st_smb.v
 rtl/rbh_stpipe.v

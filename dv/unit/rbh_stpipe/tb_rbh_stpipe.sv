@@ -40,6 +40,7 @@ module tb_rbh_stpipe;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [NUM_HARTS-1:0] s_st_valid, s_st_ready, s_st_tx, s_st_uc;
+  logic [NUM_HARTS-1:0] ld_accept = '0;
   logic [  NUM_HARTS*`RBH_PA_W-1:0] s_st_addr;
   logic [  NUM_HARTS*`RBH_BE_W-1:0] s_st_be;
   logic [NUM_HARTS*`RBH_CTAG_W-1:0] s_st_tag;
@@ -112,6 +113,7 @@ module tb_rbh_stpipe;
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .ld_accept         (ld_accept),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
       .s_st_addr         (s_st_addr),
@@ -166,6 +168,7 @@ module tb_rbh_stpipe;
       .cc_lr_gnt         (cc_lr_gnt),
       .ldchk_valid       (ldchk_valid),
       .ldchk_fresh       (ldchk_fresh),
+      .ldchk_late        (1'b0),
       .ldchk_hart        (ldchk_hart),
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
@@ -179,6 +182,7 @@ module tb_rbh_stpipe;
       .stblk_dwa         (),
       .stblk_be          (),
       .stblk_slot        (),
+      .stblk_direct      (),
       .stblk_hit         (1'b0),
       .fwd_valid         (fwd_valid),
       .fwd_set           (fwd_set),
@@ -426,6 +430,8 @@ module tb_rbh_stpipe;
   int cc_checks = 0;
   int xhart_r_checks = 0;
   int xhart_dw_meets = 0;
+  int both_accepted = 0;
+  int both_same_line = 0;
   int same_dw_writes = 0;
 
   function automatic int free_wb();
@@ -588,6 +594,10 @@ module tb_rbh_stpipe;
 
   task automatic snap();
     q_acc = s_st_valid & s_st_ready;
+    if (NUM_HARTS > 1 && &q_acc) begin
+      both_accepted++;
+      if (s_st_addr[6+:`RBH_LINE_W] == s_st_addr[(NUM_HARTS-1)*`RBH_PA_W+6+:`RBH_LINE_W]) both_same_line++;
+    end
     q_resp = m_str_valid;
     q_resp_err = m_str_err;
     q_resp_tag = m_str_tag;
@@ -1217,8 +1227,21 @@ module tb_rbh_stpipe;
   bit [NUM_HARTS-1:0] commit_pending_q = '0;
 
   // Random load checks and the forwarding probe
+  // Plan the fresh load probes two cycles ahead
+  // A fresh probe stands for a load accepted two cycles earlier, so the load
+  // acceptance seen by the pipe then is taken from the same plan.
+  bit plan_valid[2];
+  int plan_hart[2];
+
   task automatic probe_step();
     int h = $urandom_range(0, NUM_HARTS - 1);
+    bit fresh_planned = plan_valid[1];
+    int fresh_hart = plan_hart[1];
+    plan_valid[1] = plan_valid[0];
+    plan_hart[1] = plan_hart[0];
+    plan_valid[0] = $urandom_range(0, 1);
+    plan_hart[0] = $urandom_range(0, NUM_HARTS - 1);
+    ld_accept = plan_valid[0] ? NUM_HARTS'(1) << plan_hart[0] : '0;
     fwd_armed = 0;
     fwd_valid = 0;
     for (int k = 0; k < NUM_HARTS; k++) begin
@@ -1244,7 +1267,14 @@ module tb_rbh_stpipe;
       if (sb[h][t].live && $urandom_range(0, 3) == 0) ldchk_dwa = sb[h][t].dwa;
     end
     // Keep S2 bytes out of a forwarding probe that checks the merge buffer
-    ldchk_fresh = fwd_armed ? 1'b0 : 1'($urandom_range(0, 1));
+    ldchk_fresh = fwd_armed ? 1'b0 : fresh_planned;
+    if (ldchk_fresh) begin
+      ldchk_hart = fresh_hart[HART_W-1:0];
+      if (req[fresh_hart].v) ldchk_dwa = req[fresh_hart].dwa;
+      for (int t = 0; t < 32; t++) begin
+        if (sb[fresh_hart][t].live && $urandom_range(0, 3) == 0) ldchk_dwa = sb[fresh_hart][t].dwa;
+      end
+    end
     if (fwd_armed) ldchk_hart = fwd_hart_q[HART_W-1:0];
   endtask
 
@@ -1507,6 +1537,9 @@ module tb_rbh_stpipe;
              xhart_dw_meets, same_dw_writes);
     check(same_dw_writes > 0, "no ordered write of one doubleword was seen");
     if (NUM_HARTS > 1) begin
+      $display("MEASURE both harts accepted in one cycle: %0d times, %0d to one line",
+               both_accepted, both_same_line);
+      check(both_same_line > 0, "no two stores of both harts to one line were accepted together");
       check(xhart_r_checks > 0, "no store met the other hart's read set");
       check(xhart_dw_meets > 0, "no doubleword held entries of both harts");
     end

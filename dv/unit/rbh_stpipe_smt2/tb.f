@@ -1,5 +1,4 @@
 +define+RBH_STPIPE_SMT2
-rtl/lib/rbh_port_turn.v
 rtl/rbh_st_hold.v
 rtl/rbh_st_smb.v
 rtl/rbh_stpipe.v
