@@ -429,7 +429,9 @@ or store that was taken into an MSHR (a line miss, an upgrade of a shared
 line, or a match on a line with a miss in progress) or that waits for a free
 MSHR or MSHR slot. With misses outstanding, the commit point follows the
 completion of the last one. Every transactional store response of the
-transaction is driven no later than the commit point.
+transaction is driven no later than the commit point. In the two-hart build a
+store that waits in the skid register adds one cycle to these bounds (see
+`Requests in a skid register`_).
 
 A transactional store is accepted only when a write-back-buffer entry can be
 reserved for the clean copy it may have to push. A store therefore never waits
@@ -1028,6 +1030,9 @@ and the outcome is that of the chosen order.
      - Lowest cause encoding wins. See `Aborts`_.
    * - Credits and messages on one channel in one cycle
      - A credit pulse and a message in the same cycle are both counted.
+   * - Stores of both harts to one line accepted in one cycle
+     - Performed in entry order, and the second is the requester that wins.
+       See `Two stores to one line in one cycle`_.
 
 Two-hart build
 --------------
