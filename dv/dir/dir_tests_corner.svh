@@ -655,8 +655,7 @@ task automatic test_smt2_same_line_stores();
   t0 = store(0, ad(x, 0), 64'h0000_0000_0000_00a0, 8'hff, 0, 0, at);
   t1 = store(1, ad(x, 0), 64'h0000_0000_0000_00b1, 8'hff, 0, 0, at);
   wait_quiet();
-  check(acc_cycle[t0] != acc_cycle[t1], "two stores to one line accepted in one cycle");
-  check(acc_cycle[t0] == at, "hart 0 did not go first after reset");
+  check(acc_cycle[t0] == at && acc_cycle[t1] == at, "the two stores were not accepted in one cycle");
   t0 = load(0, ad(x, 0));
   wait_quiet();
 
@@ -669,8 +668,9 @@ task automatic test_smt2_same_line_stores();
   t1 = store(1, ad(x, 1), rnd64(), 8'hff, 1, 0, at);
   wait_accepted(t0);
   wait_accepted(t1);
-  check(acc_cycle[t0] != acc_cycle[t1], "two transactional stores to one line accepted in one cycle");
-  first = acc_cycle[t0] < acc_cycle[t1] ? 0 : 1;
+  check(acc_cycle[t0] == acc_cycle[t1], "the two transactional stores were not accepted in one cycle");
+  // With no load accepted beside them, hart 0's store enters first
+  first = acc_cycle[t0] <= acc_cycle[t1] ? 0 : 1;
   second = 1 - first;
   wait_abort(first, 0, r);
   check(r.cause == `RBH_CAUSE_CONFLICT && r.line == x, "earlier hart aborted with the wrong cause or line");

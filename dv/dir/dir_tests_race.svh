@@ -522,8 +522,9 @@ task automatic pair_store_run(int state, bit tx, bit same_dw);
   t1 = store(1, ad(x, same_dw ? 1 : 4), rnd64(), 8'h3c, tx, 0, at);
   wait_accepted(t0);
   wait_accepted(t1);
-  check(acc_cycle[t0] != acc_cycle[t1], "two stores to one line accepted in one cycle");
-  first = acc_cycle[t0] < acc_cycle[t1] ? 0 : 1;
+  check(acc_cycle[t0] == acc_cycle[t1], "the two stores were not accepted in one cycle");
+  // With no load accepted beside them, hart 0's store enters first
+  first = acc_cycle[t0] <= acc_cycle[t1] ? 0 : 1;
   second = 1 - first;
   if (tx) begin
     wait_abort(first, 0, r);

@@ -108,9 +108,9 @@ otherwise. The suite and test that measured it are named.
 `make coverage` merged the unit and top-level runs of both tops: 99.5 % of
 lines (1,689 of 1,697) and 99.7 % of branches (662 of 664) of the shipped RTL,
 with no exclusion, and every one of the 25 cover points of
-`rtl/sva/rbh_cover.sv` hit. The point for two harts storing to one line in one
-cycle counts both harts presenting such stores with one of them accepted,
-because each channel accepts one store per cycle.
+`rtl/sva/rbh_cover.sv` hit. In that run the point for two harts storing to one
+line in one cycle counted one of the two stores accepted. It now counts both
+stores accepted in one cycle, and `make coverage` has not been run since.
 
 `make mutants` killed 28 of the 30 deliberate test bugs of
 `dv/mutants/mutants.tsv`. Two stay waived with their reasons in
@@ -314,15 +314,21 @@ by 0.6 ps after global routing, on a path between two of its own flops
 
 ## Known issues
 
-- Hit throughput misses its target by one cycle in the two-hart build.
-  rbh_top_st accepts one load and one store every cycle in dir
-  `measure_throughput` and `same_dw_pairs`. In rbh_top_smt2 each channel
-  loses exactly one cycle, the first one in which the hart without the turn
-  presents while the turn's holder presents nothing, because the turn is a
-  register and the newcomer is seen one cycle late. From then on both harts
-  present in every cycle and no slot is lost, so `measure_throughput`
-  reaches 0.9999 loads and 0.9999 stores per cycle and `same_dw_pairs`
-  0.9998 and 0.9998.
+- In rbh_top_smt2 a load or store that waits in the skid register of its
+  channel enters the pipe one cycle after acceptance. A waiting load that hits
+  therefore responds 4 cycles after acceptance instead of 3, and a waiting
+  transactional store accepted with its hart's TCOMMIT puts the commit point
+  4 cycles after the TCOMMIT instead of 3. Both occur only in a cycle in which
+  both harts are accepted on that channel.
+- dir `smt2_round_robin` (rbh_top_smt2) checks the hart turn, one hart
+  accepted per cycle in alternation, which the skid registers replaced. It
+  stays a known failure until it is rewritten from the interface
+  specification.
+- The full tops have not been synthesized since the skid registers were
+  added, so the setup slack of the port paths into L1 and S1 and of the store
+  port's open register is not measured.
+- Mutants m14 and m16 of `dv/mutants/mutants.tsv` name store-pipe lines that
+  the skid register rewrote, so `make mutants` cannot apply them.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
