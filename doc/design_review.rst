@@ -127,9 +127,10 @@ First review
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
      - Not met. ``measure_throughput`` and ``same_dw_pairs`` pass in dir st
-       (1.0000 loads and 1.0000 stores per cycle). In dir smt2 each channel
-       loses the one cycle in which the hart without the turn starts while
-       the holder is idle, so they reach 0.9999 and 0.9998 per cycle.
+       (1.0000 loads and 1.0000 stores per cycle). In dir smt2 they also
+       reach 1.0000 and 1.0000, since both harts can be accepted in one
+       cycle and the request that cannot enter waits one cycle in a skid
+       register.
        Strided 4-byte stores to one bank in ``store_byte_burst`` sit in one
        way, so each needs a read and a write of one macro and they run at
        0.735 stores per cycle in dir st and one every two cycles in tb st.

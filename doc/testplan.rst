@@ -378,8 +378,8 @@ Two-hart build
    * - ``smt2_same_line_stores``
      - Both harts present a store to one line in the same cycle, plain and
        transactional.
-     - The stores are accepted in different cycles, and the second one's hart
-       wins.
+     - Both stores are accepted in one cycle, hart 0's enters first, and
+       hart 1's store is the requester that wins.
    * - ``smt2_same_line_store_states``
      - As ``smt2_same_line_stores`` on an absent, shared, clean and dirty
        line, to one doubleword with overlapping bytes and to two
