@@ -391,6 +391,53 @@ Two-hart build
        hart 0 and replays on the invalidated line.
      - CompAck, then a new read for the line with the same ID. Both stores
        complete or are discarded as specified.
+   * - ``smt2_same_cycle_stores``
+     - Both harts store to overlapping bytes of one doubleword in one cycle,
+       for every combination of plain and transactional stores, with hart 0's
+       or hart 1's store entering first, on a line held E, held M, absent, or
+       with a ReadShared already waiting in its MSHR.
+     - Both stores are accepted in the planned cycle. The hart of the first
+       store aborts (cause conflict, the line) exactly when that store is
+       transactional, after it has responded. Plain hit stores respond 3 and
+       4 cycles after acceptance. The clean copy holds the first store's
+       bytes when only the second store is transactional. An absent line
+       gets one ReadUnique, or two when the first hart aborts. Loads of both
+       harts and memory match the reference model.
+   * - ``smt2_skid_order``
+     - Both harts present a load (or a store) in one cycle, then each one
+       its own store (or load) to the same doubleword 0 to 2 cycles later,
+       with either hart's request waiting in the skid register.
+     - Every load value follows the acceptance order of its own hart.
+   * - ``smt2_skid_abort``
+     - A transactional store waits in the skid register while the other
+       hart streams stores, and a TABORT or a conflicting snoop puts the
+       abort request from 6 cycles before to 1 cycle after its acceptance.
+     - A store whose abort point comes by its entry cycle gets no response.
+       No W bit survives (a snoop in the next transaction does not abort it),
+       and memory never holds the store's bytes.
+   * - ``smt2_skid_commit``
+     - A transactional store of either hart waits in the skid register, with
+       TCOMMIT accepted in its acceptance or entry cycle, on a line that was
+       clean or dirty at TBEGIN.
+     - The store responds no later than the commit point. The commit point
+       comes at most 4 cycles after a TCOMMIT accepted with the waiting
+       store, and at most 3 after one accepted in its entry cycle. The other
+       hart and a snoop see the committed data.
+   * - ``smt2_skid_snoop``
+     - A plain or transactional store waits in the skid register, and a
+       SnpShared or SnpInvalidate to its line is accepted 0 to 2 cycles after
+       the store.
+     - A snoop accepted with the store carries the line from before the
+       store. A later one carries the line from before or after a plain
+       store, and never a transactional store's bytes. When it comes after a
+       transactional store, that store's hart aborts.
+   * - ``smt2_skid_reset``
+     - Both harts present a load and a store in every cycle, and reset comes
+       1 to 4 cycles into the stream for 1 or 3 cycles. Both harts present a
+       load and a store, and hart 0 a TBEGIN, in the first cycle after reset.
+     - Every ready low in reset. No response for a request from before the
+       reset, the lines are read again, no waiting store reaches memory, and
+       the new requests and transaction complete.
 
 Races with commands, registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,6 +605,20 @@ Each measurement prints its result and fails when the target is missed.
        with full and partial byte enables, no load to a doubleword its hart
        stored in the previous four cycles.
      - One load and one store accepted every cycle, every load-to-use 3
+   * - ``turn_taking_throughput``
+     - 3,000 cycles each of loads and stores at a 100 % hit rate in four
+       patterns: the harts in alternate cycles, each hart in bursts of 1 to
+       12 requests with gaps of 0 to 6 cycles, and hart 0 or hart 1
+       streaming while the other presents in one cycle out of six (both
+       builds, the one-hart build with the first three).
+     - One load and one store enter per cycle in which one is presented or
+       waits, no request waits more than 1 cycle (0 in the one-hart build),
+       ready is low exactly in the cycles after two acceptances, and every
+       hit responds 3 cycles after entry
+   * - ``smt2_commit_latency_skid``
+     - A transactional store of either hart waits in the skid register and
+       is accepted together with TCOMMIT, on a clean and a dirty line.
+     - Commit point at most 3 cycles after TCOMMIT
    * - ``measure_abort_latency``
      - Conflicting snoops, TABORT and ``irq`` with write sets of 1, 64, 512
        and 1,024 lines.
@@ -604,7 +665,8 @@ Requirement corner cases
        on that set
      - ``tx_capacity_abort``
    * - In the two-hart build, both harts store to one line in the same cycle
-     - ``smt2_same_line_stores``, ``smt2_same_line_store_states``
+     - ``smt2_same_cycle_stores``, ``smt2_same_line_stores``,
+       ``smt2_same_line_store_states``
 
 Cover points
 ------------

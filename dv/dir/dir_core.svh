@@ -90,7 +90,13 @@ longint      ld_stall_cycles[NH];
 longint      st_stall_cycles[NH];
 longint      ld_lat_max[NH];
 longint      ld_lat_min[NH];
+longint      st_lat_max[NH];
+longint      st_lat_min[NH];
 bit          check_hit_latency = 1'b0;
+
+// Cycles an accepted request waits in its channel's skid register
+int          ld_wait[NH][32];
+int          st_wait[NH][32];
 
 function automatic bit hart_live(int h);
   return hart_state[h] == HS_ACTIVE || hart_state[h] == HS_COMMITTING;
@@ -297,7 +303,7 @@ function automatic void load_response(int h);
   rsp_data[p.ticket] = data;
   rsp_err[p.ticket] = m_ldr_err[h];
   if (p.tx) last_tx_ld_rsp[h] = cyc;
-  lat = cyc - p.accepted;
+  lat = cyc - p.accepted - ld_wait[h][tag];
   if (lat > ld_lat_max[h]) ld_lat_max[h] = lat;
   if (lat < ld_lat_min[h]) ld_lat_min[h] = lat;
   if (m_ldr_err[h] !== p.err || data !== p.data) begin
@@ -305,12 +311,13 @@ function automatic void load_response(int h);
                          h, p.dw, tag, m_ldr_err[h], data, p.err, p.data));
   end else pass_check();
   if (check_hit_latency && lat != 3)
-    fail_check($sformatf("hart %0d load dw %h answered after %0d cycles, expected 3", h, p.dw, lat));
+    fail_check($sformatf("hart %0d load dw %h answered %0d cycles after entry, expected 3", h, p.dw, lat));
 endfunction
 
 function automatic void store_response(int h);
   logic [4:0] tag = m_str_tag[h*TW+:TW];
   pending_t p = st_pend[h][tag];
+  longint lat = cyc - p.accepted - st_wait[h][tag];
   if (!p.busy) begin
     fail_check($sformatf("hart %0d store response with tag %0d that has no store outstanding", h, tag));
     return;
@@ -320,6 +327,8 @@ function automatic void store_response(int h);
   rsp_cycle[p.ticket] = cyc;
   rsp_err[p.ticket] = m_str_err[h];
   if (p.tx) last_tx_st_rsp[h] = cyc;
+  if (lat > st_lat_max[h]) st_lat_max[h] = lat;
+  if (lat < st_lat_min[h]) st_lat_min[h] = lat;
   check(m_str_err[h] === p.err, $sformatf("hart %0d store dw %h: err %b, expected %b", h, p.dw,
                                           m_str_err[h], p.err));
 endfunction
@@ -443,13 +452,33 @@ function automatic void drive_next(int h);
   s_cmd_code[h*CDW+:CDW] <= cmd_cur[h].code;
 endfunction
 
+// Skid waits of the requests accepted in this cycle
+// Two loads accepted together enter hart 0 first. Two stores enter hart 0
+// first unless only hart 1's load was accepted with them.
+function automatic bit stores_hart1_first();
+  if (NH < 2 || !(&(s_st_valid & s_st_ready))) return 1'b0;
+  return s_ld_valid[NH-1] && s_ld_ready[NH-1] && !(s_ld_valid[0] && s_ld_ready[0]);
+endfunction
+
+function automatic int load_skid_wait(int h);
+  return NH > 1 && h == NH - 1 && (&(s_ld_valid & s_ld_ready)) ? 1 : 0;
+endfunction
+
+function automatic int store_skid_wait(int h);
+  if (NH < 2 || !(&(s_st_valid & s_st_ready))) return 0;
+  return (h == 0) == stores_hart1_first() ? 1 : 0;
+endfunction
+
 // Core model, one step per clock
+// Stores of both harts accepted in one cycle are taken in their entry order.
 always @(posedge clk) begin
   if (!rst_n) begin
     core_reset();
     for (int h = 0; h < NH; h++) drive_next(h);
   end else begin
-    for (int h = 0; h < NH; h++) begin
+    automatic bit reverse = stores_hart1_first();
+    for (int i = 0; i < NH; i++) begin
+      automatic int h = reverse ? NH - 1 - i : i;
       if (m_str_valid[h]) store_response(h);
       if (m_ldr_valid[h]) load_response(h);
       if (m_evt_commit[h]) commit_event(h);
@@ -460,10 +489,12 @@ always @(posedge clk) begin
       if (s_st_valid[h] && !s_st_ready[h]) st_stall_cycles[h]++;
       if (s_st_valid[h] && s_st_ready[h]) begin
         store_accepted(h);
+        st_wait[h][st_tag_cur[h]] = store_skid_wait(h);
         st_on[h] = 1'b0;
       end
       if (s_ld_valid[h] && s_ld_ready[h]) begin
         load_accepted(h);
+        ld_wait[h][ld_tag_cur[h]] = load_skid_wait(h);
         ld_on[h] = 1'b0;
       end
       if (s_cmd_valid[h] && s_cmd_ready[h]) begin

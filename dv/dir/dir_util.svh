@@ -247,6 +247,8 @@ task automatic begin_test();
   for (int h = 0; h < NH; h++) begin
     ld_lat_max[h] = 0;
     ld_lat_min[h] = 1000;
+    st_lat_max[h] = 0;
+    st_lat_min[h] = 1000;
     abort_log[h].delete();
     commit_log[h].delete();
     abort_any_ok[h] = 0;

@@ -179,6 +179,7 @@ module tb_dir;
   `include "dir_tests_smt2.svh"
   `include "dir_tests_model.svh"
   `include "dir_tests_race.svh"
+  `include "dir_tests_turns.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -269,6 +270,7 @@ module tb_dir;
   `DIR_TEST(snoop_event_cycle_sets)
   `DIR_TEST(reset_in_flight)
   `DIR_TEST(tx_abort_store_in_pipe)
+  `DIR_TEST(turn_taking_throughput)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
@@ -277,11 +279,20 @@ module tb_dir;
   `DIR_TEST(smt2_round_robin)
   `DIR_TEST(smt2_woken_line_invalid)
   `DIR_TEST(smt2_same_line_store_states)
+  `DIR_TEST(smt2_same_cycle_stores)
+  `DIR_TEST(smt2_skid_order)
+  `DIR_TEST(smt2_skid_abort)
+  `DIR_TEST(smt2_skid_commit)
+  `DIR_TEST(smt2_commit_latency_skid)
+  `DIR_TEST(smt2_skid_snoop)
+  `DIR_TEST(smt2_skid_reset)
 `else
   initial begin
     wait (started);
     if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit",
-                          "smt2_round_robin", "smt2_woken_line_invalid", "smt2_same_line_store_states"}) begin
+                          "smt2_round_robin", "smt2_woken_line_invalid", "smt2_same_line_store_states",
+                          "smt2_same_cycle_stores", "smt2_skid_order", "smt2_skid_abort", "smt2_skid_commit", "smt2_commit_latency_skid",
+                          "smt2_skid_snoop", "smt2_skid_reset"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
