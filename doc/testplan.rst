@@ -507,6 +507,12 @@ Every random test runs on fixed seeds listed in the regression script, with
 assertions on, from random initial state (``--x-initial unique``), and is
 checked by the reference model.
 
+A core model starts a new request whenever its queue holds one, unless the
+test gives it a presentation pattern. The pattern only decides when a new
+request starts. A started request is never withdrawn because of it, so a hart
+that starts requests only in its own cycles still makes progress while the
+other hart holds a turn.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -540,6 +546,28 @@ checked by the reference model.
      - As ``random_races``, with 24 resets, each one edge after a WriteBack
        beat, a SnpResp or a commit or abort event of either cache. Half of
        the resets present requests in the first cycle after reset.
+   * - ``random_alternate``
+     - As ``random_mixed``, with every hart starting new requests only in its
+       own cycles (hart 0 in even and hart 1 in odd cycles). Two-hart build
+       only.
+   * - ``random_bursts``
+     - As ``random_mixed``, with every hart starting new requests in bursts
+       of 1 to 16 cycles separated by 1 to 12 idle cycles. Two-hart build
+       only.
+   * - ``random_stream``
+     - As ``random_mixed``, with one hart of each cache starting a request in
+       every cycle and the other one in 8 % of the cycles. An even seed lets
+       hart 0 stream, an odd seed hart 1. Two-hart build only.
+   * - ``random_turns``
+     - Both harts of each cache present stores to one line of a pool of 8 in
+       the same cycle, to one doubleword in 60 % of the pairs. A pair is plain,
+       transactional in both harts, or transactional in one of them, and a
+       transaction may read the line first, read it back, commit or abort
+       with TABORT. The agents and interrupts add conflicts. A seed that is a
+       multiple of 3 lets the harts start requests in bursts. Two committed
+       transactions that stored to one line must be serial, and every load
+       and the final sweep must match the reference model. Two-hart build
+       only.
 
 Target measurements
 -------------------

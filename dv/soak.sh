@@ -9,6 +9,7 @@ first=${SOAK_FIRST:-101}
 items=${SOAK_ITEMS:-500}
 limit=${SOAK_TIMEOUT:-7200}
 tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle random_races random_races_reset"
+smt2_tests="random_alternate random_bursts random_stream random_turns"
 
 # Run one test of one top and print its verdict
 if [ "${1:-}" = "--run" ]; then
@@ -61,6 +62,9 @@ while [ "$seed" -lt $((first + seeds)) ]; do
     for variant in st smt2; do
       echo "$variant $test $seed"
     done
+  done
+  for test in $smt2_tests; do
+    echo "smt2 $test $seed"
   done
   seed=$((seed + 1))
 done > "$build/runs"

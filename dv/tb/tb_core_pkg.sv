@@ -21,6 +21,12 @@ package tb_core_pkg;
   localparam int ACTIVE = 1;
   localparam int ABORTED = 2;
 
+  // Presentation patterns of new requests
+  localparam int PRESENT_EVERY = 0;
+  localparam int PRESENT_ALTERNATE = 1;
+  localparam int PRESENT_BURSTS = 2;
+  localparam int PRESENT_STREAM = 3;
+
   // Lines shared by the random workloads
   localparam longint LOCK_ADDR = 64'h0_0F00_0000;
 
@@ -75,6 +81,11 @@ package tb_core_pkg;
     int store_gap_percent;
     int withdraw_percent;
     int timeout_cycles = 20000;
+    int presentation = PRESENT_EVERY;
+    bit streaming;
+    int stream_percent = 8;
+    int burst_left;
+    int idle_left;
 
     // Transaction model
     int tx_state;
@@ -171,6 +182,25 @@ package tb_core_pkg;
       return c;
     endfunction
 
+    // Start a new request in this cycle, as the presentation pattern allows
+    function bit may_start();
+      case (presentation)
+        PRESENT_ALTERNATE: return int'(cycle % 2) == source % 2;
+        PRESENT_BURSTS: begin
+          if (idle_left > 0) begin
+            idle_left--;
+            return 0;
+          end
+          if (burst_left == 0) burst_left = rng.range(1, 16);
+          burst_left--;
+          if (burst_left == 0) idle_left = rng.range(1, 12);
+          return 1;
+        end
+        PRESENT_STREAM: return streaming || rng.chance(stream_percent);
+        default: return 1;
+      endcase
+    endfunction
+
     function int free_tag(bit store);
       for (int t = 0; t < 32; t++) begin
         if (store && store_flight[t] == null && (store_current == null || store_current.tag != t))
@@ -182,7 +212,10 @@ package tb_core_pkg;
     endfunction
 
     // Drive the port for the coming rising edge
+    // The pattern only gates new requests. A started one stays presented outside the pattern's
+    // cycles, because a hart that withdrew it there could starve behind the other hart's turn.
     function void drive();
+      bit start = may_start();
       if (load_current != null && !load_current.tx && rng.chance(withdraw_percent)) begin
         load_queue.push_front(load_current);
         load_current = null;
@@ -191,14 +224,16 @@ package tb_core_pkg;
         store_queue.push_front(store_current);
         store_current = null;
       end
-      if (load_current == null && load_queue.size() > 0 && !rng.chance(load_gap_percent)) begin
+      if (load_current == null && load_queue.size() > 0 && start &&
+          !rng.chance(load_gap_percent)) begin
         int tag = free_tag(0);
         if (tag >= 0) begin
           load_current = load_queue.pop_front();
           load_current.tag = tag;
         end
       end
-      if (store_current == null && store_queue.size() > 0 && !rng.chance(store_gap_percent)) begin
+      if (store_current == null && store_queue.size() > 0 && start &&
+          !rng.chance(store_gap_percent)) begin
         int tag = free_tag(1);
         if (tag >= 0) begin
           store_current = store_queue.pop_front();

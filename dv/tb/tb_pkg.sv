@@ -121,6 +121,14 @@ package tb_pkg;
     endfunction
   endclass
 
+  // Order of two stores of different harts of one cache accepted in one cycle: 1 when the
+  // store of first takes effect before that of second, 0 when after, -1 when not given
+  function automatic int same_cycle_order(int first, int second);
+    if (first >= AGENT_SOURCE || second >= AGENT_SOURCE) return -1;
+    if (first / 2 != second / 2 || first == second) return -1;
+    return -1;
+  endfunction
+
   // Per-byte write history and the coherence window check
   class tb_scoreboard;
     tb_write history[longint][$];
@@ -167,6 +175,7 @@ package tb_pkg;
       if (w == null) return 1;
       if (w.done < w2.accept) return 1;
       if (w.source == w2.source && w.accept < w2.accept) return 1;
+      if (w.accept == w2.accept && same_cycle_order(w.source, w2.source) == 1) return 1;
       return 0;
     endfunction
 

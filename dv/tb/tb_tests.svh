@@ -273,9 +273,20 @@
     final_checks();
   endtask
 
+  // Presentation pattern of every core, the streaming hart picked by the seed
+  task automatic set_presentation(int pattern);
+    foreach (cores[i]) if (cores[i] != null) begin
+      cores[i].presentation = pattern;
+      cores[i].streaming = i % 2 == seed % 2;
+    end
+    note($sformatf("cores present in pattern %0d", pattern));
+  endtask
+
   // Random traffic from every core and agent
-  task automatic test_random(int items, int pressure, bit errors, int resets);
+  task automatic test_random(int items, int pressure, bit errors, int resets,
+                             int pattern = PRESENT_EVERY);
     setup_pool(6, 11, 6);
+    set_presentation(pattern);
     if (pressure == 1) begin
       u_home.credit_gap_percent = 30;
       u_home.send_gap_percent = 30;
@@ -322,6 +333,169 @@
     final_checks();
     sweep_pool();
     report_core_stats();
+  endtask
+
+  // Pairs of same-line stores of both harts, by kind: plain and plain, both transactional,
+  // hart 0 transactional, hart 1 transactional
+  int pair_count[4];
+  int pair_together[4];
+  int pair_commits;
+  int pair_aborts;
+  string pair_names[4] = '{"plain", "transactional", "hart 0 transactional",
+                          "hart 1 transactional"};
+
+  // Two committed transactions that stored to one line must be serial: the store of the later
+  // one is performed after the commit point of the earlier one
+  task automatic check_pair_serial(int c, tb_access stores[2], bit committed[2],
+                                   longint points[2]);
+    int early;
+    int late;
+    if (!committed[0] || !committed[1]) return;
+    early = points[0] <= points[1] ? 0 : 1;
+    late = 1 - early;
+    if (stores[late].response < points[early])
+      fail($sformatf("cache %0d: both harts committed stores to 0x%011h, hart %0d's store was performed in %0d before hart %0d's commit point %0d",
+                     c, stores[late].addr, late, stores[late].response, early, points[early]));
+    else pass();
+  endtask
+
+  // One pair of stores to one line, presented together by both harts of a cache
+  task automatic store_pair(int c, tb_rng rng);
+    tb_core harts[2];
+    tb_access stores[2];
+    tb_access loads[2];
+    bit tx[2];
+    bit committed[2];
+    longint points[2];
+    line_t line;
+    int kind = rng.range(0, 3);
+    int dw[2];
+    harts[0] = core(c, 0);
+    harts[1] = core(c, 1);
+    line = harts[0].pool[rng.range(0, harts[0].pool.size() - 1)];
+    tx[0] = kind == 1 || kind == 2;
+    tx[1] = kind == 1 || kind == 3;
+    dw[0] = rng.range(1, 7);
+    dw[1] = rng.chance(60) ? dw[0] : rng.range(1, 7);
+    committed = '{0, 0};
+    points = '{-1, -1};
+
+    // Open the transactions together
+    fork
+      if (tx[0]) tbegin(harts[0]);
+      if (tx[1]) tbegin(harts[1]);
+    join
+
+    // Read the line into the read set now and then
+    for (int h = 0; h < 2; h++) begin
+      loads[h] = null;
+      if (tx[h] && !harts[h].abort_seen && rng.chance(40))
+        loads[h] = harts[h].issue(0, byte_addr(line, rng.range(1, 7)), 8'hFF, 0, 1, 0);
+    end
+    fork
+      if (loads[0] != null) harts[0].wait_access(loads[0]);
+      if (loads[1] != null) harts[1].wait_access(loads[1]);
+    join
+
+    // Present both stores in one cycle
+    for (int h = 0; h < 2; h++) begin
+      bit [7:0] be = 8'(rng.next()) | 8'h18;
+      if (tx[h] && harts[h].abort_seen) stores[h] = null;
+      else stores[h] = harts[h].issue(1, byte_addr(line, dw[h]), be, rng.wide(), tx[h], 0);
+    end
+    fork
+      if (stores[0] != null) harts[0].wait_accepted(stores[0]);
+      if (stores[1] != null) harts[1].wait_accepted(stores[1]);
+    join
+    if (stores[0] != null && stores[1] != null) begin
+      pair_count[kind]++;
+      if (stores[0].accept >= 0 && stores[0].accept == stores[1].accept) pair_together[kind]++;
+    end
+
+    // Read the line back in both harts now and then
+    for (int h = 0; h < 2; h++) begin
+      loads[h] = null;
+      if (rng.chance(50) && !(tx[h] && harts[h].abort_seen))
+        loads[h] = harts[h].issue(0, byte_addr(line, dw[rng.range(0, 1)]), 8'hFF, 0, tx[h], 0);
+    end
+    fork
+      if (loads[0] != null) harts[0].wait_access(loads[0]);
+      if (loads[1] != null) harts[1].wait_access(loads[1]);
+      if (stores[0] != null && !tx[0]) harts[0].wait_access(stores[0]);
+      if (stores[1] != null && !tx[1]) harts[1].wait_access(stores[1]);
+    join
+
+    // Commit, or now and then abort explicitly
+    fork
+      if (tx[0] && !harts[0].abort_seen) finish_pair_tx(harts[0], rng.chance(5), committed[0]);
+      if (tx[1] && !harts[1].abort_seen) finish_pair_tx(harts[1], rng.chance(5), committed[1]);
+    join
+    for (int h = 0; h < 2; h++) begin
+      if (committed[h]) begin
+        points[h] = harts[h].commit_edge - 1;
+        pair_commits++;
+      end else if (tx[h]) begin
+        harts[h].acknowledge();
+        pair_aborts++;
+      end
+    end
+
+    // Check the requester-wins outcome
+    if (kind == 1 && stores[0] != null && stores[1] != null)
+      check_pair_serial(c, stores, committed, points);
+  endtask
+
+  task automatic finish_pair_tx(tb_core k, bit explicit_abort, output bit committed);
+    tb_command c;
+    committed = 0;
+    if (explicit_abort) begin
+      k.command(`RBH_CMD_TABORT, 8'h5C, c);
+      k.wait_abort();
+    end else begin
+      tcommit(k, committed);
+    end
+  endtask
+
+  task automatic pair_driver(int c, int items);
+    tb_rng rng = new(64'(seed) ^ (64'(c + 1) << 32) ^ 64'h5455_524E);
+    for (int n = 0; n < items; n++) begin
+      store_pair(c, rng);
+      edges(rng.range(0, 3));
+    end
+  endtask
+
+  // Same-line stores of both harts in one cycle, plain and transactional, with agent traffic
+  task automatic test_random_turns(int items);
+    int pattern = seed % 3 == 0 ? PRESENT_BURSTS : PRESENT_EVERY;
+    if (HARTS < 2) begin
+      fail("random_turns needs the two-hart build");
+      return;
+    end
+    setup_pool(2, 4, 0);
+    set_presentation(pattern);
+    foreach (cores[i]) if (cores[i] != null) cores[i].irq_per_1000 = 1;
+    pair_count = '{0, 0, 0, 0};
+    pair_together = '{0, 0, 0, 0};
+    pair_commits = 0;
+    pair_aborts = 0;
+    reset_system();
+    note("turns: traffic started");
+    fork
+      pair_driver(0, items);
+      pair_driver(1, items);
+      agent_random(0, items, 12);
+      agent_random(1, items, 12);
+    join
+    final_checks();
+    sweep_pool();
+    report_core_stats();
+    foreach (pair_count[kind])
+      note($sformatf("turns: %0d %s pairs, %0d accepted in one cycle", pair_count[kind],
+                     pair_names[kind], pair_together[kind]));
+    note($sformatf("turns: %0d pair transactions committed, %0d aborted", pair_commits,
+                   pair_aborts));
+    expect_true(pair_count[1] > 0 && pair_commits > 0 && pair_aborts > 0,
+                "turns: no transactional pair, commit or abort");
   endtask
 
   // Race stimulus of random_races
@@ -1010,9 +1184,17 @@
   endtask
 
   // Both harts store to one line in the same cycle
+  // Stores of both harts to one line take effect in acceptance order: 1 when hart 0's goes first
+  function automatic int same_line_order(tb_access a0, tb_access a1);
+    if (a0.accept < a1.accept) return 1;
+    if (a0.accept > a1.accept) return 0;
+    return same_cycle_order(0, 1);
+  endfunction
+
   task automatic test_smt2_same_line_store();
     tb_access a0;
     tb_access a1;
+    int order;
     bit committed0;
     bit committed1;
     line_t line = make_line(120, 1400);
@@ -1023,8 +1205,17 @@
     a1 = core(0, 1).issue(1, byte_addr(line, 0), 8'hFF, 64'hB1, 0, 0);
     core(0, 0).wait_access(a0);
     core(0, 1).wait_access(a1);
-    expect_true(a0.accept != a1.accept, "same line: two stores to one line accepted together");
-    read_line(core(0, 0), line);
+    order = same_line_order(a0, a1);
+    note($sformatf("same line: plain stores accepted in cycles %0d and %0d", a0.accept,
+                   a1.accept));
+    for (int h = 0; h < 2; h++) begin
+      tb_access value;
+      core(0, h).load(byte_addr(line, 0), 8'hFF, 0, 0, value);
+      if (order >= 0)
+        expect_true(value.rdata == (order == 1 ? 64'hB1 : 64'hA0), $sformatf(
+                    "same line: hart %0d read 0x%0h after the stores of both harts", h,
+                    value.rdata));
+    end
 
     note("same line: transactional stores of both harts");
     tbegin(core(0, 0));
@@ -1046,6 +1237,11 @@
     join
     expect_true(!(committed0 && committed1), "same line: both transactions committed");
     expect_true(committed0 || committed1, "same line: neither transaction committed");
+    order = same_line_order(a0, a1);
+    note($sformatf("same line: transactional stores accepted in cycles %0d and %0d", a0.accept,
+                   a1.accept));
+    if (order == 1) expect_true(!committed0, "same line: hart 0 committed although hart 1 won");
+    if (order == 0) expect_true(!committed1, "same line: hart 1 committed although hart 0 won");
     if (!committed0) begin
       expect_true(core(0, 0).abort_cause == `RBH_CAUSE_CONFLICT && core(0, 0).abort_line == line,
                   "same line: hart 0 abort not a conflict on the line");
@@ -2156,6 +2352,10 @@
       "random_first_cycle": test_random(random_items(100), 0, 0, 2);
       "random_races": test_random_races(random_items(100), 0);
       "random_races_reset": test_random_races(random_items(100), 1);
+      "random_alternate": test_random(random_items(150), 0, 0, 0, PRESENT_ALTERNATE);
+      "random_bursts": test_random(random_items(150), 0, 0, 0, PRESENT_BURSTS);
+      "random_stream": test_random(random_items(150), 0, 0, 0, PRESENT_STREAM);
+      "random_turns": test_random_turns(random_items(150));
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();
