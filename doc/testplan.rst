@@ -12,6 +12,13 @@ aborted ones must leave no effect on memory or on any load value. The
 testbench also has a cycle watchdog: a run fails when no response, event or
 coherence message has moved for 2,000 cycles while work is outstanding.
 
+In the two-hart build the model derives from the port the cycle in which each
+accepted load and store enters its pipe. Of two requests of one channel
+accepted in one cycle, the one that the interface specification lets enter
+second gets the next cycle, and the testbench checks that both harts then see
+ready low on that channel. Plain stores of the two harts of one cache take
+effect in entry order.
+
 Every test runs on ``rbh_top_st`` unless its name starts with ``smt2_``. The
 random tests run on both builds. Test names are stable, because other
 documents and the regression scripts refer to them.
@@ -378,8 +385,10 @@ Two-hart build
    * - ``smt2_same_line_stores``
      - Both harts present a store to one line in the same cycle, plain and
        transactional.
-     - The stores are accepted in different cycles, and the second one's hart
-       wins.
+     - The stores take effect in the order in which they enter the store
+       pipe, and both harts read the bytes of the second one. Of two
+       transactional stores, the hart of the first one aborts with cause
+       conflict and the line.
    * - ``smt2_same_line_store_states``
      - As ``smt2_same_line_stores`` on an absent, shared, clean and dirty
        line, to one doubleword with overlapping bytes and to two
@@ -564,10 +573,11 @@ other hart holds a turn.
        transactional in both harts, or transactional in one of them, and a
        transaction may read the line first, read it back, commit or abort
        with TABORT. The agents and interrupts add conflicts. A seed that is a
-       multiple of 3 lets the harts start requests in bursts. Two committed
-       transactions that stored to one line must be serial, and every load
-       and the final sweep must match the reference model. Two-hart build
-       only.
+       multiple of 3 lets the harts start requests in bursts. A hart must not
+       commit when an access of the other hart that entered after one of its
+       transactional accesses to the line was performed before its commit
+       point. Every load and the final sweep must match the reference model.
+       Two-hart build only.
 
 Target measurements
 -------------------

@@ -42,6 +42,7 @@ package tb_core_pkg;
     bit uc;
     int tag = -1;
     longint accept = -1;
+    longint entry = -1;
     longint response = -1;
     int responses;
     bit [63:0] rdata;
@@ -86,6 +87,12 @@ package tb_core_pkg;
     int stream_percent = 8;
     int burst_left;
     int idle_left;
+
+    // Requests accepted at the last edge, and cycles in which a skid register holds one
+    tb_access load_taken;
+    tb_access store_taken;
+    longint load_skid_cycle = -1;
+    longint store_skid_cycle = -1;
 
     // Transaction model
     int tx_state;
@@ -271,12 +278,20 @@ package tb_core_pkg;
 
     // Sample the port at a rising edge
     function void sample();
+      load_taken = null;
+      store_taken = null;
       if (!vif.rst_n) begin
         if (!was_reset) reset_model();
         was_reset = 1;
         return;
       end
       was_reset = 0;
+
+      // Keep ready low on a channel while the other hart's request waits in its skid register
+      if (cycle == load_skid_cycle && vif.ld_ready)
+        fail($sformatf("%s: load ready while a load waits in the skid register", name));
+      if (cycle == store_skid_cycle && vif.st_ready)
+        fail($sformatf("%s: store ready while a store waits in the skid register", name));
 
       if (vif.ldr_valid) load_response(int'(vif.ldr_tag), vif.ldr_data, vif.ldr_err);
       if (vif.str_valid) store_response(int'(vif.str_tag), vif.str_err);
@@ -285,11 +300,13 @@ package tb_core_pkg;
       if (vif.st_valid && !vif.st_ready) store_stalls++;
       if (store_current != null && vif.st_valid && vif.st_ready) begin
         accepted(store_current);
+        store_taken = store_current;
         if (!store_current.discarded) store_flight[store_current.tag] = store_current;
         store_current = null;
       end
       if (load_current != null && vif.ld_valid && vif.ld_ready) begin
         accepted(load_current);
+        load_taken = load_current;
         if (!load_current.discarded) load_flight[load_current.tag] = load_current;
         load_current = null;
       end
@@ -313,6 +330,7 @@ package tb_core_pkg;
 
     function void accepted(tb_access a);
       a.accept = cycle;
+      a.entry = cycle;
       a.in_tx = a.tx && tx_state != IDLE;
       if (a.in_tx) begin
         a.attempt = attempt;
@@ -321,6 +339,7 @@ package tb_core_pkg;
         if (a.uc && tx_state == ACTIVE) a.discarded = 1;
       end else if (a.store && !a.uc) begin
         a.write = scoreboard.add_write(a.addr, a.be, a.data, cycle, NEVER, source);
+        a.write.entry = cycle;
       end
     endfunction
 
@@ -787,6 +806,31 @@ package tb_core_pkg;
       end
     endtask
   endclass
+
+  function automatic void delay_entry(tb_access a);
+    a.entry = cycle + 1;
+    if (a.write != null) a.write.entry = a.entry;
+  endfunction
+
+  // Order the requests that both harts of one cache transferred at this edge. One request of
+  // each channel enters now and the other waits one cycle in the channel's skid register.
+  function automatic void assign_entries(tb_core hart0, tb_core hart1);
+    if (hart0.load_taken != null && hart1.load_taken != null) begin
+      delay_entry(hart1.load_taken);
+      if (!hart0.load_taken.discarded && !hart1.load_taken.discarded) begin
+        hart0.load_skid_cycle = cycle + 1;
+        hart1.load_skid_cycle = cycle + 1;
+      end
+    end
+    if (hart0.store_taken != null && hart1.store_taken != null) begin
+      if (hart1.load_taken != null && hart0.load_taken == null) delay_entry(hart0.store_taken);
+      else delay_entry(hart1.store_taken);
+      if (!hart0.store_taken.discarded && !hart1.store_taken.discarded) begin
+        hart0.store_skid_cycle = cycle + 1;
+        hart1.store_skid_cycle = cycle + 1;
+      end
+    end
+  endfunction
 
 endpackage
 

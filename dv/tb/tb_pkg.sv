@@ -106,6 +106,7 @@ package tb_pkg;
   class tb_write;
     longint accept;
     longint done;
+    longint entry = -1;
     int source;
     bit [63:0] data;
     bit [7:0] be;
@@ -121,12 +122,10 @@ package tb_pkg;
     endfunction
   endclass
 
-  // Order of two stores of different harts of one cache accepted in one cycle: 1 when the
-  // store of first takes effect before that of second, 0 when after, -1 when not given
-  function automatic int same_cycle_order(int first, int second);
-    if (first >= AGENT_SOURCE || second >= AGENT_SOURCE) return -1;
-    if (first / 2 != second / 2 || first == second) return -1;
-    return -1;
+  // Sources that are the two harts of one cache
+  function automatic bit other_hart(int first, int second);
+    return first < AGENT_SOURCE && second < AGENT_SOURCE && first / 2 == second / 2 &&
+        first != second;
   endfunction
 
   // Per-byte write history and the coherence window check
@@ -170,12 +169,14 @@ package tb_pkg;
       return written.exists(addr) && written[addr][value];
     endfunction
 
-    // Write w2 is known to follow w
+    // Write w2 is known to follow w. Plain stores of the two harts of one cache take effect in
+    // the order in which they enter the store pipe.
     function bit after(tb_write w, tb_write w2);
       if (w == null) return 1;
       if (w.done < w2.accept) return 1;
       if (w.source == w2.source && w.accept < w2.accept) return 1;
-      if (w.accept == w2.accept && same_cycle_order(w.source, w2.source) == 1) return 1;
+      if (w.entry >= 0 && w2.entry >= 0 && other_hart(w.source, w2.source) && w.entry < w2.entry)
+        return 1;
       return 0;
     endfunction
 

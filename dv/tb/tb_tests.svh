@@ -344,19 +344,24 @@
   string pair_names[4] = '{"plain", "transactional", "hart 0 transactional",
                           "hart 1 transactional"};
 
-  // Two committed transactions that stored to one line must be serial: the store of the later
-  // one is performed after the commit point of the earlier one
-  task automatic check_pair_serial(int c, tb_access stores[2], bit committed[2],
-                                   longint points[2]);
-    int early;
-    int late;
-    if (!committed[0] || !committed[1]) return;
-    early = points[0] <= points[1] ? 0 : 1;
-    late = 1 - early;
-    if (stores[late].response < points[early])
-      fail($sformatf("cache %0d: both harts committed stores to 0x%011h, hart %0d's store was performed in %0d before hart %0d's commit point %0d",
-                     c, stores[late].addr, late, stores[late].response, early, points[early]));
-    else pass();
+  // A committed hart must not have seen an access of the other hart that entered after one of
+  // its own transactional accesses to the line performed before its commit point. A store on
+  // a read-set line gets the slack of the commit window of the load checks.
+  task automatic check_requester_wins(int c, int h, tb_access own[$], tb_access other[$],
+                                      longint point);
+    foreach (own[i]) begin
+      foreach (other[j]) begin
+        tb_access t = own[i];
+        tb_access o = other[j];
+        int slack = t.store ? 0 : 3;
+        if (t.entry < 0 || o.entry <= t.entry || o.response < 0 || !(t.store || o.store)) continue;
+        if (o.response + slack < point)
+          fail($sformatf("cache %0d: hart %0d committed at %0d after hart %0d's %s to 0x%011h entered in %0d and was performed by %0d, behind its own %s that entered in %0d",
+                         c, h, point, 1 - h, o.store ? "store" : "load", o.addr, o.entry,
+                         o.response, t.store ? "store" : "load", t.entry));
+        else pass();
+      end
+    end
   endtask
 
   // One pair of stores to one line, presented together by both harts of a cache
@@ -364,6 +369,8 @@
     tb_core harts[2];
     tb_access stores[2];
     tb_access loads[2];
+    tb_access own[2][$];
+    tb_access seen[2][$];
     bit tx[2];
     bit committed[2];
     longint points[2];
@@ -396,6 +403,7 @@
       if (loads[0] != null) harts[0].wait_access(loads[0]);
       if (loads[1] != null) harts[1].wait_access(loads[1]);
     join
+    for (int h = 0; h < 2; h++) if (loads[h] != null) own[h].push_back(loads[h]);
 
     // Present both stores in one cycle
     for (int h = 0; h < 2; h++) begin
@@ -407,6 +415,11 @@
       if (stores[0] != null) harts[0].wait_accepted(stores[0]);
       if (stores[1] != null) harts[1].wait_accepted(stores[1]);
     join
+    for (int h = 0; h < 2; h++) begin
+      if (stores[h] == null) continue;
+      seen[h].push_back(stores[h]);
+      if (tx[h]) own[h].push_back(stores[h]);
+    end
     if (stores[0] != null && stores[1] != null) begin
       pair_count[kind]++;
       if (stores[0].accept >= 0 && stores[0].accept == stores[1].accept) pair_together[kind]++;
@@ -424,6 +437,7 @@
       if (stores[0] != null && !tx[0]) harts[0].wait_access(stores[0]);
       if (stores[1] != null && !tx[1]) harts[1].wait_access(stores[1]);
     join
+    for (int h = 0; h < 2; h++) if (loads[h] != null) seen[h].push_back(loads[h]);
 
     // Commit, or now and then abort explicitly
     fork
@@ -441,8 +455,8 @@
     end
 
     // Check the requester-wins outcome
-    if (kind == 1 && stores[0] != null && stores[1] != null)
-      check_pair_serial(c, stores, committed, points);
+    for (int h = 0; h < 2; h++)
+      if (committed[h]) check_requester_wins(c, h, own[h], seen[1-h], points[h]);
   endtask
 
   task automatic finish_pair_tx(tb_core k, bit explicit_abort, output bit committed);
@@ -1184,11 +1198,11 @@
   endtask
 
   // Both harts store to one line in the same cycle
-  // Stores of both harts to one line take effect in acceptance order: 1 when hart 0's goes first
+  // Stores of both harts to one line take effect in entry order: 1 when hart 0's goes first
   function automatic int same_line_order(tb_access a0, tb_access a1);
-    if (a0.accept < a1.accept) return 1;
-    if (a0.accept > a1.accept) return 0;
-    return same_cycle_order(0, 1);
+    if (a0.entry < a1.entry) return 1;
+    if (a0.entry > a1.entry) return 0;
+    return -1;
   endfunction
 
   task automatic test_smt2_same_line_store();
@@ -1454,7 +1468,7 @@
         core(0, 0).wait_accepted(store);
         core(0, 1).wait_accepted(load);
         edges(10);
-        if (load.accept == store.accept) begin
+        if (load.entry == store.entry) begin
           done = 1;
           expect_abort(core(0, 1), `RBH_CAUSE_CONFLICT, line, "dr3");
         end
@@ -2355,7 +2369,7 @@
       "random_alternate": test_random(random_items(150), 0, 0, 0, PRESENT_ALTERNATE);
       "random_bursts": test_random(random_items(150), 0, 0, 0, PRESENT_BURSTS);
       "random_stream": test_random(random_items(150), 0, 0, 0, PRESENT_STREAM);
-      "random_turns": test_random_turns(random_items(150));
+      "random_turns": test_random_turns(random_items(300));
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();

@@ -343,6 +343,9 @@ module tb_top;
   // Sample the core ports at the rising edge, drive them at the falling edge
   always @(posedge clk) begin
     foreach (cores[i]) if (cores[i] != null) cores[i].sample();
+    if (HARTS == 2)
+      for (int c = 0; c < 2; c++)
+        if (cores[c*2] != null && cores[c*2+1] != null) assign_entries(cores[c*2], cores[c*2+1]);
   end
 
   always @(negedge clk) begin
