@@ -12,6 +12,13 @@ aborted ones must leave no effect on memory or on any load value. The
 testbench also has a cycle watchdog: a run fails when no response, event or
 coherence message has moved for 2,000 cycles while work is outstanding.
 
+In the two-hart build the model derives from the port the cycle in which each
+accepted load and store enters its pipe. Of two requests of one channel
+accepted in one cycle, the one that the interface specification lets enter
+second gets the next cycle, and the testbench checks that both harts then see
+ready low on that channel. Plain stores of the two harts of one cache take
+effect in entry order.
+
 Every test runs on ``rbh_top_st`` unless its name starts with ``smt2_``. The
 random tests run on both builds. Test names are stable, because other
 documents and the regression scripts refer to them.
@@ -378,8 +385,10 @@ Two-hart build
    * - ``smt2_same_line_stores``
      - Both harts present a store to one line in the same cycle, plain and
        transactional.
-     - Both stores are accepted in one cycle, hart 0's enters first, and
-       hart 1's store is the requester that wins.
+     - Both stores are accepted in one cycle and take effect in the order in
+       which they enter the store pipe, hart 0's first. Both harts read the
+       bytes of the second one. Of two transactional stores, the hart of the
+       first one aborts with cause conflict and the line.
    * - ``smt2_same_line_store_states``
      - As ``smt2_same_line_stores`` on an absent, shared, clean and dirty
        line, to one doubleword with overlapping bytes and to two
@@ -554,6 +563,12 @@ Every random test runs on fixed seeds listed in the regression script, with
 assertions on, from random initial state (``--x-initial unique``), and is
 checked by the reference model.
 
+A core model starts a new request whenever its queue holds one, unless the
+test gives it a presentation pattern. The pattern only decides when a new
+request starts. A started request is never withdrawn because of it, so a hart
+that starts requests only in its own cycles still makes progress while the
+other hart holds a turn.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -587,6 +602,29 @@ checked by the reference model.
      - As ``random_races``, with 24 resets, each one edge after a WriteBack
        beat, a SnpResp or a commit or abort event of either cache. Half of
        the resets present requests in the first cycle after reset.
+   * - ``random_alternate``
+     - As ``random_mixed``, with every hart starting new requests only in its
+       own cycles (hart 0 in even and hart 1 in odd cycles). Two-hart build
+       only.
+   * - ``random_bursts``
+     - As ``random_mixed``, with every hart starting new requests in bursts
+       of 1 to 16 cycles separated by 1 to 12 idle cycles. Two-hart build
+       only.
+   * - ``random_stream``
+     - As ``random_mixed``, with one hart of each cache starting a request in
+       every cycle and the other one in 8 % of the cycles. An even seed lets
+       hart 0 stream, an odd seed hart 1. Two-hart build only.
+   * - ``random_turns``
+     - Both harts of each cache present stores to one line of a pool of 8 in
+       the same cycle, to one doubleword in 60 % of the pairs. A pair is plain,
+       transactional in both harts, or transactional in one of them, and a
+       transaction may read the line first, read it back, commit or abort
+       with TABORT. The agents and interrupts add conflicts. A seed that is a
+       multiple of 3 lets the harts start requests in bursts. A hart must not
+       commit when an access of the other hart that entered after one of its
+       transactional accesses to the line was performed before its commit
+       point. Every load and the final sweep must match the reference model.
+       Two-hart build only.
 
 Target measurements
 -------------------

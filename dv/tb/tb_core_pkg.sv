@@ -21,6 +21,12 @@ package tb_core_pkg;
   localparam int ACTIVE = 1;
   localparam int ABORTED = 2;
 
+  // Presentation patterns of new requests
+  localparam int PRESENT_EVERY = 0;
+  localparam int PRESENT_ALTERNATE = 1;
+  localparam int PRESENT_BURSTS = 2;
+  localparam int PRESENT_STREAM = 3;
+
   // Lines shared by the random workloads
   localparam longint LOCK_ADDR = 64'h0_0F00_0000;
 
@@ -36,6 +42,7 @@ package tb_core_pkg;
     bit uc;
     int tag = -1;
     longint accept = -1;
+    longint entry = -1;
     longint response = -1;
     int responses;
     bit [63:0] rdata;
@@ -75,6 +82,17 @@ package tb_core_pkg;
     int store_gap_percent;
     int withdraw_percent;
     int timeout_cycles = 20000;
+    int presentation = PRESENT_EVERY;
+    bit streaming;
+    int stream_percent = 8;
+    int burst_left;
+    int idle_left;
+
+    // Requests accepted at the last edge, and cycles in which a skid register holds one
+    tb_access load_taken;
+    tb_access store_taken;
+    longint load_skid_cycle = -1;
+    longint store_skid_cycle = -1;
 
     // Transaction model
     int tx_state;
@@ -171,6 +189,25 @@ package tb_core_pkg;
       return c;
     endfunction
 
+    // Start a new request in this cycle, as the presentation pattern allows
+    function bit may_start();
+      case (presentation)
+        PRESENT_ALTERNATE: return int'(cycle % 2) == source % 2;
+        PRESENT_BURSTS: begin
+          if (idle_left > 0) begin
+            idle_left--;
+            return 0;
+          end
+          if (burst_left == 0) burst_left = rng.range(1, 16);
+          burst_left--;
+          if (burst_left == 0) idle_left = rng.range(1, 12);
+          return 1;
+        end
+        PRESENT_STREAM: return streaming || rng.chance(stream_percent);
+        default: return 1;
+      endcase
+    endfunction
+
     function int free_tag(bit store);
       for (int t = 0; t < 32; t++) begin
         if (store && store_flight[t] == null && (store_current == null || store_current.tag != t))
@@ -182,7 +219,10 @@ package tb_core_pkg;
     endfunction
 
     // Drive the port for the coming rising edge
+    // The pattern only gates new requests. A started one stays presented outside the pattern's
+    // cycles, because a hart that withdrew it there could starve behind the other hart's turn.
     function void drive();
+      bit start = may_start();
       if (load_current != null && !load_current.tx && rng.chance(withdraw_percent)) begin
         load_queue.push_front(load_current);
         load_current = null;
@@ -191,14 +231,16 @@ package tb_core_pkg;
         store_queue.push_front(store_current);
         store_current = null;
       end
-      if (load_current == null && load_queue.size() > 0 && !rng.chance(load_gap_percent)) begin
+      if (load_current == null && load_queue.size() > 0 && start &&
+          !rng.chance(load_gap_percent)) begin
         int tag = free_tag(0);
         if (tag >= 0) begin
           load_current = load_queue.pop_front();
           load_current.tag = tag;
         end
       end
-      if (store_current == null && store_queue.size() > 0 && !rng.chance(store_gap_percent)) begin
+      if (store_current == null && store_queue.size() > 0 && start &&
+          !rng.chance(store_gap_percent)) begin
         int tag = free_tag(1);
         if (tag >= 0) begin
           store_current = store_queue.pop_front();
@@ -236,12 +278,20 @@ package tb_core_pkg;
 
     // Sample the port at a rising edge
     function void sample();
+      load_taken = null;
+      store_taken = null;
       if (!vif.rst_n) begin
         if (!was_reset) reset_model();
         was_reset = 1;
         return;
       end
       was_reset = 0;
+
+      // Keep ready low on a channel while the other hart's request waits in its skid register
+      if (cycle == load_skid_cycle && vif.ld_ready)
+        fail($sformatf("%s: load ready while a load waits in the skid register", name));
+      if (cycle == store_skid_cycle && vif.st_ready)
+        fail($sformatf("%s: store ready while a store waits in the skid register", name));
 
       if (vif.ldr_valid) load_response(int'(vif.ldr_tag), vif.ldr_data, vif.ldr_err);
       if (vif.str_valid) store_response(int'(vif.str_tag), vif.str_err);
@@ -250,11 +300,13 @@ package tb_core_pkg;
       if (vif.st_valid && !vif.st_ready) store_stalls++;
       if (store_current != null && vif.st_valid && vif.st_ready) begin
         accepted(store_current);
+        store_taken = store_current;
         if (!store_current.discarded) store_flight[store_current.tag] = store_current;
         store_current = null;
       end
       if (load_current != null && vif.ld_valid && vif.ld_ready) begin
         accepted(load_current);
+        load_taken = load_current;
         if (!load_current.discarded) load_flight[load_current.tag] = load_current;
         load_current = null;
       end
@@ -278,6 +330,7 @@ package tb_core_pkg;
 
     function void accepted(tb_access a);
       a.accept = cycle;
+      a.entry = cycle;
       a.in_tx = a.tx && tx_state != IDLE;
       if (a.in_tx) begin
         a.attempt = attempt;
@@ -286,6 +339,7 @@ package tb_core_pkg;
         if (a.uc && tx_state == ACTIVE) a.discarded = 1;
       end else if (a.store && !a.uc) begin
         a.write = scoreboard.add_write(a.addr, a.be, a.data, cycle, NEVER, source);
+        a.write.entry = cycle;
       end
     endfunction
 
@@ -752,6 +806,31 @@ package tb_core_pkg;
       end
     endtask
   endclass
+
+  function automatic void delay_entry(tb_access a);
+    a.entry = cycle + 1;
+    if (a.write != null) a.write.entry = a.entry;
+  endfunction
+
+  // Order the requests that both harts of one cache transferred at this edge. One request of
+  // each channel enters now and the other waits one cycle in the channel's skid register.
+  function automatic void assign_entries(tb_core hart0, tb_core hart1);
+    if (hart0.load_taken != null && hart1.load_taken != null) begin
+      delay_entry(hart1.load_taken);
+      if (!hart0.load_taken.discarded && !hart1.load_taken.discarded) begin
+        hart0.load_skid_cycle = cycle + 1;
+        hart1.load_skid_cycle = cycle + 1;
+      end
+    end
+    if (hart0.store_taken != null && hart1.store_taken != null) begin
+      if (hart1.load_taken != null && hart0.load_taken == null) delay_entry(hart0.store_taken);
+      else delay_entry(hart1.store_taken);
+      if (!hart0.store_taken.discarded && !hart1.store_taken.discarded) begin
+        hart0.store_skid_cycle = cycle + 1;
+        hart1.store_skid_cycle = cycle + 1;
+      end
+    end
+  endfunction
 
 endpackage
 
