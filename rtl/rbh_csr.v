@@ -55,12 +55,28 @@ module rbh_csr #(
   localparam ADDR_HI_W = `RBH_PA_W - DATA_W;
   localparam LINE_LO_W = DATA_W - `RBH_LINE_OFF_W;
 
+  // Read select, one bit per register
+  localparam SEL_ID = 0;
+  localparam SEL_CTRL = 1;
+  localparam SEL_STATUS = 2;
+  localparam SEL_ERR = 3;
+  localparam SEL_SEED0 = 4;
+  localparam SEL_SEED1 = 5;
+  localparam SEL_HART_BASE = 6;
+  localparam SEL_H_CAUSE = 0;
+  localparam SEL_H_ADDR_LO = 1;
+  localparam SEL_H_ADDR_HI = 2;
+  localparam SEL_H_ABORTS = 3;
+  localparam SEL_H_COMMITS = 4;
+  localparam SEL_H_W = 5;
+  localparam SEL_W = SEL_HART_BASE + NUM_HARTS * SEL_H_W;
+
   reg     [             NUM_HARTS-1:0] tm_en_reg;
   reg                                  irq_en_reg;
   reg     [                 ERR_W-1:0] err_reg;
   reg     [                DATA_W-1:0] seed0_reg;
   reg     [                DATA_W-1:0] seed1_reg;
-  reg     [                DATA_W-1:0] rdata_reg;
+  reg     [                 SEL_W-1:0] read_sel_reg;
   reg                                  slverr_reg;
 
   reg     [NUM_HARTS*`RBH_CAUSE_W-1:0] cause_reg;
@@ -69,9 +85,10 @@ module rbh_csr #(
   reg     [      NUM_HARTS*DATA_W-1:0] aborts_reg;
   reg     [      NUM_HARTS*DATA_W-1:0] commits_reg;
 
-  reg     [                DATA_W-1:0] read_value;
+  reg     [                 SEL_W-1:0] read_sel;
   reg                                  mapped;
   reg                                  read_only;
+  reg     [                DATA_W-1:0] read_data;
 
   wire                                 setup;
   wire                                 write_fire;
@@ -100,34 +117,33 @@ module rbh_csr #(
     tx_active
   };
 
-  // Select read value
+  // Select the addressed register
   always @(*) begin
-    read_value = {DATA_W{1'b0}};
-    mapped     = 1'b1;
-    read_only  = 1'b1;
+    read_sel  = {SEL_W{1'b0}};
+    mapped    = 1'b1;
+    read_only = 1'b1;
     case (s_apb_paddr)
       `RBH_REG_ID: begin
-        read_value = {ID_MAGIC, ID_VERSION, ID_HARTS};
+        read_sel[SEL_ID] = 1'b1;
       end
       `RBH_REG_CTRL: begin
         read_only = 1'b0;
-        read_value[NUM_HARTS-1:0] = tm_en_reg;
-        read_value[CTRL_IRQ_EN_BIT] = irq_en_reg;
+        read_sel[SEL_CTRL] = 1'b1;
       end
       `RBH_REG_STATUS: begin
-        read_value = status_value;
+        read_sel[SEL_STATUS] = 1'b1;
       end
       `RBH_REG_ERR: begin
         read_only = 1'b0;
-        read_value[ERR_W-1:0] = err_reg;
+        read_sel[SEL_ERR] = 1'b1;
       end
       `RBH_REG_SEED0: begin
-        read_only  = 1'b0;
-        read_value = seed0_reg;
+        read_only = 1'b0;
+        read_sel[SEL_SEED0] = 1'b1;
       end
       `RBH_REG_SEED1: begin
-        read_only  = 1'b0;
-        read_value = seed1_reg;
+        read_only = 1'b0;
+        read_sel[SEL_SEED1] = 1'b1;
       end
       default: begin
         mapped = 1'b0;
@@ -138,25 +154,12 @@ module rbh_csr #(
       if (in_hart_block && hart_index == h[`RBH_APB_ADDR_W-1:0]) begin
         mapped = 1'b1;
         case (hart_offset)
-          `RBH_REG_H_CAUSE: begin
-            read_value[`RBH_CAUSE_W-1:0] = cause_reg[h*`RBH_CAUSE_W+:`RBH_CAUSE_W];
-            read_value[CAUSE_CODE_LSB+:`RBH_CODE_W] = code_reg[h*`RBH_CODE_W+:`RBH_CODE_W];
-          end
-          `RBH_REG_H_ADDR_LO: begin
-            read_value = {line_reg[h*`RBH_LINE_W+:LINE_LO_W], {`RBH_LINE_OFF_W{1'b0}}};
-          end
-          `RBH_REG_H_ADDR_HI: begin
-            read_value[ADDR_HI_W-1:0] = line_reg[h*`RBH_LINE_W+LINE_LO_W+:ADDR_HI_W];
-          end
-          `RBH_REG_H_ABORTS: begin
-            read_value = aborts_reg[h*DATA_W+:DATA_W];
-          end
-          `RBH_REG_H_COMMITS: begin
-            read_value = commits_reg[h*DATA_W+:DATA_W];
-          end
-          default: begin
-            mapped = 1'b0;
-          end
+          `RBH_REG_H_CAUSE: read_sel[SEL_HART_BASE+h*SEL_H_W+SEL_H_CAUSE] = 1'b1;
+          `RBH_REG_H_ADDR_LO: read_sel[SEL_HART_BASE+h*SEL_H_W+SEL_H_ADDR_LO] = 1'b1;
+          `RBH_REG_H_ADDR_HI: read_sel[SEL_HART_BASE+h*SEL_H_W+SEL_H_ADDR_HI] = 1'b1;
+          `RBH_REG_H_ABORTS: read_sel[SEL_HART_BASE+h*SEL_H_W+SEL_H_ABORTS] = 1'b1;
+          `RBH_REG_H_COMMITS: read_sel[SEL_HART_BASE+h*SEL_H_W+SEL_H_COMMITS] = 1'b1;
+          default: mapped = 1'b0;
         endcase
       end
     end
@@ -166,18 +169,66 @@ module rbh_csr #(
   assign access_err = ~mapped | (s_apb_pwrite & read_only);
   assign write_fire = s_apb_psel & s_apb_penable & s_apb_pwrite & ~access_err;
 
-  // Register read data and error in the setup phase so that the access
-  // phase drives both straight from flops.
+  // Register the select and error in the setup phase
+  // The address is stable from setup to access, so only the decode moves
+  // into the setup cycle. The data is taken from the registers in the
+  // access cycle, which sees an event of the setup cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdata_reg  <= {DATA_W{1'b0}};
-      slverr_reg <= 1'b0;
+      read_sel_reg <= {SEL_W{1'b0}};
+      slverr_reg   <= 1'b0;
     end else begin
       slverr_reg <= setup & access_err;
       if (setup && !s_apb_pwrite && !access_err) begin
-        rdata_reg <= read_value;
+        read_sel_reg <= read_sel;
       end else begin
-        rdata_reg <= {DATA_W{1'b0}};
+        read_sel_reg <= {SEL_W{1'b0}};
+      end
+    end
+  end
+
+  // Read the selected register in the access cycle
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
+    if (read_sel_reg[SEL_ID]) begin
+      read_data = read_data | {ID_MAGIC, ID_VERSION, ID_HARTS};
+    end
+    if (read_sel_reg[SEL_CTRL]) begin
+      read_data[NUM_HARTS-1:0] = read_data[NUM_HARTS-1:0] | tm_en_reg;
+      read_data[CTRL_IRQ_EN_BIT] = read_data[CTRL_IRQ_EN_BIT] | irq_en_reg;
+    end
+    if (read_sel_reg[SEL_STATUS]) begin
+      read_data = read_data | status_value;
+    end
+    if (read_sel_reg[SEL_ERR]) begin
+      read_data[ERR_W-1:0] = read_data[ERR_W-1:0] | err_reg;
+    end
+    if (read_sel_reg[SEL_SEED0]) begin
+      read_data = read_data | seed0_reg;
+    end
+    if (read_sel_reg[SEL_SEED1]) begin
+      read_data = read_data | seed1_reg;
+    end
+
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (read_sel_reg[SEL_HART_BASE+h*SEL_H_W+SEL_H_CAUSE]) begin
+        read_data[`RBH_CAUSE_W-1:0] = read_data[`RBH_CAUSE_W-1:0] |
+            cause_reg[h*`RBH_CAUSE_W+:`RBH_CAUSE_W];
+        read_data[CAUSE_CODE_LSB+:`RBH_CODE_W] = read_data[CAUSE_CODE_LSB+:`RBH_CODE_W] |
+            code_reg[h*`RBH_CODE_W+:`RBH_CODE_W];
+      end
+      if (read_sel_reg[SEL_HART_BASE+h*SEL_H_W+SEL_H_ADDR_LO]) begin
+        read_data = read_data | {line_reg[h*`RBH_LINE_W+:LINE_LO_W], {`RBH_LINE_OFF_W{1'b0}}};
+      end
+      if (read_sel_reg[SEL_HART_BASE+h*SEL_H_W+SEL_H_ADDR_HI]) begin
+        read_data[ADDR_HI_W-1:0] = read_data[ADDR_HI_W-1:0] |
+            line_reg[h*`RBH_LINE_W+LINE_LO_W+:ADDR_HI_W];
+      end
+      if (read_sel_reg[SEL_HART_BASE+h*SEL_H_W+SEL_H_ABORTS]) begin
+        read_data = read_data | aborts_reg[h*DATA_W+:DATA_W];
+      end
+      if (read_sel_reg[SEL_HART_BASE+h*SEL_H_W+SEL_H_COMMITS]) begin
+        read_data = read_data | commits_reg[h*DATA_W+:DATA_W];
       end
     end
   end
@@ -245,7 +296,7 @@ module rbh_csr #(
   endgenerate
 
   // Drive outputs
-  assign s_apb_prdata = rdata_reg;
+  assign s_apb_prdata = rst_n ? read_data : {DATA_W{1'b0}};
   assign s_apb_pready = 1'b1;
   assign s_apb_pslverr = slverr_reg;
   assign tm_en = tm_en_reg;

@@ -127,8 +127,6 @@ module tb_rbh_csr_bench #(
   bit [LINE_W-1:0] m_line[NUM_HARTS];
   bit [31:0] m_aborts[NUM_HARTS];
   bit [31:0] m_commits[NUM_HARTS];
-  bit exp_err_q;
-  bit [31:0] exp_rdata_q;
   int model_checks;
 
   task automatic model_reset();
@@ -144,8 +142,6 @@ module tb_rbh_csr_bench #(
       m_aborts[h] = 0;
       m_commits[h] = 0;
     end
-    exp_err_q = 0;
-    exp_rdata_q = 0;
   endtask
 
   // Which hart block an address falls in, or -1
@@ -212,6 +208,8 @@ module tb_rbh_csr_bench #(
   task automatic model_cycle();
     bit [ 2:0] clear;
     bit [31:0] wdata;
+    bit        exp_err;
+    bit [31:0] exp_rdata;
 
     // Outputs of this cycle
     check(pready === 1'b1, "pready low");
@@ -220,21 +218,15 @@ module tb_rbh_csr_bench #(
     check(m_irq === (m_irq_en && m_err != 0), $sformatf("m_irq %b, model %b", m_irq, m_irq_en && m_err != 0));
     if (psel && penable) begin
       model_checks++;
-      check(pslverr === exp_err_q, $sformatf(
-            "pslverr %b, model %b at %h (%s)", pslverr, exp_err_q, paddr, pwrite ? "write" : "read"
+      exp_err   = spec_error(paddr, pwrite);
+      exp_rdata = (!pwrite && !exp_err) ? spec_read(paddr) : 0;
+      check(pslverr === exp_err, $sformatf(
+            "pslverr %b, model %b at %h (%s)", pslverr, exp_err, paddr, pwrite ? "write" : "read"
             ));
-      check(prdata === exp_rdata_q, $sformatf(
-            "prdata %h, model %h at %h", prdata, exp_rdata_q, paddr));
+      check(prdata === exp_rdata, $sformatf(
+            "prdata %h, model %h at %h", prdata, exp_rdata, paddr));
     end else begin
       check(pslverr === 1'b0, "pslverr outside access phase");
-    end
-
-    // Setup phase fixes the response of the access phase
-    exp_err_q   = 0;
-    exp_rdata_q = 0;
-    if (psel && !penable) begin
-      exp_err_q = spec_error(paddr, pwrite);
-      if (!pwrite && !exp_err_q) exp_rdata_q = spec_read(paddr);
     end
 
     // Updates at the end of this cycle
@@ -560,6 +552,23 @@ module tb_rbh_csr_bench #(
     end
     tx_active  = 0;
     tx_aborted = 0;
+
+    // Read a count in the access cycle after an event in its setup cycle
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = hart_reg(0, 'h0C);
+    evt_abort[0] = 1;
+    tick();
+    evt_abort = 0;
+    penable = 1;
+    #1;
+    aborts[0]++;
+    check(prdata == aborts[0], $sformatf("count read after a setup-cycle event %h, expected %h",
+                                        prdata, aborts[0]));
+    tick();
+    quiet_inputs();
+    expect_read(hart_reg(0, 'h0C), aborts[0]);
     end_test();
   endtask
 
