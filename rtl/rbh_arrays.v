@@ -85,7 +85,7 @@ module rbh_arrays #(
     input  wire [`RBH_BEAT_W-1:0] rf_wdata,
     output wire                   rf_gnt,
 
-    // line state read ports (comb)
+    // line state read ports, the snoop port a cycle after its set
     input  wire [         SET_W-1:0] ld_st_set,
     output wire [          WAYS-1:0] ld_st_valid,
     output wire [          WAYS-1:0] ld_st_unique,
@@ -158,6 +158,7 @@ module rbh_arrays #(
   localparam [WAYS-1:0] WAY_ONE = 1;
   localparam [BANKS-1:0] BANK_ONE = 1;
   localparam [LINES-1:0] LINE_ONE = 1;
+  localparam [SETS-1:0] SET_ONE = 1;
   localparam [BANKS-1:0] BEAT0_BANKS = {BANKS{1'b1}} >> (BANKS - BEAT_BANKS);
   localparam [BANKS-1:0] BEAT1_BANKS = BEAT0_BANKS << BEAT_BANKS;
 
@@ -500,6 +501,42 @@ module rbh_arrays #(
     end
   end
 
+  // Record the PLRU touches of this cycle
+  // The touches land in the PLRU flops a cycle late, so the update
+  // enables, which come late from the pipes, only reach these few flops.
+  // The victim reads every set through the pending touches, so it sees
+  // exactly the PLRU that an immediate update would give.
+  reg             ld_touch_reg;
+  reg [SET_W-1:0] ld_touch_set_reg;
+  reg [WAY_W-1:0] ld_touch_way_reg;
+  reg             st_touch_reg;
+  reg [SET_W-1:0] st_touch_set_reg;
+  reg [WAY_W-1:0] st_touch_way_reg;
+  reg             fill_touch_reg;
+  reg [SET_W-1:0] fill_touch_set_reg;
+  reg [WAY_W-1:0] fill_touch_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_touch_reg   <= 1'b0;
+      st_touch_reg   <= 1'b0;
+      fill_touch_reg <= 1'b0;
+    end else begin
+      ld_touch_reg   <= ld_upd_valid;
+      st_touch_reg   <= st_upd_valid;
+      fill_touch_reg <= fill_upd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ld_touch_set_reg   <= ld_upd_set;
+    ld_touch_way_reg   <= ld_upd_way;
+    st_touch_set_reg   <= st_upd_set;
+    st_touch_way_reg   <= st_upd_way;
+    fill_touch_set_reg <= fill_upd_set;
+    fill_touch_way_reg <= fill_upd_way;
+  end
+
   // Keep PLRU per set
   wire [SETS*PLRU_W-1:0] set_plru;
 
@@ -507,19 +544,19 @@ module rbh_arrays #(
   generate
     for (set = 0; set < SETS; set = set + 1) begin : g_set
       reg [PLRU_W-1:0] plru_reg;
-      reg [PLRU_W-1:0] plru_next;
+      reg [PLRU_W-1:0] plru_view;
 
-      // Touch for load, store and fill in turn
+      // Apply the pending load, store and fill touches in turn
       always @* begin
-        plru_next = plru_reg;
-        if (|ld_line[set*WAYS+:WAYS]) begin
-          plru_next = plru_touch(plru_next, ld_upd_way);
+        plru_view = plru_reg;
+        if (ld_touch_reg && ld_touch_set_reg == set[SET_W-1:0]) begin
+          plru_view = plru_touch(plru_view, ld_touch_way_reg);
         end
-        if (|st_line[set*WAYS+:WAYS]) begin
-          plru_next = plru_touch(plru_next, st_upd_way);
+        if (st_touch_reg && st_touch_set_reg == set[SET_W-1:0]) begin
+          plru_view = plru_touch(plru_view, st_touch_way_reg);
         end
-        if (|fill_line[set*WAYS+:WAYS]) begin
-          plru_next = plru_touch(plru_next, fill_upd_way);
+        if (fill_touch_reg && fill_touch_set_reg == set[SET_W-1:0]) begin
+          plru_view = plru_touch(plru_view, fill_touch_way_reg);
         end
       end
 
@@ -527,13 +564,27 @@ module rbh_arrays #(
         if (!rst_n) begin
           plru_reg <= {PLRU_W{1'b0}};
         end else begin
-          plru_reg <= plru_next;
+          plru_reg <= plru_view;
         end
       end
 
-      assign set_plru[set*PLRU_W+:PLRU_W] = plru_reg;
+      assign set_plru[set*PLRU_W+:PLRU_W] = plru_view;
     end
   endgenerate
+
+  // Decode the snoop set a cycle ahead
+  // The snoop sends its P2 set in P1 with its tag read, so the wide set
+  // mux becomes an AND-OR on a registered one-hot and stays off the late
+  // snoop answer.
+  reg [SETS-1:0] snp_sel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snp_sel_reg <= {SETS{1'b0}};
+    end else begin
+      snp_sel_reg <= SET_ONE << snp_st_set;
+    end
+  end
 
   // Read line state by set
   assign ld_st_valid   = valid_reg[ld_st_set*WAYS+:WAYS];
@@ -542,9 +593,6 @@ module rbh_arrays #(
   assign st_st_valid   = valid_reg[st_st_set*WAYS+:WAYS];
   assign st_st_unique  = unique_reg[st_st_set*WAYS+:WAYS];
   assign st_st_dirty   = dirty_reg[st_st_set*WAYS+:WAYS];
-  assign snp_st_valid  = valid_reg[snp_st_set*WAYS+:WAYS];
-  assign snp_st_unique = unique_reg[snp_st_set*WAYS+:WAYS];
-  assign snp_st_dirty  = dirty_reg[snp_st_set*WAYS+:WAYS];
   assign vic_st_valid  = valid_reg[vic_st_set*WAYS+:WAYS];
   assign vic_st_unique = unique_reg[vic_st_set*WAYS+:WAYS];
   assign vic_st_dirty  = dirty_reg[vic_st_set*WAYS+:WAYS];
@@ -562,12 +610,45 @@ module rbh_arrays #(
       assign ld_st_w[hart_id*WAYS+:WAYS] = hart_wbits[ld_st_set*WAYS+:WAYS];
       assign st_st_r[hart_id*WAYS+:WAYS] = hart_rbits[st_st_set*WAYS+:WAYS];
       assign st_st_w[hart_id*WAYS+:WAYS] = hart_wbits[st_st_set*WAYS+:WAYS];
-      assign snp_st_r[hart_id*WAYS+:WAYS] = hart_rbits[snp_st_set*WAYS+:WAYS];
-      assign snp_st_w[hart_id*WAYS+:WAYS] = hart_wbits[snp_st_set*WAYS+:WAYS];
       assign vic_st_r[hart_id*WAYS+:WAYS] = hart_rbits[vic_st_set*WAYS+:WAYS];
       assign vic_st_w[hart_id*WAYS+:WAYS] = hart_wbits[vic_st_set*WAYS+:WAYS];
     end
   endgenerate
 
+  // Read the snoop set through its one-hot
+  reg [          WAYS-1:0] snp_valid_or;
+  reg [          WAYS-1:0] snp_unique_or;
+  reg [          WAYS-1:0] snp_dirty_or;
+  reg [NUM_HARTS*WAYS-1:0] snp_r_or;
+  reg [NUM_HARTS*WAYS-1:0] snp_w_or;
+  integer                  snp_set;
+  integer                  snp_hart;
+
+  always @* begin
+    snp_valid_or  = {WAYS{1'b0}};
+    snp_unique_or = {WAYS{1'b0}};
+    snp_dirty_or  = {WAYS{1'b0}};
+    snp_r_or      = {(NUM_HARTS * WAYS) {1'b0}};
+    snp_w_or      = {(NUM_HARTS * WAYS) {1'b0}};
+    for (snp_set = 0; snp_set < SETS; snp_set = snp_set + 1) begin
+      if (snp_sel_reg[snp_set]) begin
+        snp_valid_or  = snp_valid_or | valid_reg[snp_set*WAYS+:WAYS];
+        snp_unique_or = snp_unique_or | unique_reg[snp_set*WAYS+:WAYS];
+        snp_dirty_or  = snp_dirty_or | dirty_reg[snp_set*WAYS+:WAYS];
+        for (snp_hart = 0; snp_hart < NUM_HARTS; snp_hart = snp_hart + 1) begin
+          snp_r_or[snp_hart*WAYS+:WAYS] = snp_r_or[snp_hart*WAYS+:WAYS] |
+              rbits_reg[snp_hart*LINES+snp_set*WAYS+:WAYS];
+          snp_w_or[snp_hart*WAYS+:WAYS] = snp_w_or[snp_hart*WAYS+:WAYS] |
+              wbits_reg[snp_hart*LINES+snp_set*WAYS+:WAYS];
+        end
+      end
+    end
+  end
+
+  assign snp_st_valid  = snp_valid_or;
+  assign snp_st_unique = snp_unique_or;
+  assign snp_st_dirty  = snp_dirty_or;
+  assign snp_st_r      = snp_r_or;
+  assign snp_st_w      = snp_w_or;
 
 endmodule

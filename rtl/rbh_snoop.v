@@ -36,7 +36,7 @@ module rbh_snoop #(
     output wire                     sdat_beat,
     output wire [  `RBH_BEAT_W-1:0] sdat_data,
 
-    // tag copy C and line state
+    // tag copy C and line state, both set in P1 and read in P2
     output wire                      snp_tag_req,
     output wire [         SET_W-1:0] snp_tag_set,
     input  wire [    WAYS*TAG_W-1:0] snp_tag_rdata,
@@ -193,6 +193,7 @@ module rbh_snoop #(
   // P1: read tag copy C and query the signatures
   assign snp_tag_req = p1_valid_reg;
   assign snp_tag_set = p1_line_reg[SET_W-1:0];
+  assign snp_st_set  = p1_line_reg[SET_W-1:0];
   assign ssq_valid   = p1_valid_reg;
   assign ssq_line    = p1_line_reg;
 
@@ -206,7 +207,6 @@ module rbh_snoop #(
 
   assign p2_set = p2_line_reg[SET_W-1:0];
   assign p2_tag = p2_line_reg[LINE_W-1:SET_W];
-  assign snp_st_set = p2_set;
 
   always @* begin : b_tags
     integer i;

@@ -74,6 +74,7 @@ module tb_rbh_arrays_env #(
   logic [         SET_W-1:0] ld_st_set;
   logic [         SET_W-1:0] st_st_set;
   logic [         SET_W-1:0] snp_st_set;
+  logic [         SET_W-1:0] snp_st_set_q;
   logic [         SET_W-1:0] vic_st_set;
   logic                      ld_upd_valid;
   logic [         SET_W-1:0] ld_upd_set;
@@ -731,7 +732,7 @@ module tb_rbh_arrays_env #(
         ));
     check_state("ld", ld_st_set, ld_st_valid, ld_st_unique, ld_st_dirty, ld_st_r, ld_st_w);
     check_state("st", st_st_set, st_st_valid, st_st_unique, st_st_dirty, st_st_r, st_st_w);
-    check_state("snp", snp_st_set, snp_st_valid, snp_st_unique, snp_st_dirty, snp_st_r, snp_st_w);
+    check_state("snp", snp_st_set_q, snp_st_valid, snp_st_unique, snp_st_dirty, snp_st_r, snp_st_w);
     check_state("vic", vic_st_set, vic_st_valid, vic_st_unique, vic_st_dirty, vic_st_r, vic_st_w);
     check(vic_st_plru === m_plru[vic_st_set], $sformatf(
           "plru of set %0d %b, model %b", vic_st_set, vic_st_plru, m_plru[vic_st_set]));
@@ -762,6 +763,9 @@ module tb_rbh_arrays_env #(
       tw_alloc = 0;
     end
   endtask
+
+  // Snoop state comes a cycle after its set
+  always @(posedge clk) snp_st_set_q <= snp_st_set;
 
   // Check every cycle out of reset, after the stimulus has settled
   initial begin

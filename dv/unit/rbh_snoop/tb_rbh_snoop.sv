@@ -53,6 +53,7 @@ module tb_rbh_snoop #(
   logic [         SET_W-1:0] snp_tag_set;
   logic [    WAYS*TAG_W-1:0] snp_tag_rdata;
   logic [         SET_W-1:0] snp_st_set;
+  logic [         SET_W-1:0] snp_st_set_q;
   logic [          WAYS-1:0] snp_st_valid;
   logic [          WAYS-1:0] snp_st_unique;
   logic [          WAYS-1:0] snp_st_dirty;
@@ -373,6 +374,8 @@ module tb_rbh_snoop #(
     lr_data_valid = 0;
   endtask
 
+  always @(posedge clk) snp_st_set_q <= snp_st_set;
+
   // Drive every input for this cycle from the model
   bit cur_sin;
   int cur_sin_id;
@@ -384,14 +387,11 @@ module tb_rbh_snoop #(
     int e;
     int m;
 
-    // Tag copy C, read the cycle before
+    // Tag copy C and line state, both set the cycle before
+    s = snp_st_set_q;
     for (int w = 0; w < WAYS; w++) begin
-      snp_tag_rdata[w*TAG_W+:TAG_W] = (snp_st_set < POOL_SETS) ? cur[snp_st_set][w].tag :
-          TAG_W'($urandom);
+      snp_tag_rdata[w*TAG_W+:TAG_W] = (s < POOL_SETS) ? cur[s][w].tag : TAG_W'($urandom);
     end
-
-    // Line state of the P2 set
-    s = snp_st_set;
     for (int w = 0; w < WAYS; w++) begin
       bit in_pool = s < POOL_SETS;
       snp_st_valid[w]  = in_pool && cur[s][w].valid;
@@ -608,8 +608,8 @@ module tb_rbh_snoop #(
     for (int i = 0; i < 64; i++) if (sn[i].live && sn[i].t0 == cycle - 1) p1_id = i;
     check(snp_tag_req == (p1_id >= 0) && ssq_valid == (p1_id >= 0), "P1 tag read and query");
     if (p1_id >= 0) begin
-      check(snp_tag_set == sn[p1_id].addr[SET_W-1:0] && ssq_line == sn[p1_id].addr,
-            "P1 set and query line");
+      check(snp_tag_set == sn[p1_id].addr[SET_W-1:0] && snp_st_set == snp_tag_set &&
+                ssq_line == sn[p1_id].addr, "P1 tag and state set and query line");
     end
     check(conf_det == exp_conf, $sformatf("conf_det %b expected %b", conf_det, exp_conf));
     if (exp_conf != 0) check(conf_line == addr, "conf_line");
