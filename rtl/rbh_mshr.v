@@ -288,13 +288,19 @@ module rbh_mshr #(
   // Decide new entries; a store takes the lowest free entry and goes first
   wire              st_match_park = stm_valid && |(st_hit_vec & room_one);
   wire              st_need_new = stm_valid && (stm_miss || stm_shared) && !(|st_hit_vec);
-  wire              ld_need_new = rst_n && ldm_valid && ldm_miss && !(|ld_hit_vec);
   wire              st_new = rst_n && st_need_new && any_free;
-  wire              ld_share = ld_need_new && st_new && same_line;
-  wire              ld_new = ld_need_new && !ld_share && (st_new ? two_free : any_free);
+
+  // Decide the load as if it were presented, then qualify with ldm_valid
+  // The load's valid arrives last in the cycle, after the store check of L2,
+  // so it gates each load decision at its final AND.
+  wire              ld_need_any = rst_n && ldm_miss && !(|ld_hit_vec);
+  wire              ld_share_any = ld_need_any && st_new && same_line;
+  wire              ld_new_any = ld_need_any && !ld_share_any && (st_new ? two_free : any_free);
+  wire              ld_new = ldm_valid && ld_new_any;
   wire [MSHR_W-1:0] ld_new_id = st_new ? free_high : free_low;
 
   reg  [ MSHRS-1:0] park_st_vec;
+  reg  [ MSHRS-1:0] park_ld_any;
   reg  [ MSHRS-1:0] park_ld_vec;
   reg  [ MSHRS-1:0] create_vec;
 
@@ -302,10 +308,11 @@ module rbh_mshr #(
     for (i = 0; i < MSHRS; i = i + 1) begin
       park_st_vec[i] = (stm_valid && st_hit_vec[i] && room_one[i]) ||
                 (st_new && free_low == i[MSHR_W-1:0]);
-      park_ld_vec[i] = (ldm_valid && ld_hit_vec[i] &&
+      park_ld_any[i] = (ld_hit_vec[i] &&
                 ((stm_valid && st_hit_vec[i]) ? room_two[i] : room_one[i])) ||
-                (ld_share && free_low == i[MSHR_W-1:0]) ||
-                (ld_new && ld_new_id == i[MSHR_W-1:0]);
+                (ld_share_any && free_low == i[MSHR_W-1:0]) ||
+                (ld_new_any && ld_new_id == i[MSHR_W-1:0]);
+      park_ld_vec[i] = ldm_valid && park_ld_any[i];
       create_vec[i] = (st_new && free_low == i[MSHR_W-1:0]) ||
                 (ld_new && ld_new_id == i[MSHR_W-1:0]);
     end
@@ -313,7 +320,7 @@ module rbh_mshr #(
 
   assign ldm_match = |ld_hit_vec;
   assign stm_match = |st_hit_vec;
-  assign ldm_park  = |park_ld_vec;
+  assign ldm_park  = ldm_valid && |park_ld_any;
   assign stm_park  = st_match_park || st_new;
 
   // Entries
