@@ -51,7 +51,8 @@ Pipelines and their cycles
    * - 1
      - L1: tag copy A and one bank of all ways read
      - S1: tag copy B read
-     - P1: tag copy C read; signature query issued (``ssq``)
+     - P1: tag copy C read, line-state set sent (``snp_st_set``);
+       signature query issued (``ssq``)
    * - 2
      - L2: tag compare, state read, same-hart store check (``ldchk``),
        forwarding from S2 and the merge buffer (``fwd``), R set, MSHR
@@ -72,6 +73,15 @@ Pipelines and their cycles
 The request for a RAM port is made in the cycle before its data is needed
 (cycle 1) and is granted combinationally by ``rbh_arrays``. Read data appears
 on the unit's ``*_rdata`` bus in the next cycle.
+
+The snoop pipe sends its line-state set in P1 as well. ``rbh_arrays``
+registers it as a one-hot set select and returns the line state of that set
+in P2, taken from the state flops in that cycle. This is the same state that
+a read with the P2 set would give, and the wide set mux stays off the P2
+answer. The PLRU touches of the load, store and fill updates are registered
+and written into the PLRU flops one cycle later. The victim choice reads
+every set through the pending touches, so it sees the same PLRU as with an
+immediate update.
 
 Same-cycle rules
 ----------------
