@@ -110,11 +110,13 @@ module rbh_csr #(
   assign hart_index = hart_rel >> HART_SHIFT;
 
   // Collect status bits
+  // The commit-point cycle still counts as active, but the sequencer is idle
+  // in the next cycle, so the commit event marks the hart active there.
   assign status_value = {
     {(DATA_W - STATUS_ABORTED_LSB - NUM_HARTS) {1'b0}},
     tx_aborted,
     {(STATUS_ABORTED_LSB - NUM_HARTS) {1'b0}},
-    tx_active
+    tx_active | evt_commit
   };
 
   // Select the addressed register

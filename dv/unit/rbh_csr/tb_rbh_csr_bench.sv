@@ -183,7 +183,7 @@ module tb_rbh_csr_bench #(
       end
       A_STATUS: begin
         for (int h = 0; h < NUM_HARTS; h++) begin
-          value[h]   = tx_active[h];
+          value[h]   = tx_active[h] | evt_commit[h];
           value[4+h] = tx_aborted[h];
         end
         return value;
