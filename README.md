@@ -333,12 +333,6 @@ by 0.6 ps after global routing, on a path between two of its own flops
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
-- APB reads return the per-hart counters, abort cause and STATUS one cycle
-  later than the interface specification gives (dir
-  `apb_event_register_cycle` and `apb_counters_under_traffic`, both tops).
-  The read data is registered in the setup phase, so an access in the cycle
-  after an event pulse still reads the old counts and cause, and STATUS read
-  in the cycle after an abort point still shows the hart active.
 - The formal checks are mostly bounded and shallow. The isolation bound
   (21 cycles) ends before the first WriteBack data beat found (cycle 25), so
   on DAT-out it rests on the line-read and write-back-buffer checks. The
