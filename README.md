@@ -141,23 +141,41 @@ with 1,035,659 states and the pipeline model in three runs of 128,622,
 
 `make synth` synthesizes each top hierarchically with the OpenROAD flow on
 ASAP7 (ABC area script) and times the netlist at the slow corner against the
-384 MHz clock. No placement has been made, so the slack has no wire delay.
+384 MHz clock. The port budgets of `syn/constraints.sdc` are taken from the
+clock pin of one of the block's own flops, which is ideal at 0 ps before a
+clock tree exists. No placement has been made, so the slack has no wire delay.
+
+Paths between units are timed only here, because `make pnr` lays out each unit
+on its own with port budgets that do not add up across units. Each full top
+must therefore keep at least 10 % of the period (260 ps) of setup slack before
+placement, as room for wire delay.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 197557b | 383,124 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,263 um2 | +206.2 ps | 13 CPU minutes |
-| rbh_top_smt2 | 197557b | 505,693 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,353 um2 | +74.4 ps | 20 CPU minutes |
+| rbh_top_st | fc9e81e | 373,020 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,388 um2 | +344.4 ps | 8 CPU minutes |
+| rbh_top_smt2 | 4ffbf96 | 506,087 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,401 um2 | +241.9 ps | 24 CPU minutes |
 
-Both tops meet the clock before placement with no failing endpoint. At
-197557b the MSHR allocates a miss every cycle and drives its wake-ups from
-registers. The worst path of both tops starts at the snoop's P2 line register
-and runs through the line-state read into a PLRU flop (+206.2 ps on
-rbh_top_st, +74.4 ps on rbh_top_smt2). On rbh_top_st the next worst run from
-`rst_n` to the store port's open register (+231.0 ps) and from the snoop to
-an MSHR entry (+409.1 ps). On rbh_top_smt2 they run from the snoop to the
-store port's open register (+178.6 ps) and to an MSHR entry (+227.5 ps). The
-only later change of the RTL, an Upgrade that keeps its kind after losing its
-copy, removed logic from the MSHR entry and has not been synthesized.
+Both tops meet the clock before placement with no failing endpoint. The worst
+paths are these:
+
+| Top | Start | End | Setup slack |
+|---|---|---|---|
+| rbh_top_st | `rst_n` | store port open register (`u_stpipe/open_reg`) | +344.4 ps |
+| rbh_top_st | hart 0 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +466.5 ps |
+| rbh_top_st | MSHR entry (`phase_reg`) | MSHR entry (`lost_reg`) | +562.4 ps |
+| rbh_top_smt2 | load pipe store check register (`u_ldpipe/ldchk_dwa`) | store port open register (`u_stpipe/open_reg`) | +241.9 ps |
+| rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | MSHR entry (`spent_reg`) | +427.5 ps |
+| rbh_top_smt2 | hart 1 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +468.0 ps |
+
+On rbh_top_smt2 only the first path is under 300 ps, and it misses the
+260 ps margin. The snoop used to set the worst path of both tops, from its P2
+line register through the line-state read into the PLRU (+156.6 ps on
+rbh_top_st at 835e45b). Three changes removed it. The snoop sends its
+line-state set in P1, and `rbh_arrays` reads the state in P2 through a
+registered one-hot select. The PLRU touches are written a cycle late, and the
+victim choice reads them through the pending touches. The MSHR gates its load
+decisions with the load's valid at the last gate. Every snoop path now has
+more than 400 ps of slack on both tops.
 
 ## Soak
 
@@ -342,9 +360,11 @@ by 0.6 ps after global routing, on a path between two of its own flops
   The snoop task checks the data bound only for snoops accepted up to
   cycle 16, and the first snoop answered with data is accepted in cycle 24,
   so no snoop data beat is checked against its bound.
-- The full-size tops have been timed only before placement. The worst path
-  still runs from the snoop's P2 line register through the line-state read
-  into the PLRU and line-state flops.
+- The full-size tops have been timed only before placement. On rbh_top_smt2
+  the path from the load pipe's store check register (`ldchk_dwa`) to the
+  store port's open register has +241.9 ps of setup slack at 4ffbf96, under
+  the 260 ps kept for wire delay (see Synthesis). rbh_top_smt2 has not yet
+  been synthesized with the two-hart port skid registers.
 - `make pnr` does not pass. No unit has finished the flow, and units of
   rbh_top_smt2 have not been laid out (see Layout).
 - `make soak` is short (2 seeds of 500 items per core), because the two
