@@ -34,6 +34,11 @@ module rbh_csr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_prdata == 32'd0);
 
+  // Read data only in the access phase
+  a_prdata_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        s_apb_prdata != 32'd0 |-> s_apb_psel && s_apb_penable && !s_apb_pwrite);
+
   // Setup is followed by access
   a_apb_setup_access :
   assert property (@(posedge clk) disable iff (!rst_n)
