@@ -281,6 +281,11 @@ block that ran on the same edge as its cycle counter, in no fixed order, so
 with these netlists it read a 3-cycle hit as 2 cycles (also in Icarus on the
 RTL). It now records after the count.
 
+The netlists of the current RTL have not passed it yet. The Icarus compile of
+the rbh_top_st netlist of fc9e81e was killed when the shared machine ran out
+of memory (it had reached 3.8 GB), so no gate-level result exists after
+197557b.
+
 ### Results
 
 The three largest units of rbh_top_st were laid out first, together, with 2
@@ -365,6 +370,8 @@ by 0.6 ps after global routing, on a path between two of its own flops
   store port's open register has +241.9 ps of setup slack at 4ffbf96, under
   the 260 ps kept for wire delay (see Synthesis). rbh_top_smt2 has not yet
   been synthesized with the two-hart port skid registers.
+- `make gatesim` has not been run on the netlists of the current RTL, because
+  the Icarus compile ran out of memory on the shared machine (see Layout).
 - `make pnr` does not pass. No unit has finished the flow, and units of
   rbh_top_smt2 have not been laid out (see Layout).
 - `make soak` is short (2 seeds of 500 items per core), because the two
