@@ -203,23 +203,41 @@ with 1,035,659 states and the pipeline model in three runs of 128,622,
 
 `make synth` synthesizes each top hierarchically with the OpenROAD flow on
 ASAP7 (ABC area script) and times the netlist at the slow corner against the
-384 MHz clock. No placement has been made, so the slack has no wire delay.
+384 MHz clock. The port budgets of `syn/constraints.sdc` are taken from the
+clock pin of one of the block's own flops, which is ideal at 0 ps before a
+clock tree exists. No placement has been made, so the slack has no wire delay.
+
+Paths between units are timed only here, because `make pnr` lays out each unit
+on its own with port budgets that do not add up across units. Each full top
+must therefore keep at least 10 % of the period (260 ps) of setup slack before
+placement, as room for wire delay.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 197557b | 383,124 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,263 um2 | +206.2 ps | 13 CPU minutes |
-| rbh_top_smt2 | 197557b | 505,693 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,353 um2 | +74.4 ps | 20 CPU minutes |
+| rbh_top_st | fc9e81e | 373,020 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,388 um2 | +344.4 ps | 8 CPU minutes |
+| rbh_top_smt2 | 4ffbf96 | 506,087 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,401 um2 | +241.9 ps | 24 CPU minutes |
 
-Both tops meet the clock before placement with no failing endpoint. At
-197557b the MSHR allocates a miss every cycle and drives its wake-ups from
-registers. The worst path of both tops starts at the snoop's P2 line register
-and runs through the line-state read into a PLRU flop (+206.2 ps on
-rbh_top_st, +74.4 ps on rbh_top_smt2). On rbh_top_st the next worst run from
-`rst_n` to the store port's open register (+231.0 ps) and from the snoop to
-an MSHR entry (+409.1 ps). On rbh_top_smt2 they run from the snoop to the
-store port's open register (+178.6 ps) and to an MSHR entry (+227.5 ps). The
-only later change of the RTL, an Upgrade that keeps its kind after losing its
-copy, removed logic from the MSHR entry and has not been synthesized.
+Both tops meet the clock before placement with no failing endpoint. The worst
+paths are these:
+
+| Top | Start | End | Setup slack |
+|---|---|---|---|
+| rbh_top_st | `rst_n` | store port open register (`u_stpipe/open_reg`) | +344.4 ps |
+| rbh_top_st | hart 0 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +466.5 ps |
+| rbh_top_st | MSHR entry (`phase_reg`) | MSHR entry (`lost_reg`) | +562.4 ps |
+| rbh_top_smt2 | load pipe store check register (`u_ldpipe/ldchk_dwa`) | store port open register (`u_stpipe/open_reg`) | +241.9 ps |
+| rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | MSHR entry (`spent_reg`) | +427.5 ps |
+| rbh_top_smt2 | hart 1 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +468.0 ps |
+
+On rbh_top_smt2 only the first path is under 300 ps, and it misses the
+260 ps margin. The snoop used to set the worst path of both tops, from its P2
+line register through the line-state read into the PLRU (+156.6 ps on
+rbh_top_st at 835e45b). Three changes removed it. The snoop sends its
+line-state set in P1, and `rbh_arrays` reads the state in P2 through a
+registered one-hot select. The PLRU touches are written a cycle late, and the
+victim choice reads them through the pending touches. The MSHR gates its load
+decisions with the load's valid at the last gate. Every snoop path now has
+more than 400 ps of slack on both tops.
 
 ## Soak
 
@@ -325,6 +343,11 @@ block that ran on the same edge as its cycle counter, in no fixed order, so
 with these netlists it read a 3-cycle hit as 2 cycles (also in Icarus on the
 RTL). It now records after the count.
 
+The netlists of the current RTL have not passed it yet. The Icarus compile of
+the rbh_top_st netlist of fc9e81e was killed when the shared machine ran out
+of memory (it had reached 3.8 GB), so no gate-level result exists after
+197557b.
+
 ### Results
 
 The three largest units of rbh_top_st were laid out first, together, with 2
@@ -395,12 +418,6 @@ by 0.6 ps after global routing, on a path between two of its own flops
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
-- APB reads return the per-hart counters, abort cause and STATUS one cycle
-  later than the interface specification gives (dir
-  `apb_event_register_cycle` and `apb_counters_under_traffic`, both tops).
-  The read data is registered in the setup phase, so an access in the cycle
-  after an event pulse still reads the old counts and cause, and STATUS read
-  in the cycle after an abort point still shows the hart active.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 13 minutes, and the
   invariants that k-induction would need are not written. Strong isolation
@@ -414,9 +431,13 @@ by 0.6 ps after global routing, on a path between two of its own flops
   accepted in cycle 24. CI checks the data bound only for snoops accepted up
   to cycle 15, and the deep run, stopped in cycle 33 after 27 minutes, up to
   cycle 17.
-- The full-size tops have been timed only before placement. The worst path
-  still runs from the snoop's P2 line register through the line-state read
-  into the PLRU and line-state flops.
+- The full-size tops have been timed only before placement. On rbh_top_smt2
+  the path from the load pipe's store check register (`ldchk_dwa`) to the
+  store port's open register has +241.9 ps of setup slack at 4ffbf96, under
+  the 260 ps kept for wire delay (see Synthesis). rbh_top_smt2 has not yet
+  been synthesized with the two-hart port skid registers.
+- `make gatesim` has not been run on the netlists of the current RTL, because
+  the Icarus compile ran out of memory on the shared machine (see Layout).
 - `make pnr` does not pass. No unit has finished the flow, and units of
   rbh_top_smt2 have not been laid out (see Layout).
 - `make soak` is short (2 seeds of 500 items per core), because the two
