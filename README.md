@@ -153,7 +153,7 @@ placement, as room for wire delay.
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
 | rbh_top_st | fc9e81e | 373,020 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,388 um2 | +344.4 ps | 8 CPU minutes |
-| rbh_top_smt2 | 4ffbf96 | 506,087 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,401 um2 | +241.9 ps | 24 CPU minutes |
+| rbh_top_smt2 | fc9e81e | 505,670 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,496 um2 | +228.0 ps | about 36 minutes on the loaded machine |
 
 Both tops meet the clock before placement with no failing endpoint. The worst
 paths are these:
@@ -163,12 +163,11 @@ paths are these:
 | rbh_top_st | `rst_n` | store port open register (`u_stpipe/open_reg`) | +344.4 ps |
 | rbh_top_st | hart 0 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +466.5 ps |
 | rbh_top_st | MSHR entry (`phase_reg`) | MSHR entry (`lost_reg`) | +562.4 ps |
-| rbh_top_smt2 | load pipe store check register (`u_ldpipe/ldchk_dwa`) | store port open register (`u_stpipe/open_reg`) | +241.9 ps |
-| rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | MSHR entry (`spent_reg`) | +427.5 ps |
-| rbh_top_smt2 | hart 1 abort point (`u_txctl.abort_point`) | MSHR entry (`spent_reg`) | +468.0 ps |
+| rbh_top_smt2 | `rst_n` | store port open register (`u_stpipe/open_reg`) | +228.0 ps |
+| rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | MSHR entry (`spent_reg`) | +444.3 ps |
+| rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | R bits (`rbits_reg`) | +491.9 ps |
 
-On rbh_top_smt2 only the first path is under 300 ps, and it misses the
-260 ps margin. The snoop used to set the worst path of both tops, from its P2
+On rbh_top_smt2 the first path misses the 260 ps margin. The snoop used to set the worst path of both tops, from its P2
 line register through the line-state read into the PLRU (+156.6 ps on
 rbh_top_st at 835e45b). Three changes removed it. The snoop sends its
 line-state set in P1, and `rbh_arrays` reads the state in P2 through a
@@ -281,10 +280,8 @@ block that ran on the same edge as its cycle counter, in no fixed order, so
 with these netlists it read a 3-cycle hit as 2 cycles (also in Icarus on the
 RTL). It now records after the count.
 
-The netlists of the current RTL have not passed it yet. The Icarus compile of
-the rbh_top_st netlist of fc9e81e was killed when the shared machine ran out
-of memory (it had reached 3.8 GB), so no gate-level result exists after
-197557b.
+The rbh_top_st netlist of fc9e81e passes it (23 checks). The rbh_top_smt2
+netlist of fc9e81e has not been simulated.
 
 ### Results
 
@@ -366,12 +363,11 @@ by 0.6 ps after global routing, on a path between two of its own flops
   cycle 16, and the first snoop answered with data is accepted in cycle 24,
   so no snoop data beat is checked against its bound.
 - The full-size tops have been timed only before placement. On rbh_top_smt2
-  the path from the load pipe's store check register (`ldchk_dwa`) to the
-  store port's open register has +241.9 ps of setup slack at 4ffbf96, under
-  the 260 ps kept for wire delay (see Synthesis). rbh_top_smt2 has not yet
-  been synthesized with the two-hart port skid registers.
-- `make gatesim` has not been run on the netlists of the current RTL, because
-  the Icarus compile ran out of memory on the shared machine (see Layout).
+  the path from `rst_n` to the store port's open register has +228.0 ps of
+  setup slack at fc9e81e, under the 260 ps kept for wire delay (see
+  Synthesis).
+- `make gatesim` has not been run on the rbh_top_smt2 netlist of the current
+  RTL (see Layout).
 - `make pnr` does not pass. No unit has finished the flow, and units of
   rbh_top_smt2 have not been laid out (see Layout).
 - `make soak` is short (2 seeds of 500 items per core), because the two
