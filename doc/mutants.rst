@@ -243,21 +243,9 @@ the wait phase, where the row was drawn.
      - cond-invert
      - rbh_csr
      - killed
-   * - m14
-     - ``rtl/rbh_stpipe.v:416``
-     - control
-     - bit-and-or
-     - rbh_stpipe
-     - killed
    * - m15
      - ``rtl/rbh_stpipe.v:409``
      - control
-     - negate-rhs
-     - rbh_stpipe
-     - killed
-   * - m16
-     - ``rtl/rbh_stpipe.v:422``
-     - data
      - negate-rhs
      - rbh_stpipe
      - killed
@@ -345,15 +333,32 @@ the wait phase, where the row was drawn.
      - negate-rhs
      - rbh_arrays
      - killed
+   * - m32
+     - ``rtl/rbh_coh.v:169``
+     - control
+     - bit-and-or
+     - rbh_coh
+     - killed
+   * - m33
+     - ``rtl/rbh_stpipe.v:722``
+     - data
+     - negate-rhs
+     - dir-smt2/smt2_skid_order
+     - killed
 
-The last full run was the one of ``make mutants`` in CI on the current tree,
-with four rows in parallel beside the other CI targets. Of the 30 rows, 28 are
-killed and two survivors are waived. Row m22 had lost its line to the change
-of the load pipe's store check, so it left the table, and the draw script
-added row m31 in its place before that row was first run. After the MSHR
-allocation was pipelined and its slots made reusable, the rows whose test is
-``rbh_mshr`` or ``rbh_victim`` were run again on their own, with the same
-results.
+Rows m14 and m16 lost their lines when the store pipe took its port skid
+register, so they left the table, and the draw script added m32 (control) and
+m33 (data). Row m33 inverts the skid flag that S2 carries, which only acts in
+the two-hart build, because the one-hart pipe has no skid register and the
+flag is always low there. The one-hart unit testbench passed with it, so the
+row names the two-hart directed test ``smt2_skid_order``, which kills it. Both
+new rows were run on their own on the merged tree. The other 28 rows keep the
+results of the last full run, ``make mutants`` in CI, in which 26 were killed
+and two survivors are waived. Row m22 had lost its line to the change of the
+load pipe's store check, so it left the table earlier, and m31 took its
+place. After the MSHR allocation was pipelined and its slots made reusable,
+the rows whose test is ``rbh_mshr`` or ``rbh_victim`` were run again on their
+own, with the same results.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
