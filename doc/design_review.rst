@@ -210,3 +210,90 @@ Second review
        buffer waits no longer count as misses.
      - ``tx_wbuf_reservation`` and ``measure_commit_latency`` pass in dir st
        (commit latency 1 cycle with ten dirty lines and a slow home).
+
+Review of the two-hart acceptance
+---------------------------------
+
+The change that lets both harts be accepted in one cycle, with a one-entry
+skid register per channel in rbh_top_smt2, was reviewed against the
+requirements and the changed interface specification before it was merged.
+The review found the seven cases below. It also worked through the cases that
+held: every ready comes from registers, a waiting request always enters in
+the next cycle, one load and one store enter per cycle, a hart's own loads and
+stores keep their order, and a waiting transactional request is discarded at
+its hart's abort point whether that falls in its acceptance cycle, its entry
+cycle or later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SK-1
+     - Both harts present a load that hits in the same cycle. Both are
+       accepted, hart 0's load enters and responds 3 cycles later, and hart
+       1's load waits one cycle and responds 4 cycles after acceptance.
+     - critical, target
+     - None. With one load pipe and both readies high, a second load taken
+       in the same cycle must wait somewhere. The old hart turn made it wait
+       before acceptance instead. Listed as a known issue.
+     - Not measured from acceptance by any test. ``turn_taking_throughput``
+       and ``measure_throughput`` pass in dir smt2 with the latency counted
+       from entry.
+   * - SK-2
+     - A transactional store of hart 1 is accepted with hart 1's outermost
+       TCOMMIT in the same cycle as a store of hart 0, so it waits in the
+       skid register and the commit point comes 4 cycles after TCOMMIT.
+     - critical, target
+     - None yet. Letting the committing hart's store enter first fails when
+       the other hart's load was accepted in that cycle and when both harts
+       commit in one cycle. Listed as a known issue.
+     - ``smt2_commit_latency_skid`` fails in dir smt2 (measured 4 cycles),
+       listed as a known failure.
+   * - SK-3
+     - A load or uncacheable access that waits gets its response 4 cycles
+       after acceptance, while the Accesses and Uncacheable sections still
+       give 3 cycles after acceptance.
+     - minor, spec
+     - None yet. Listed as a known issue of the specification.
+     - ``smt2_skid_order`` passes in dir smt2 with the latency counted from
+       entry.
+   * - SK-4
+     - Hart 0's transactional store X and hart 1's plain store Y to one line
+       are accepted with hart 0's TCOMMIT. If Y's conflict request arrives
+       after hart 0's commit point, hart 0 commits and the line holds Y over
+       X, while the two-store table gives an abort of hart 0.
+     - minor, spec
+     - None yet. The arrival of a conflict request between the harts needs a
+       stated bound. Listed as a known issue.
+     - Not covered. ``smt2_same_cycle_stores`` passes in dir smt2 without a
+       TCOMMIT in the same cycle.
+   * - SK-5
+     - The two-store table covers only lines in neither hart's sets. When the
+       line is in hart 1's signature, hart 0's first store aborts hart 1 and
+       the first store wins. When it is in hart 1's read set, both harts can
+       abort.
+     - minor, spec
+     - None yet. Listed as a known issue.
+     - ``random_turns`` in tb smt2 mixes reads with same-cycle stores, not
+       yet run on the merged design at review time.
+   * - SK-6
+     - A load of hart 1 enters, loses its bank and replays. A store of hart 0
+       to the same doubleword enters a cycle later and is performed first, so
+       the load returns it although the specification orders the harts'
+       accesses by entry cycle.
+     - minor, spec
+     - None yet. The harts' accesses should be ordered by the cycle in which
+       they are performed. Listed as a known issue.
+     - Not covered.
+   * - SK-7
+     - The two-store section ties the clean copy to a line dirty before
+       TBEGIN, says the clean copy is taken once Y is performed, and parks
+       both stores in the MSHR even when X takes its last slot.
+     - minor, spec
+     - None yet. Listed as a known issue.
+     - Not covered.
