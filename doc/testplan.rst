@@ -361,9 +361,16 @@ Two-hart build
      - Stimulus
      - Checks
    * - ``smt2_round_robin``
-     - Both harts present loads and stores in every cycle.
-     - One load and one store accepted per cycle in total, alternating
-       between harts, hart 0 first after reset.
+     - After reset, one load and one store of each hart in one cycle. Then
+       both harts present a load and a store to their own hit lines in every
+       cycle, 2,000 of each per hart.
+     - All four first requests are accepted in their cycle. In the stream,
+       both harts are accepted together in every second cycle and neither in
+       between, and ready is low for both harts exactly while a request waits.
+       One load and one store enter per cycle, hart 0 first and then
+       alternating, with each entry dated by the hit's response 3 cycles
+       later. No request waits more than one cycle. Load data and the final memory match the
+       model.
    * - ``smt2_load_hits_other_w``
      - Plain and transactional loads of hart 1 to a write-set line of hart 0.
      - Hart 0 aborts with cause conflict and the line. The load returns the

@@ -3,14 +3,15 @@
 // Both harts present a load and a store in every cycle
 task automatic test_smt2_round_robin();
   localparam int N = 2000;
+  string channels[2] = '{"load", "store"};
   logic [37:0] lines[2][2][$];
-  int ld_tickets[2][$];
-  int st_tickets[2][$];
+  int tickets[2][2][$];
+  int presented[2];
   int owner[longint];
   longint first_cycle;
-  longint last_cycle;
-  int bad;
-  int t;
+  longint entry;
+  int bad_accept;
+  int bad_entry;
   begin_test();
   for (int h = 0; h < 2; h++)
     for (int i = 0; i < 16; i++) begin
@@ -18,60 +19,89 @@ task automatic test_smt2_round_robin();
       lines[h][1].push_back(ln(1080 + 16 * h + i, 8 * i + 2 + h));
     end
 
-  // Hart 0 goes first after reset
+  // Present one load and one store of each hart in the first cycles after reset
   first_cycle = cyc + 3;
   for (int h = 0; h < 2; h++) begin
-    ld_tickets[h].push_back(load(h, ad(lines[h][0][0], 0), 8'hff, 0, 0, first_cycle));
-    st_tickets[h].push_back(store(h, ad(lines[h][1][0], 0), rnd64(), 8'hff, 0, 0, first_cycle));
+    tickets[h][0].push_back(load(h, ad(lines[h][0][0], 0), 8'hff, 0, 0, first_cycle));
+    tickets[h][1].push_back(store(h, ad(lines[h][1][0], 0), rnd64(), 8'hff, 0, 0, first_cycle));
   end
   wait_quiet();
-  check(acc_cycle[ld_tickets[0][0]] < acc_cycle[ld_tickets[1][0]], "hart 1 load accepted first after reset");
-  check(acc_cycle[st_tickets[0][0]] < acc_cycle[st_tickets[1][0]], "hart 1 store accepted first after reset");
+  for (int h = 0; h < 2; h++)
+    for (int ch = 0; ch < 2; ch++)
+      check(acc_cycle[tickets[h][ch][0]] == first_cycle,
+            $sformatf("hart %0d %0s after reset accepted in cycle %0d, presented in %0d", h, channels[ch],
+                      acc_cycle[tickets[h][ch][0]], first_cycle));
+
+  // Bring the lines in, loads clean and stores unique
   for (int h = 0; h < 2; h++) begin
     fill_lines(lines[h][0], 0, h);
     fill_lines(lines[h][1], 1, h);
-    ld_tickets[h].delete();
-    st_tickets[h].delete();
+    tickets[h][0].delete();
+    tickets[h][1].delete();
   end
 
   // Stream from both harts in every cycle
-  // Hart 1 made the last transfers of the fill with hart 0 idle, so it holds
-  // both turns and goes first.
   first_cycle = cyc + 4;
   for (int k = 0; k < N; k++)
     for (int h = 0; h < 2; h++) begin
-      ld_tickets[h].push_back(load(h, ad(lines[h][0][$urandom_range(15, 0)], $urandom_range(7, 0)), rnd_be(), 0,
+      tickets[h][0].push_back(load(h, ad(lines[h][0][$urandom_range(15, 0)], $urandom_range(7, 0)), rnd_be(), 0,
                                    0, first_cycle));
-      st_tickets[h].push_back(store(h, ad(lines[h][1][$urandom_range(15, 0)], $urandom_range(7, 0)), rnd64(),
-                                    8'hff, 0, 0, first_cycle));
+      tickets[h][1].push_back(store(h, ad(lines[h][1][$urandom_range(15, 0)], $urandom_range(7, 0)), rnd64(),
+                                    rnd_be(), 0, 0, first_cycle));
     end
+  presented = '{2 * N, 2 * N};
   $display("[%0d] %0d loads and %0d stores per hart from cycle %0d", cyc, N, N, first_cycle);
-  wait_core(N * 8);
+  watch_stream(first_cycle, N * 8);
+  watch_judge("smt2_round_robin", presented);
 
-  // One transfer per channel and cycle, alternating between the harts
-  for (int channel = 0; channel < 2; channel++) begin
+  // Check acceptances in pairs and entries from the hit latency
+  // Every hit responds 3 cycles after entry, which the latency checks above
+  // hold to the entry order of the skid rule, so a response dates its entry.
+  for (int ch = 0; ch < 2; ch++) begin
     owner.delete();
-    bad = 0;
-    last_cycle = 0;
+    bad_accept = 0;
+    bad_entry = 0;
     for (int h = 0; h < 2; h++)
-      for (int i = 0; i < N; i++) begin
-        longint c = acc_cycle[channel == 0 ? ld_tickets[h][i] : st_tickets[h][i]];
-        if (owner.exists(c)) bad++;
-        owner[c] = h;
-        if (c > last_cycle) last_cycle = c;
+      for (int k = 0; k < N; k++) begin
+        int ticket = tickets[h][ch][k];
+        if (acc_cycle[ticket] != first_cycle + 2 * k) begin
+          if (bad_accept < 4)
+            $display("  %0s %0d of hart %0d accepted in cycle %0d, expected %0d", channels[ch], k, h,
+                     acc_cycle[ticket], first_cycle + 2 * k);
+          bad_accept++;
+        end
+        if (!rsp_cycle.exists(ticket)) begin
+          bad_entry++;
+          continue;
+        end
+        entry = rsp_cycle[ticket] - 3;
+        if (entry - acc_cycle[ticket] != h || owner.exists(entry)) begin
+          if (bad_entry < 4)
+            $display("  %0s %0d of hart %0d accepted in cycle %0d entered in %0d", channels[ch], k, h,
+                     acc_cycle[ticket], entry);
+          bad_entry++;
+        end
+        owner[entry] = h;
       end
-    for (longint c = first_cycle; c <= last_cycle; c++) begin
-      if (!owner.exists(c) || (c > first_cycle && owner.exists(c - 1) && owner[c - 1] == owner[c])) begin
-        if (bad < 4) $display("  %s channel: cycle %0d has no transfer or repeats a hart", channel ? "store" : "load", c);
-        bad++;
+
+    // Expect hart 0 first, then one entry per cycle alternating between the harts
+    for (longint c = first_cycle; c < first_cycle + 4 * N; c++) begin
+      int expected = c < first_cycle + 2 * N ? int'(c - first_cycle) % 2 : -1;
+      int seen = owner.exists(c) ? owner[c] : -1;
+      if (seen != expected) begin
+        if (bad_entry < 4)
+          $display("  %0s channel: cycle %0d entered hart %0d, expected hart %0d", channels[ch], c, seen, expected);
+        bad_entry++;
       end
     end
-    check(owner[first_cycle] == 1 && bad == 0, $sformatf("%s channel: %0d cycles break the alternation",
-                                                       channel ? "store" : "load", bad));
-    measure(channel ? "smt2_store_throughput" : "smt2_load_throughput",
-            $sformatf("%.4f", real'(2 * N) / real'(last_cycle - first_cycle + 1)), "1.0000",
-            last_cycle == first_cycle + 2 * N - 1);
+    $display("%0s channel: %0d acceptances off the paired pattern, %0d entries off the alternation", channels[ch],
+             bad_accept, bad_entry);
+    check(bad_accept == 0, $sformatf("%0s channel: %0d requests not accepted together with the other hart",
+                                     channels[ch], bad_accept));
+    check(bad_entry == 0, $sformatf("%0s channel: %0d entries break the alternation from hart 0", channels[ch],
+                                    bad_entry));
   end
+  wait_quiet();
   flush_check();
   end_checks();
 endtask

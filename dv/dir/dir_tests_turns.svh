@@ -85,13 +85,52 @@ always @(posedge clk) begin
   end
 end
 
+// Run a planned stream with the port watch and the hit latency checks on
+task automatic watch_stream(longint start, int limit);
+  watch_clear();
+  for (int h = 0; h < NH; h++) begin
+    st_lat_max[h] = 0;
+    st_lat_min[h] = 1000;
+  end
+  until_cycle(start - 1);
+  port_watch = 1'b1;
+  check_hit_latency = 1'b1;
+  wait_core(limit);
+  port_watch = 1'b0;
+  check_hit_latency = 1'b0;
+endtask
+
+// Judge each channel of a watched stream
+function automatic void watch_judge(string label, int presented[2]);
+  string channels[2] = '{"load", "store"};
+  for (int ch = 0; ch < 2; ch++) begin
+    longint entered = watch_accepted[ch] - watch_held[ch];
+    $display("%0s channel: %0d accepted, %0d busy cycles, %0d lost, %0d cycles with two acceptances, held at most %0d, longest wait %0d, %0d wrong readies",
+             channels[ch], watch_accepted[ch], watch_busy[ch], watch_lost[ch], watch_pairs[ch], watch_held_max[ch],
+             watch_wait_max[ch], watch_ready_wrong[ch]);
+    check(watch_accepted[ch] == presented[ch], $sformatf("%0s channel: %0d of %0d requests accepted", channels[ch],
+                                                         watch_accepted[ch], presented[ch]));
+    check(watch_held_max[ch] <= NH - 1, $sformatf("%0s channel: %0d requests held over at once", channels[ch],
+                                                  watch_held_max[ch]));
+    check(watch_ready_wrong[ch] == 0, $sformatf("%0s channel: ready wrong in %0d cycles", channels[ch],
+                                                watch_ready_wrong[ch]));
+    measure($sformatf("%0s_%0s_per_busy_cycle", label, channels[ch]),
+            $sformatf("%.4f", real'(entered) / real'(watch_busy[ch])), "1.0000", watch_lost[ch] == 0);
+    measure($sformatf("%0s_%0s_wait", label, channels[ch]), $sformatf("%0d", watch_wait_max[ch]),
+            $sformatf("%0d", TURN_WAIT_MAX), watch_wait_max[ch] <= TURN_WAIT_MAX);
+  end
+  for (int h = 0; h < NH; h++)
+    check(st_lat_max[h] == 3 && st_lat_min[h] == 3,
+          $sformatf("hart %0d store hits answered %0d to %0d cycles after entry, expected 3", h, st_lat_min[h],
+                    st_lat_max[h]));
+endfunction
+
 // Present loads and stores of every hart after one pattern
 logic [37:0] turn_load_lines[$];
 logic [37:0] turn_store_lines[NH][$];
 
 task automatic turn_run(int pattern, int cycles);
   string names[4] = '{"alternate", "bursts", "stream0", "stream1"};
-  string channels[2] = '{"load", "store"};
   int run_left[2][NH];
   int gap_left[2][NH];
   int presented[2];
@@ -138,40 +177,9 @@ task automatic turn_run(int pattern, int cycles);
   end
   $display("[%0d] %0d loads and %0d stores planned from cycle %0d", cyc, presented[0], presented[1], start);
 
-  // Run the stream with the port watch and the hit latency checks on
-  watch_clear();
-  for (int h = 0; h < NH; h++) begin
-    st_lat_max[h] = 0;
-    st_lat_min[h] = 1000;
-  end
-  until_cycle(start - 1);
-  port_watch = 1'b1;
-  check_hit_latency = 1'b1;
-  wait_core(cycles * 4 + 1000);
-  port_watch = 1'b0;
-  check_hit_latency = 1'b0;
-
-  // Judge each channel
-  for (int ch = 0; ch < 2; ch++) begin
-    longint entered = watch_accepted[ch] - watch_held[ch];
-    $display("%0s channel: %0d accepted, %0d busy cycles, %0d lost, %0d cycles with two acceptances, held at most %0d, longest wait %0d, %0d wrong readies",
-             channels[ch], watch_accepted[ch], watch_busy[ch], watch_lost[ch], watch_pairs[ch], watch_held_max[ch],
-             watch_wait_max[ch], watch_ready_wrong[ch]);
-    check(watch_accepted[ch] == presented[ch], $sformatf("%0s channel: %0d of %0d requests accepted", channels[ch],
-                                                         watch_accepted[ch], presented[ch]));
-    check(watch_held_max[ch] <= NH - 1, $sformatf("%0s channel: %0d requests held over at once", channels[ch],
-                                                  watch_held_max[ch]));
-    check(watch_ready_wrong[ch] == 0, $sformatf("%0s channel: ready wrong in %0d cycles", channels[ch],
-                                                watch_ready_wrong[ch]));
-    measure($sformatf("turn_%0s_%0s_per_busy_cycle", names[pattern], channels[ch]),
-            $sformatf("%.4f", real'(entered) / real'(watch_busy[ch])), "1.0000", watch_lost[ch] == 0);
-    measure($sformatf("turn_%0s_%0s_wait", names[pattern], channels[ch]), $sformatf("%0d", watch_wait_max[ch]),
-            $sformatf("%0d", TURN_WAIT_MAX), watch_wait_max[ch] <= TURN_WAIT_MAX);
-  end
-  for (int h = 0; h < NH; h++)
-    check(st_lat_max[h] == 3 && st_lat_min[h] == 3,
-          $sformatf("hart %0d store hits answered %0d to %0d cycles after entry, expected 3", h, st_lat_min[h],
-                    st_lat_max[h]));
+  // Run the stream and judge each channel
+  watch_stream(start, cycles * 4 + 1000);
+  watch_judge($sformatf("turn_%0s", names[pattern]), presented);
 endtask
 
 // Loads and stores of every hart after each turn-taking pattern, all hits
