@@ -788,15 +788,10 @@ module rbh_stpipe #(
   // Decide whether the port opens next cycle
   // The merge buffer and the hold FIFO, as they will be after this cycle, must
   // keep room for every store then in S1 and S2 plus the next one.
-  // The takes are recomputed without rst_n, which has its own reset branch
-  // below, to keep the wide reset net off this path.
-  wire open_take = (|(s_st_valid & ~port_hold) && open_reg && !port_skid_valid) || port_skid_valid;
-  wire open_wake = wk_valid && !open_take && smb_room && (!wk_tx || wb_rsv_ok);
-  wire open_retry = retry_want && !open_take && !open_wake && smb_room && (!hold_head_tx || wb_rsv_ok);
-  wire s0_port = open_take;
+  wire s0_port = port_take;
   wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg;
   wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used_next} +
-      {{SMB_CNT_W{1'b0}}, open_take || open_wake || open_retry} + {{SMB_CNT_W{1'b0}}, s1_valid_reg};
+      {{SMB_CNT_W{1'b0}}, port_take || wake_take || retry_go} + {{SMB_CNT_W{1'b0}}, s1_valid_reg};
   wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
       {{(HOLD_CNT_W + 1) {1'b0}}, hold_push} + {{(HOLD_CNT_W + 1) {1'b0}}, s0_port} +
       {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} - {{(HOLD_CNT_W + 1) {1'b0}}, hold_pop};
@@ -804,7 +799,7 @@ module rbh_stpipe #(
   localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
   wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
       (hold_claim_next < HOLD_ENTRIES - EXTRA) &&
-      wb_rsv_room && !(wk_valid && !open_wake) && !(retry_want && !open_retry);
+      wb_rsv_room && !(wk_valid && !wake_take) && !(retry_want && !retry_go);
 
   always @(posedge clk) begin
     if (!rst_n) begin
