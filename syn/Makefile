@@ -24,9 +24,8 @@ synth: check-flow
 	done
 
 # Lay out each unit of each top, then report and check it
-UNITS     ?= rbh_stpipe rbh_snoop rbh_wbuf rbh_arrays rbh_ldpipe rbh_mshr_entry \
-             rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc rbh_sig rbh_coh rbh_txctl \
-             rbh_victim rbh_csr
+UNITS     ?= rbh_stpipe rbh_wbuf rbh_mshr rbh_arrays rbh_sig rbh_snoop rbh_ldpipe \
+             rbh_coh rbh_csr rbh_txctl rbh_victim
 
 pnr: check-flow
 	@status=0; for top in $(TOPS); do for unit in $(UNITS); do \

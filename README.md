@@ -70,7 +70,7 @@ Test command: `make -j6 mutants formal lint test elab coverage`.
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see `doc/mutants.rst`) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys proofs and bounded checks of the cache body at proof size, with `FORMAL_RUN=deep` the deep depths and the reach covers outside CI (see `doc/formal.rst`) |
-| `make soak` | the eight random tests of both tops for 2 seeds of 500 items per core (outside CI) |
+| `make soak` | the random tests of both tops for 2 seeds of 500 items per core (outside CI) |
 | `make model` | Rumur protocol models (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist (outside CI) |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state (outside CI) |
@@ -131,9 +131,10 @@ and at `-O0`, run side by side.
 | Mutant rows m05, m06, m09 and m24, two at a time | `make mutants` | not reported | builds 35 to 266 s, simulations 6 s or less | 18 to 20 |
 
 With these builds, `make tb-st ONLY=random_mixed` passed its 8 runs and
-`make dir-st` passed 66 tests with its 3 known failures. They were made
-before the passes of Verilator were held to one thread, and the two-hart
-suites have not been built with the new flow yet.
+`make dir-st` passed 66 tests with its 3 known failures. In the CI run of
+8c232c8 every suite was built with this flow, and the whole run took
+2,083 s (see Known issues). The 30 mutant rows took 1,478 s of it with four
+at a time, and the six formal tasks passed.
 
 The old flow pasted the fast C++ of the system testbench into two files of
 47 MB and 40 MB. Its build was stopped after the two had compiled for three
@@ -150,28 +151,30 @@ otherwise. The suite and test that measured it are named.
 
 | Target | Requirement | Measured | Suite and test |
 |---|---|---|---|
-| Load-to-use on a hit | 3 cycles | 3 | tb and dir `load_hit_latency` |
-| Loads accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
-| Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 0.9999 (missed) | dir `measure_throughput` |
-| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 1.0000 loads, 1.0000 stores, rbh_top_smt2 0.9998 and 0.9998 (missed) | dir `same_dw_pairs` |
+| Load-to-use on a hit | 3 cycles | 3, both tops. On rbh_top_smt2 a load that waits in the skid register responds 4 cycles after acceptance by the interface specification (missed, not measured) | tb and dir `load_hit_latency`, dir `measure_throughput` |
+| Loads accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 1.0000 | dir `measure_throughput` |
+| Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 1.0000 | dir `measure_throughput` |
+| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 1.0000 loads, 1.0000 stores, rbh_top_smt2 the same | dir `same_dw_pairs` |
+| Loads and stores entering per cycle with a request presented or waiting, harts alternating, in bursts with gaps or one streaming | 1 load and 1 store per cycle | 1.0000 and 1.0000 in every pattern, both tops | dir `turn_taking_throughput`, dir smt2 `smt2_round_robin` |
 | Strided 4-byte stores to one bank | 1 per cycle | 0.735 (missed) | dir `store_byte_burst` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | consecutive cycles, both tops | dir `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | 2, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
-| Commit point after TCOMMIT | 3 cycles or less | 3, footprints of 1 to 1,024 lines | dir `measure_commit_latency` |
+| Commit point after TCOMMIT | 3 cycles or less | 3, footprints of 1 to 1,024 lines, rbh_top_smt2 4 when a store waits in the skid register (missed) | dir `measure_commit_latency`, dir smt2 `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | 4 | dir `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | 1.25 % of 10,000 | dir `measure_sig_false_conflicts` |
 
-`make coverage` merged the unit and top-level runs of both tops: 99.5 % of
-lines (1,689 of 1,697) and 99.7 % of branches (662 of 664) of the shipped RTL,
-with no exclusion, and every one of the 25 cover points of
-`rtl/sva/rbh_cover.sv` hit. In that run the point for two harts storing to one
-line in one cycle counted one of the two stores accepted. It now counts both
-stores accepted in one cycle, and `make coverage` has not been run since.
+`make coverage` last ran before the two-hart acceptance changed, and merged
+the unit and top-level runs of both tops: 99.5 % of lines (1,689 of 1,697)
+and 99.7 % of branches (662 of 664) of the shipped RTL, with no exclusion,
+and every one of the 25 cover points of `rtl/sva/rbh_cover.sv` hit. The point
+for two harts storing to one line in one cycle now counts both stores
+accepted in one cycle. The CI run of this tree stopped before coverage,
+because a new test failed (see Known issues).
 
 `make mutants` killed 28 of the 30 deliberate test bugs of
-`dv/mutants/mutants.tsv`. Two stay waived with their reasons in
-`doc/mutants.rst`.
+`dv/mutants/mutants.tsv` in the CI run of 8c232c8. Two stay waived with
+their reasons in `doc/mutants.rst`.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
 The clearing of the R and W bits and of the transactional buffer entries at
@@ -217,7 +220,8 @@ placement, as room for wire delay.
 | rbh_top_st | fc9e81e | 373,020 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,388 um2 | +344.4 ps | 8 CPU minutes |
 | rbh_top_smt2 | fc9e81e | 505,670 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,496 um2 | +228.0 ps | about 36 minutes on the loaded machine |
 
-Both tops meet the clock before placement with no failing endpoint. The worst
+The shipped RTL differs from that of fc9e81e only in a bound checker. Both
+tops meet the clock before placement with no failing endpoint. The worst
 paths are these:
 
 | Top | Start | End | Setup slack |
@@ -229,7 +233,7 @@ paths are these:
 | rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | MSHR entry (`spent_reg`) | +444.3 ps |
 | rbh_top_smt2 | store pipe (`u_stpipe/stblk_dwa`) | R bits (`rbits_reg`) | +491.9 ps |
 
-On rbh_top_smt2 the first path misses the 260 ps margin. The snoop used to set the worst path of both tops, from its P2
+On rbh_top_smt2 the first path misses the 260 ps margin (see Known issues). The snoop used to set the worst path of both tops, from its P2
 line register through the line-state read into the PLRU (+156.6 ps on
 rbh_top_st at 835e45b). Three changes removed it. The snoop sends its
 line-state set in P1, and `rbh_arrays` reads the state in P2 through a
@@ -241,12 +245,11 @@ more than 400 ps of slack on both tops.
 ## Soak
 
 `make soak` runs the eight random tests of the system testbench on both tops,
-seed by seed, so that a soak stopped early has still run every test. Its
-default size is 2 seeds (101 and 102) of 500 items per core, 32 runs in all.
-`SOAK_SEEDS`, `SOAK_FIRST` and `SOAK_ITEMS` change the size. This size is
-what one `make soak JOBS=3` finishes in under two hours on the shared
-eight-core machine, where the two testbench builds alone took 36 minutes
-each at a load of 20 to 38.
+and four more on rbh_top_smt2, seed by seed, so that a soak stopped early has
+still run every test. Its default size is 2 seeds (101 and 102) of 500 items
+per core, 40 runs in all. `SOAK_SEEDS`, `SOAK_FIRST` and `SOAK_ITEMS` change
+the size. The table gives the last full soak, which ran the 32 runs of the
+eight tests on both tops before the four two-hart tests were added.
 
 | Commit | Size | Runs passed | Runs failed | Wall time of the runs |
 |---|---|---|---|---|
@@ -276,7 +279,7 @@ contract does not allow. The stimulus now snoops recorded holders only.
 `make pnr` places and routes the design unit by unit with the stock OpenROAD
 flow on ASAP7, from the same `syn/config.mk` and `syn/constraints.sdc` that
 `make synth` uses. One layout run can take 40,000 cells. A whole top is about
-360,000 cells at full size and still about 105,000 at the smallest size that
+370,000 cells at full size and still about 105,000 at the smallest size that
 works (2 sets, 2 ways, 2 MSHRs and 4 write-back entries), because the snoop,
 the store merge buffer, the write-back buffer and the refill buffers hold
 whole lines at any size. Each unit is therefore the design of its own run.
@@ -284,32 +287,32 @@ whole lines at any size. Each unit is therefore the design of its own run.
 the file list of its top (`TOP`), and a unit with a hart count takes that of
 its top.
 
-The cell counts below are those of the rbh_top_st units after synthesis.
+Every module of both tops lies inside one unit run. `rbh_cache` and the two
+tops hold only instances and wires, so the only logic that no unit run
+places is the wiring between units, and that is timed in the full-top
+synthesis (see Synthesis).
 
-| Unit | Size | Cells after synthesis |
-|---|---|---|
-| rbh_stpipe, with rbh_st_smb | full | 34,764 |
-| rbh_snoop | full | 17,224 |
-| rbh_wbuf | full | 33,021 |
-| rbh_arrays | 128 sets, 2 ways | 29,864 and 22 macros |
-| rbh_ldpipe | full | 4,641 |
-| rbh_mshr_entry (one of 16) | full | 4,187 |
-| rbh_mshr_wake | full | 10,360 |
-| rbh_mshr_rfb | full | 7,576 |
-| rbh_mshr_alloc | full | 5,528 |
-| rbh_sig | 1,024 bits | 19,815 |
-| rbh_coh | full | 3,032 |
-| rbh_txctl | full | 740 |
-| rbh_victim | full | 161 |
-| rbh_csr | full | 1,223 |
+| Module | Unit run | Size of the run | Cells after synthesis (rbh_top_st) |
+|---|---|---|---|
+| rbh_stpipe, rbh_st_smb, rbh_st_hold | rbh_stpipe | full | 34,764 before the skid register |
+| rbh_wbuf | rbh_wbuf | full | 33,021 |
+| rbh_mshr, rbh_mshr_entry, rbh_mshr_wake, rbh_mshr_rfb, rbh_mshr_alloc | rbh_mshr | 4 of 16 entries | 29,526 |
+| rbh_arrays, rbh_ram_sp | rbh_arrays | 128 sets, 2 of 8 ways | 29,864 and 22 macros |
+| rbh_sig, rbh_h3 | rbh_sig | 1,024 of 4,096 bits | 19,815 |
+| rbh_snoop | rbh_snoop | full | 17,224 |
+| rbh_ldpipe, rbh_ld_replayq | rbh_ldpipe | full | 4,641 |
+| rbh_coh, rbh_coh_grant, rbh_coh_mesi, rbh_credit | rbh_coh | full | 3,032 |
+| rbh_csr | rbh_csr | full | 1,223 |
+| rbh_txctl | rbh_txctl | full | 740 |
+| rbh_victim | rbh_victim | full | 161 |
 
 The arrays keep their 128 sets so that their tag and data RAMs stay
-`fakeram7` macros (the RAM wrapper maps to macros at 128 sets only), and are
-laid out with 2 of their 8 ways instead. At 8 ways they are 116,000 cells.
-The signature is laid out with 1,024 of its 4,096 bits, because at full size
-it is 61,000 cells. The MSHR is laid out as its four submodules. Its own body
-(about 7,700 cells) and the wiring logic of rbh_cache are not laid out on
-their own.
+`fakeram7` macros (the RAM wrapper maps to macros at 128 sets only). At 8
+ways they are 116,000 cells. The signature at full size is 61,000 cells, and
+the MSHR with 16 entries about 100,000. rbh_coh and rbh_txctl have no hart
+count, so one run of each covers both tops. The other units are laid out once
+per top, and rbh_sig too, because the two-hart top also queries the
+signature for stores.
 
 You select the tops and units with `TOPS` and `UNITS`, and the cores per run
 with `CORES`:
@@ -326,95 +329,83 @@ net, on a router DRC violation, or on negative setup or hold slack at either
 corner. `make pnr` fails if any unit fails.
 
 A unit is timed with the port budgets of the top: 780 ps of the 2,600 ps
-period outside each input and output, and 50 ps of minimum delay, against
-the virtual clock `clk_ports`. That clock has a source latency of 350 ps,
-because the flops around the block sit behind a clock tree of their own.
-A path from a unit input straight to a unit output has about 990 ps for its
-logic and can fail setup at WC by construction. Such paths are listed below
-instead of being relaxed.
+period outside each input and output, and 50 ps of minimum delay. The
+budgets are taken from the clock pin of one of the unit's own flops
+(`-reference_pin`), because the core, the home node and the APB master
+launch and capture behind a clock tree like ours. Once the unit's tree is
+built, that pin's arrival is the tree's delay at the corner being timed, so
+both sides of every port see the same tree at WC and at BC. A fixed source
+latency on a virtual clock cannot do this, because OpenSTA takes one value
+for both corners (its `-min` and `-max` latencies are the early and late
+values within one analysis, not per corner). With the earlier virtual clock
+of 350 ps, every output of a unit needed about 200 ps of hold buffers at BC
+(about 2,600 in rbh_snoop). With the reference pin, rbh_wbuf needed 125 and
+the MSHR 441 hold buffers after clock tree synthesis. A path from a unit input
+straight to a unit output has about 990 ps for its logic and can fail setup
+at WC by construction.
+
+### Results
+
+The units that the other changes of this release did not touch were laid out
+first, three at a time with 2 cores each, on a machine whose load average
+stayed between 6 and 36 because test builds shared it. rbh_sig of rbh_top_st
+passes `make pnr`. The rbh_wbuf run lost its detailed route to the
+out-of-memory killer after 20 % of the router's first pass, and the rbh_mshr
+run was stopped in the router's second pass (9,565 violations after the
+first) so that CI could run alone. Their figures are those of
+`syn/layout_report.tcl` after global routing (`LAYOUT_STAGE=5_1_grt`), with
+wire parasitics estimated from placement.
+
+| Unit | Top | RTL | Last stage | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rbh_sig | rbh_top_st | 835e45b, unchanged since | routed, passes | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865, none unrouted | 0 | 154 min |
+| rbh_wbuf | rbh_top_st | 835e45b, unchanged since | global route | 33,008 | 4,486 um2 | 36.3 % | +118.0 ps | +576.4 ps | +8.5 ps | 0.0 ps | not routed | not routed | 56 min to global route |
+| rbh_mshr, 4 entries | rbh_top_st | 835e45b, load decisions of rbh_mshr.v restructured since | global route | 30,453 | 4,119 um2 | 36.7 % | +67.4 ps | +601.5 ps | +9.2 ps | +0.1 ps | not routed | not routed | 58 min to global route |
+
+The dies are square, sized for 35 % utilization after synthesis (83 um for
+rbh_sig, 108 um for rbh_mshr, 113 um for rbh_wbuf). The worst setup paths
+at WC are `fill_q_line` to a hit register in rbh_sig, `wsq_line` to
+`wsq_clean_copy` (input to output) in rbh_wbuf, and `abort_point` to an MSHR
+entry's `spent_reg` in rbh_mshr. The runs of rbh_snoop, rbh_stpipe and
+rbh_wbuf made before the change of the port budgets reached global routing
+on RTL that has changed since (the snoop state select and the store pipe's
+skid register), so their figures no longer apply. No unit of rbh_top_smt2
+has been laid out.
 
 The gate-level check runs on the full-size netlists of `make synth`.
 `make gatesim` simulates the netlist of each top in Icarus from an unknown
 state, and checks that it leaves reset with every control output known and
-passes the 23 checks of the gate-level test. Both tops pass it at full size
-on the netlists of 197557b. The testbench used to record responses in a
-block that ran on the same edge as its cycle counter, in no fixed order, so
-with these netlists it read a 3-cycle hit as 2 cycles (also in Icarus on the
-RTL). It now records after the count.
-
-The rbh_top_st netlist of fc9e81e passes it (23 checks). The rbh_top_smt2
-netlist of fc9e81e has not been simulated.
-
-### Results
-
-The three largest units of rbh_top_st were laid out first, together, with 2
-cores for rbh_stpipe and 1 each for the others, on a machine whose load
-average stayed between 17 and 34. None has finished the flow yet, so no unit
-passes `make pnr`. The other units of rbh_top_st have been synthesized only,
-and no unit of rbh_top_smt2 has been laid out. The figures are those of
-`syn/layout_report.tcl` at the last stage that each run finished
-(`LAYOUT_STAGE`), with wire parasitics estimated from placement.
-
-| Unit | Last stage | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_snoop | global route | 25,453 | 2,906 um2 | 45.4 % | +54.0 ps, TNS 0 | +540.8 ps, TNS 0 | +50.0 ps | +0.2 ps | not routed | not routed | 68 min |
-| rbh_wbuf | global route | 45,254 | 5,376 um2 | 43.6 % | +43.7 ps, TNS 0 | +525.8 ps, TNS 0 | +52.2 ps | +1.4 ps | not routed | not routed | 107 min |
-| rbh_stpipe | global route | 43,548 | 5,002 um2 | 41.2 % | +20.6 ps, TNS 0 | +507.8 ps, TNS 0 | +39.5 ps | -0.6 ps, TNS -1.2 ps | not routed | not routed | 114 min |
-
-The die is square, sized for 35 % utilization after synthesis (82 um for
-rbh_snoop, 112 um for rbh_stpipe, 113 um for rbh_wbuf), and the utilization
-in the table includes the flow's buffers. The wall time is from the start of
-the run to the end of its last stage. rbh_snoop was in detailed routing when
-the runs were stopped (2,358 violations after its first pass), and
-rbh_wbuf and rbh_stpipe had just started it. Their work folders were kept, and
-`LAYOUT_STAGE=5_1_grt` (or `4_cts`) reproduces the figures.
-
-The worst setup path of every unit at WC runs from a unit input straight to
-a unit output. The closest are these, after clock tree synthesis:
-
-| Unit | Input | Output | Setup slack at WC |
-|---|---|---|---|
-| rbh_stpipe | `fwd_set` | `fwd_data` | +3.2 ps |
-| rbh_stpipe | `st_tag_rdata` | `hold_pop_slot` | +58.4 ps |
-| rbh_stpipe | `st_tag_rdata` | `wb_rsv_rel` | +73.3 ps |
-| rbh_stpipe | `st_tag_rdata` | `fwd_mask` | +83.2 ps |
-| rbh_wbuf | `wsq_line` | `wsq_clean_copy` | +18.9 ps |
-| rbh_wbuf | `wsq_line` | `wsq_has_data` | +19.6 ps |
-| rbh_wbuf | `wsr_id` | `wsr_data` | +156.0 ps |
-| rbh_snoop | `snp_tag_rdata` | `wsr_id` | +83.8 ps |
-
-Hold at BC is the harder check for a unit on its own. Its clock tree takes
-about 130 ps at BC against the 350 ps of `clk_ports`, so every output
-launched from a flop needs about 200 ps of hold buffers. The flow's repair
-adds them (about 2,600 in rbh_snoop and 3,000 in rbh_stpipe), but only
-after global routing for the widest outputs. After clock tree synthesis
-rbh_snoop missed hold at BC by 83 ps on `sdat_data`, and rbh_stpipe by
-22.7 ps on `fwd_data`, which carries merge-buffer data and is also reached
-from `fwd_set` with 3.2 ps of setup slack. rbh_stpipe still misses hold at BC
-by 0.6 ps after global routing, on a path between two of its own flops
-(`s2_tx_reg` to `u_hold.tx_reg[3]`).
+passes the 23 checks of the gate-level test. Both tops pass it on the
+netlists of fc9e81e.
 
 ## Known issues
 
-- In rbh_top_smt2 a load or store that waits in the skid register of its
-  channel enters the pipe one cycle after acceptance. A waiting load that hits
-  therefore responds 4 cycles after acceptance instead of 3, and a waiting
-  transactional store accepted with its hart's TCOMMIT puts the commit point
-  4 cycles after the TCOMMIT instead of 3. Both occur only in a cycle in which
-  both harts are accepted on that channel.
-- dir `smt2_round_robin` (rbh_top_smt2) checks the hart turn, one hart
-  accepted per cycle in alternation, which the skid registers replaced. It
-  stays a known failure until it is rewritten from the interface
-  specification.
-- The full tops have not been synthesized since the skid registers were
-  added, so the setup slack of the port paths into L1 and S1 and of the store
-  port's open register is not measured.
-- Mutants m14 and m16 of `dv/mutants/mutants.tsv` name store-pipe lines that
-  the skid register rewrote, so `make mutants` cannot apply them.
+- In rbh_top_smt2 a load that waits one cycle in the load skid register,
+  because both harts were accepted in that cycle, responds 4 cycles after
+  acceptance instead of the 3 of the load-to-use target. No test measures it
+  from acceptance.
+- In rbh_top_smt2 a transactional store that waits in the store skid
+  register and was accepted with its hart's TCOMMIT puts the commit point
+  4 cycles after the TCOMMIT, against the 3-cycle commit target (dir
+  `smt2_commit_latency_skid`, measured 4).
+- The interface specification still gives 3 cycles from acceptance for hits
+  and uncacheable responses in Accesses while the two-hart section gives 4
+  for a waiting request. It does not bound when a conflict request between
+  the harts arrives, so a hart that commits in that window keeps a store
+  that the two-store table says is aborted. The two-store table covers only
+  lines in neither hart's sets, and ordering the harts' accesses by entry
+  cycle does not hold for a replayed load. These are findings SK-3 to SK-7
+  of the design review.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
   0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
+- On rbh_top_smt2 the path from `rst_n` to the store port's open register
+  has +228.0 ps of setup slack before placement at fc9e81e, under the 260 ps
+  kept for wire delay (see Synthesis). Taking `rst_n` out of the take terms of
+  the open decision gave +157.7 ps, because `rst_n` also reaches the decision
+  through unit outputs that are gated with it (wake-up valid, port hold), so
+  that change was not kept. Before placement the reset net is not buffered.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 13 minutes, and the
   invariants that k-induction would need are not written. Strong isolation
@@ -427,23 +418,19 @@ by 0.6 ps after global routing, on a path between two of its own flops
   cycles in CI and needs 40, because the first snoop answered with data is
   accepted in cycle 24. CI checks the data bound only for snoops accepted up
   to cycle 15, and the deep run, stopped in cycle 33 after 27 minutes, up to
-  cycle 17.
-- The full-size tops have been timed only before placement. On rbh_top_smt2
-  the path from `rst_n` to the store port's open register has +228.0 ps of
-  setup slack at fc9e81e, under the 260 ps kept for wire delay (see
-  Synthesis).
-- `make gatesim` has not been run on the rbh_top_smt2 netlist of the current
-  RTL (see Layout).
-- `make pnr` does not pass. No unit has finished the flow, and units of
-  rbh_top_smt2 have not been laid out (see Layout).
-- `make soak` is short (2 seeds of 500 items per core), because the two
-  testbench builds take over an hour on the shared machine.
-- CI (`make -j6 lint test elab mutants coverage formal`, run by `.ci/run` on
-  a clean clone with an empty HOME) passed in 45 minutes on eight cores at
-  aec2d18, while a layout run on two cores and two gate-level runs shared
-  the machine. That is past its half-hour aim. The mutant runs alone took
-  25 minutes of it. The changes described under Build time came later, and
-  CI has not been timed again with them.
+  cycle 17. `make formal FORMAL_RUN=deep` has never finished.
+- `make pnr` does not pass. Only rbh_sig of rbh_top_st is routed and passes.
+  rbh_wbuf and rbh_mshr of rbh_top_st reached global routing, and no unit of
+  rbh_top_smt2 has been laid out (see Layout).
+- `make soak` is short (2 seeds of 500 items per core) and was not run on
+  the two-hart acceptance. The new smt2 random tests (`random_turns`,
+  `random_alternate`, `random_bursts`, `random_stream`) have run only in
+  `make test` at their fixed seeds.
+- `.ci/run` on a clean clone of 8c232c8 with an empty HOME took 2,083 s
+  (35 minutes) on eight cores, with a synthesis of rbh_top_smt2 sharing the
+  machine and a load average of 7 to 12 while the testbenches built. It
+  failed on the new tb smt2 test `random_turns` (listed since), so `make
+  coverage` did not run in it. It is past the half-hour aim.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
