@@ -1,0 +1,234 @@
+Synthesis and layout
+====================
+
+The design is implemented with the stock OpenROAD flow on ASAP7 at 384 MHz
+(2,600 ps), with one clock for the controller and its coherence port. Both
+``make synth`` and ``make pnr`` read the same ``syn/config.mk`` and
+``syn/constraints.sdc``. The flow must be installed where ``FLOW_HOME``
+points, and nothing from it is copied into the repository. The figures of
+each run are given in the README under Synthesis and Layout.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each top at full size, hierarchically, with the
+ABC area script, and times the netlist at the slow corner against the
+384 MHz clock. The port budgets of ``syn/constraints.sdc`` are taken from the
+clock pin of one of the block's own flops, which is ideal at 0 ps before a
+clock tree exists. No placement is made, so the slack has no wire delay.
+
+Paths between units are timed only here, because ``make pnr`` lays out each
+unit on its own with port budgets that do not add up across units. Each full
+top must therefore keep at least 10 % of the period (260 ps) of setup slack
+before placement, as room for wire delay.
+
+The Yosys time of rbh_top_st was 8 CPU minutes at fc9e81e. When the ABC area
+script was adopted at 008dbeb, it took 14 CPU minutes against 27 with the
+speed script, on the RTL of that commit. That older pair is the one given in
+the comment of ``syn/config.mk``.
+
+Both tops meet the clock before placement at fc9e81e with no failing
+endpoint. These are the worst paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Start
+     - End
+     - Setup slack
+   * - rbh_top_st
+     - ``rst_n``
+     - store port open register (``u_stpipe/open_reg``)
+     - +344.4 ps
+   * - rbh_top_st
+     - hart 0 abort point (``u_txctl.abort_point``)
+     - MSHR entry (``spent_reg``)
+     - +466.5 ps
+   * - rbh_top_st
+     - MSHR entry (``phase_reg``)
+     - MSHR entry (``lost_reg``)
+     - +562.4 ps
+   * - rbh_top_smt2
+     - ``rst_n``
+     - store port open register (``u_stpipe/open_reg``)
+     - +228.0 ps
+   * - rbh_top_smt2
+     - store pipe (``u_stpipe/stblk_dwa``)
+     - MSHR entry (``spent_reg``)
+     - +444.3 ps
+   * - rbh_top_smt2
+     - store pipe (``u_stpipe/stblk_dwa``)
+     - R bits (``rbits_reg``)
+     - +491.9 ps
+
+On rbh_top_smt2 the first path misses the 260 ps margin. The README lists it
+under Known issues.
+
+The snoop used to set the worst path of both tops, from its P2 line register
+through the line-state read into the PLRU (+156.6 ps on rbh_top_st at
+835e45b). Three changes removed it. The snoop sends its line-state set in P1,
+and ``rbh_arrays`` reads the state in P2 through a registered one-hot select.
+The PLRU touches are written a cycle late, and the victim choice reads them
+through the pending touches. The MSHR gates its load decisions with the
+load's valid at the last gate. Every snoop path now has more than 400 ps of
+slack on both tops.
+
+Layout
+------
+
+``make pnr`` places and routes the design unit by unit. One layout run can
+take 40,000 cells. rbh_top_st is about 373,000 cells and rbh_top_smt2 about
+506,000 at full size (see Synthesis). A whole top is still about 105,000
+cells at the smallest size that works (2 sets, 2 ways, 2 MSHRs and 4
+write-back entries), because the snoop, the store merge buffer, the
+write-back buffer and the refill buffers hold whole lines at any size. Each
+unit is therefore the design of its own run. ``UNIT=<module>`` in
+``syn/config.mk`` makes the unit the design and reads it from the file list
+of its top (``TOP``), and a unit with a hart count takes that of its top.
+
+Every module of both tops lies inside one unit run. ``rbh_cache`` and the two
+tops hold only instances and wires, so the only logic that no unit run places
+is the wiring between units, and that is timed in the full-top synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Unit run
+     - Size of the run
+     - Cells after synthesis (rbh_top_st)
+   * - rbh_stpipe, rbh_st_smb, rbh_st_hold
+     - rbh_stpipe
+     - full
+     - not measured on the current RTL (34,764 at 191f9d4, before the skid
+       register)
+   * - rbh_wbuf
+     - rbh_wbuf
+     - full
+     - 33,021
+   * - rbh_mshr, rbh_mshr_entry, rbh_mshr_wake, rbh_mshr_rfb, rbh_mshr_alloc
+     - rbh_mshr
+     - 4 of 16 entries
+     - 29,526
+   * - rbh_arrays, rbh_ram_sp
+     - rbh_arrays
+     - 128 sets, 2 of 8 ways
+     - 29,864 and 22 macros
+   * - rbh_sig, rbh_h3
+     - rbh_sig
+     - 1,024 of 4,096 bits
+     - 19,815
+   * - rbh_snoop
+     - rbh_snoop
+     - full
+     - 17,224
+   * - rbh_ldpipe, rbh_ld_replayq
+     - rbh_ldpipe
+     - full
+     - 4,641
+   * - rbh_coh, rbh_coh_grant, rbh_coh_mesi, rbh_credit
+     - rbh_coh
+     - full
+     - 3,032
+   * - rbh_csr
+     - rbh_csr
+     - full
+     - 1,223
+   * - rbh_txctl
+     - rbh_txctl
+     - full
+     - 740
+   * - rbh_victim
+     - rbh_victim
+     - full
+     - 161
+
+The cell counts are those after the synthesis step of the unit runs,
+recorded at 191f9d4, except for rbh_mshr, which comes from its run on the RTL
+of 835e45b. A unit whose RTL has changed since can differ.
+
+The arrays keep their 128 sets so that their tag and data RAMs stay
+``fakeram7`` macros (the RAM wrapper maps to macros at 128 sets only). The
+arrays at 8 ways, the signature at full size and the MSHR with 16 entries are
+each well over the 40,000 cells of one run. The sizes recorded for them were
+116,000 cells for the arrays and 61,000 for the signature at 191f9d4, and
+about 100,000 for the MSHR at 835e45b. No make target measures these sizes,
+and they have not been measured on the current RTL.
+
+``make pnr`` lays out every unit once per top. rbh_coh and rbh_txctl have no
+hart count, so their two runs lay out the same design. rbh_sig differs
+between the tops, because the two-hart top also queries the signature for
+stores.
+
+You select the tops and units with ``TOPS`` and ``UNITS``, and the cores per
+run with ``CORES``::
+
+   make -C syn pnr TOPS=rbh_top_st UNITS="rbh_snoop rbh_ldpipe" CORES=2
+
+The work folder of each run is ``build/syn/<top>-<unit>``. After the flow,
+``syn/layout_report.tcl`` times the routed unit with extracted parasitics at
+both corners, and ``syn/check_layout.py`` fails the run on a missing report
+or unreadable figure, on more than 40,000 cells after synthesis, on an
+unrouted net, on a router DRC violation, or on negative setup or hold slack
+at either corner. ``make pnr`` fails if any unit fails.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit is timed with the port budgets of the top. Each input and output has
+780 ps of the 2,600 ps period outside it, and 50 ps of minimum delay. The
+budgets are taken from the clock pin of one of the unit's own flops
+(``-reference_pin``), because the core, the home node and the APB master
+launch and capture behind a clock tree like ours. Once the unit's tree is
+built, that pin's arrival is the tree's delay at the corner being timed, so
+both sides of every port see the same tree at WC and at BC. A fixed source
+latency on a virtual clock cannot do this, because OpenSTA takes one value
+for both corners (its ``-min`` and ``-max`` latencies are the early and late
+values within one analysis, not per corner).
+
+With the earlier virtual clock of 350 ps, every output of a unit needed about
+200 ps of hold buffers at BC (about 2,600 in rbh_snoop at 191f9d4). With the
+reference pin, rbh_wbuf needed 125 and the MSHR 441 hold buffers after clock
+tree synthesis, in the runs on the RTL of 835e45b given under Layout results.
+A path from a unit input straight to a unit output has about 990 ps for its
+logic and can fail setup at WC by construction.
+
+Layout results
+~~~~~~~~~~~~~~
+
+rbh_sig, rbh_wbuf and rbh_mshr of rbh_top_st were laid out on the RTL of
+835e45b, three at a time with 2 cores each, on a machine whose load average stayed
+between 6 and 36 because test builds shared it. rbh_sig of rbh_top_st passes
+``make pnr``. The rbh_wbuf run lost its detailed route to the out-of-memory
+killer after 20 % of the router's first pass, and the rbh_mshr run was
+stopped in the router's second pass (9,565 violations after the first) so
+that CI could run alone.
+
+``make pnr`` never passes ``LAYOUT_STAGE``, and it did not reach its report
+step for these two units. Their figures were produced in the ``make pnr``
+work folder of each unit by the flow's ``run`` target with
+``RUN_SCRIPT=syn/layout_report.tcl`` and ``LAYOUT_STAGE=5_1_grt``, which
+times the design after global routing with wire parasitics estimated from
+placement. This is not ``make pnr``.
+
+The dies are square, sized for 35 % utilization after synthesis (83 um for
+rbh_sig, 108 um for rbh_mshr, 113 um for rbh_wbuf). The worst setup paths at
+WC are ``fill_q_line`` to a hit register in rbh_sig, ``wsq_line`` to
+``wsq_clean_copy`` (input to output) in rbh_wbuf, and ``abort_point`` to an
+MSHR entry's ``spent_reg`` in rbh_mshr. The runs of rbh_snoop, rbh_stpipe and
+rbh_wbuf made before the change of the port budgets reached global routing on
+RTL that has changed since (the snoop state select and the store pipe's skid
+register), so their figures no longer apply. No unit of rbh_top_smt2 has been
+laid out.
+
+Gate-level simulation
+---------------------
+
+The gate-level check runs on the full-size netlists of ``make synth``.
+``make gatesim`` simulates the netlist of each top in Icarus from an unknown
+state, and checks that it leaves reset with every control output known and
+passes the 23 checks of the gate-level test. ``GATE_TOP`` with
+``make -C syn gatesim-top`` selects one top.
+
+Its results are given in the README under Layout.

@@ -1,0 +1,222 @@
+Verification flow
+=================
+
+The design is verified at two levels. Ten units have testbenches of their
+own, and ``rbh_stpipe`` is also built in its two-hart form, so ``make unit``
+makes eleven runs. At the top level, the system testbench (``dv/tb``) and the
+directed port-level testbench (``dv/dir``) are each built once per top and
+run the tests of their lists in parallel on that binary. The tests are
+described in the Test plan. Every run has the bound checkers of ``rtl/sva/``
+on, starts from random initial state, and collects coverage.
+
+Running the tests
+-----------------
+
+``make test`` runs the four top-level suites (``tb-st``, ``tb-smt2``,
+``dir-st``, ``dir-smt2``) and then the unit runs. You can run one suite with
+``make dir-smt2``, one test of it with ``make dir-smt2 ONLY=<test>``, and one
+unit with ``make unit-<name>``. The test lists are ``dv/tests/tests_st.lst``
+and ``dv/tests/tests_smt2.lst`` for the system testbench and
+``dv/dir/tests_st.lst`` and ``dv/dir/tests_smt2.lst`` for the directed one.
+Each line gives a test and its seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``JOBS``
+     - 2
+     - C++ compile jobs of one Verilator build
+   * - ``PARALLEL``
+     - 4
+     - Tests of one suite run at the same time
+   * - ``TEST_TIMEOUT``
+     - 1200
+     - Wall-clock limit of one test in seconds
+   * - ``COVERAGE``
+     - 1
+     - Builds with coverage instrumentation when not empty
+
+Every test ends with a line ``N passed, N failed``. A test with no such line,
+a nonzero exit or a time-out fails. A test listed in ``dv/known_failures.lst``
+with its reason is reported as ``XFAIL`` when it fails and ``XPASS`` when it
+passes, and neither fails the suite. A measurement prints a line
+``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
+into its report.
+
+To follow a directed test cycle by cycle, run its binary with ``+trace``.
+With ``+trace_ready`` it also prints every cycle in which a presented load or
+store sees ready low, and why each port closes for the next cycle.
+
+Build time
+----------
+
+The test command names ``mutants`` and ``formal`` first, so that make starts
+the two longest chains of work before the testbench builds take every job
+slot. Each Verilator build runs ``JOBS`` compile jobs. The runners pass
+``--build-jobs``, ``--output-groups`` and ``--verilate-jobs 1`` to Verilator
+instead of ``-j``, because ``-j`` also pastes the generated C++ into that many
+files and runs the passes of Verilator itself on that many threads, which
+spin on a loaded machine.
+
+A top-level testbench is compiled one generated file per job, with the RTL
+model at ``-Os``. Its test programs are the exception. Verilator turns each
+into a coroutine, and gcc takes many minutes to optimize one with a few
+hundred suspension points, although it does little work per cycle. A file
+with more than 128 ``co_await`` points is therefore compiled at ``-O0``
+(``dv/compile.mk``). Unit testbenches and mutant copies are compiled at
+``-O0``, pasted into one file per job.
+
+Coverage instrumentation adds about half to the generated C++ (128 MB against
+83 MB for the rbh_top_st system testbench). The test builds keep it, because
+``make coverage`` reads the data of the test runs.
+
+The figures below were measured at b78bd8c, one step at a time, on a shared
+eight-core machine while layout runs and other builds were using it. A single
+file was timed by compiling it alone in the build folder of the named target.
+The test CPU times come from two binaries, with the test program files at
+``-Os`` and at ``-O0``, run side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Before
+     - After
+     - Load average
+   * - C++ of the system test program (``Vtb_top___024root__0.cpp``, 1,000
+       ``co_await`` points)
+     - ``make tb-st``
+     - 531 s at ``-Os``
+     - 113 s at ``-O0``
+     - 13 to 30
+   * - C++ of one directed test file (``Vtb_dir_tb_dir__18.cpp``, 250
+       ``co_await`` points)
+     - ``make dir-st``
+     - 872 s at ``-Os``
+     - 16 s at ``-O0``
+     - 22 to 35
+   * - C++ of the rbh_top_st system testbench with 2 jobs
+     - ``make tb-st``
+     - 685 s, every file at ``-Os``
+     - 639 s
+     - 13 to 20
+   * - Whole build of the rbh_top_st system testbench
+     - ``make tb-st``
+     - not finished
+     - 725 s
+     - 15 to 20
+   * - Whole build of the rbh_top_st directed testbench
+     - ``make dir-st``
+     - not measured
+     - 2,173 s
+     - 20 to 36
+   * - CPU time of ``random_races`` 9, ``random_reset`` 7, ``random_mixed`` 1
+       and ``measure_sig_false_conflicts`` 1
+     - ``make tb-st ONLY=<test>``
+     - 6.9, 4.8, 7.1 and 28.2 s
+     - 6.4, 4.9, 7.0 and 29.9 s
+     - about 15
+   * - CPU time of ``measure_abort_latency``, with ``Vtb_dir_tb_dir__18.cpp``
+       and ``__19.cpp`` at ``-Os`` before
+     - ``make dir-st ONLY=measure_abort_latency``
+     - 50.0 s
+     - 50.3 s
+     - 20 to 30
+   * - Mutant rows m05, m06, m09 and m24, two at a time
+     - ``MUTANT_PARALLEL=2 sh dv/mutants/run.sh m05 m06 m09 m24``
+     - not reported
+     - builds 35 to 266 s, simulations 6 s or less
+     - 18 to 20
+
+With these builds at b78bd8c, ``make tb-st ONLY=random_mixed`` passed its 8
+runs and ``make dir-st`` passed 66 tests with its 3 known failures of that
+commit. In the CI run of 8c232c8 every suite was built with this flow.
+``make dir-st`` passed 69 tests with its one known failure, and the whole run
+took 2,083 s. The 30 mutant rows took 1,478 s of it with four at a time, and
+the six formal tasks passed.
+
+The old flow pasted the fast C++ of the system testbench into two files of
+47 MB and 40 MB. Its build was stopped after the two had compiled for three
+minutes, because the machine ran out of free memory. The first of them holds
+the system test program, so it takes at least as long as that file alone at
+``-Os``. Verilator's conversion of the directed testbench with ``-j 2`` ran
+for 16 minutes, nearly all of it in system time, against 34 s on one thread
+at a lower load.
+
+Coverage
+--------
+
+``make coverage`` depends on ``make test`` and reads the coverage data of its
+runs. ``dv/coverage/check.py`` merges the data of every unit and top-level
+run with ``verilator_coverage`` and fails when lines or branches of the
+shipped RTL fall below 90 %, or when a cover point of ``rtl/sva/rbh_cover.sv``
+is not hit. Every exclusion in ``dv/coverage/exclude.lst`` must carry its
+reason. The cover points of ``rbh_cover.sv`` are listed in the Test plan,
+section Cover points.
+
+Mutants
+-------
+
+``make mutants`` is described in Mutation testing. It builds each copy
+without a time limit of its own and applies ``MUTANT_TIMEOUT`` (1,200 s) to
+the simulation only. A hung mutant is killed by the cycle watchdog of its
+testbench. The rows of the largest testbenches are started first.
+
+Soak
+----
+
+``make soak`` runs the eight random tests of the system testbench on both
+tops, and four more on rbh_top_smt2, seed by seed, so that a soak stopped
+early has still run every test. Its default size is 2 seeds (101 and 102) of
+500 items per core, 40 runs in all. ``SOAK_SEEDS``, ``SOAK_FIRST`` and
+``SOAK_ITEMS`` change the size, and ``SOAK_TIMEOUT`` (7,200 s) limits one
+run. The last full soak ran the 32 runs of the eight tests on both tops
+before the four two-hart tests were added. Its result is given in the README
+under Soak. A single run took 34 to 136 s on rbh_top_st and 63 to 232 s on
+rbh_top_smt2.
+
+Hand runs
+~~~~~~~~~
+
+Longer runs were started by hand on the binaries of that soak, with a larger
+``+items`` than ``make soak`` passes by default, and recorded at b7fb841 and
+af5b07a. No make target ran them as listed. All of them passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Tests
+     - Seed
+     - Items per core
+   * - rbh_top_st
+     - ``random_mixed``, ``random_reset``, ``random_races_reset``
+     - 101
+     - 2,000
+   * - rbh_top_st
+     - ``random_races``, ``random_first_cycle``
+     - 103
+     - 2,000
+   * - rbh_top_smt2
+     - ``random_mixed``, ``random_reset``
+     - 103
+     - 2,000
+   * - rbh_top_smt2
+     - ``random_races_reset``
+     - 103
+     - 1,000
+
+Faults found
+~~~~~~~~~~~~
+
+Earlier hand runs of the soak found two faults, and both are fixed. A lost
+committed store in ``random_reset`` seed 104 (400 items) came from an MSHR
+entry that kept a shared copy's loss past the Upgrade's data and read the
+line again over its woken stores. ``upgrade_lost_copy_wake`` reaches it. In
+``random_races_reset`` seed 108 (1,000 items) the race stimulus snooped a
+cache that the home no longer recorded as a holder, which the home-node
+contract does not allow. The stimulus now snoops recorded holders only.
