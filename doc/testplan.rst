@@ -19,9 +19,11 @@ second gets the next cycle, and the testbench checks that both harts then see
 ready low on that channel. Plain stores of the two harts of one cache take
 effect in entry order.
 
-Every test runs on ``rbh_top_st`` unless its name starts with ``smt2_``. The
-random tests run on both builds. Test names are stable, because other
-documents and the regression scripts refer to them.
+Tests named ``smt2_`` run on ``rbh_top_smt2`` only. The test lists say which
+other tests run on each top and in which testbench. Where the system
+testbench (tb) and the directed testbench (dir) each have a test of one name,
+the row describes both versions when they differ. Test names are stable,
+because other documents and the regression scripts refer to them.
 
 Directed tests
 --------------
@@ -66,14 +68,22 @@ Reset, port basics and registers
      - Warms lines, then issues loads with every byte-enable pattern class.
      - Response exactly 3 cycles after acceptance. Bytes outside ``be`` zero.
    * - ``access_order_same_hart``
-     - Overlapping store then load, load then store, and a store and a load
-       accepted in the same cycle, on hits and misses.
-     - Loads see exactly the older stores of their hart.
+     - Five accesses of one hart to one missing line whose refill the home
+       holds back: a load, a store, a load of half of the stored doubleword,
+       a store and a load. There is no hit case and no store and load
+       accepted in one cycle.
+     - One read request for the line. The third load returns the bytes of
+       the first store and the last load those of the second.
    * - ``uncacheable_access``
-     - Every row of the uncacheable table: ``tx`` 0 and 1 in idle, active and
-       aborted.
-     - Error response 3 cycles after acceptance with zero data, abort with
-       cause uncacheable and the access's line, or silent drop.
+     - Plain and transactional uncacheable loads and stores in idle. Then, in
+       a transaction, a transactional cacheable load, a transactional
+       uncacheable store, and a transactional uncacheable load in the
+       aborted state. Plain uncacheable accesses while active or aborted are
+       not presented.
+     - In idle, an error response 3 cycles after acceptance, with zero data
+       for a load. The cacheable load does not abort. The uncacheable store
+       aborts with cause uncacheable and the access's line. The load in the
+       aborted state gets no response.
    * - ``store_byte_burst``
      - Back-to-back byte stores to one doubleword and 4-byte stores at a
        64-byte stride, all hits.
@@ -107,11 +117,19 @@ Coherence
    * - Test
      - Stimulus
      - Checks
+   * - ``agents_only``
+     - Random plain traffic of the two caching agents alone, 4,000 items
+       each, with the cores idle and the home starving credits at times.
+     - The home's final check passes and more than 1,000 home transactions
+       complete.
    * - ``miss_refill_basic``
-     - Load and store misses granted S and E, with the two beats separated
-       and interleaved with other refills.
-     - Request opcodes and IDs, refill data, CompAck after the last wake-up,
-       ID reuse only after CompAck.
+     - A store miss, a store hit and two load hits to that line (one with
+       partial byte enables), then a load miss to another line. The refill
+       beats are neither separated nor interleaved with other refills.
+     - One ReadUnique for the store miss and one ReadShared for the load
+       miss. The hits respond 3 cycles after acceptance and return the
+       stored and initial bytes, and an agent load sees the store. CompAck
+       and ID reuse are not checked.
    * - ``upgrade_grant``
      - Store to a shared line, another cache holding it S.
      - Upgrade sent, UpgradeGrant installs the line unique, store performed,
@@ -143,11 +161,15 @@ Coherence
        back, then releasing them.
      - Ready drops, no request is lost, all complete.
    * - ``eviction_kinds``
-     - Fills a set past eight ways with dirty, clean, read-set and non-read-
-       set lines.
-     - WriteBackRelease for dirty victims, Evict for clean ones, silent drop
-       and signature insert for clean read-set lines, WriteBackKeep for dirty
-       read-set lines.
+     - Twelve plain dirty lines into one set and twelve plain clean lines
+       into another. No read-set line is evicted.
+     - At least 4 WriteBackRelease for the dirty lines and at least 4 Evict
+       for the clean ones. Every line reads back, and an agent reads the
+       dirty lines.
+   * - ``cover_dirty_eviction``
+     - Eight dirty lines fill a set, and a ninth line of the set is loaded.
+     - Exactly one WriteBackRelease, the new line is not evicted, and the
+       lines read back with memory as the model predicts.
    * - ``eviction_cancel_on_hit``
      - Seven write-set lines leave one victim in a set, and a miss on the set
        evicts it. A transactional load, a transactional store or a SnpShared
@@ -162,10 +184,19 @@ Coherence
      - The read is sent only after WriteBackAck and returns the written-back
        data.
    * - ``snoop_state_matrix``
-     - SnpShared and SnpInvalidate against every row of the snoop answer
-       table, with and without a live transaction and a signature hit.
-     - Response state, data flag, data source and value, final line state,
-       abort and conflict address.
+     - SnpShared to an M line and to an E line, SnpInvalidate to the
+       resulting S line, then SnpShared to a dirty victim whose WriteBack
+       the home holds back. There is no transaction and no signature hit.
+     - M answers S and its data reaches memory. E answers S and S answers I,
+       both without data, and the invalidated line misses again. The
+       write-back buffer answers I with the line's data. When ten more owned
+       lines of the set do not evict the victim, the test notes it and skips
+       the write-back buffer case without failing.
+   * - ``cover_snoop_states``
+     - SnpShared and SnpInvalidate to an absent, a shared, an exclusive and a
+       modified line, outside transactions.
+     - Answer state and data as the snoop answer table gives, and the lines
+       read back.
    * - ``snoop_signature_shared``
      - A transaction reads X granted E, X is evicted silently, another cache
        reads X (SnpShared) and then writes it (SnpInvalidate).
@@ -228,13 +259,18 @@ Coherence
      - A snoop to a line with a read outstanding, before the refill data.
      - Answered as absent, the read completes.
    * - ``proto_err_dat_in``
-     - DAT-in beats for a free MSHR, a wbuf ID, an ID above 23, an Upgrade
-       without a lost copy and a third beat.
-     - ERR bit 0, beat dropped, credit returned, no other change.
+     - DAT-in beats to write-back buffer IDs 16, 18, 20 and 22, one at a
+       time. Beats for a free MSHR, for an ID above 23, for an Upgrade
+       without a lost copy and a third beat are not sent.
+     - ERR reads bit 0 only after each beat, ``m_irq`` follows IRQ_EN, and
+       writing the bit clears it and ``m_irq``. Six misses after each beat
+       complete, so the credit came back.
    * - ``proto_err_rsp_in``
-     - Acknowledgments of the wrong kind, for an MSHR ID, for a free entry and
-       for an entry still sending, and an UpgradeGrant without an Upgrade.
-     - ERR bit 1, message dropped, credit returned.
+     - WriteBackAck to free MSHR IDs 0 and 6, UpgradeGrant to write-back
+       buffer IDs 18 and 20, then a WriteBackAck and an EvictAck to an MSHR
+       whose ReadShared is outstanding.
+     - ERR reads bit 1 only after each message, ``m_irq`` and the clear as
+       above, misses keep completing, and the held read completes.
    * - ``proto_err_snoop_compack``
      - A snoop between refill data and CompAck.
      - ERR bit 2, no SnpResp, credit returned.
@@ -275,9 +311,12 @@ Transactions
      - TABORT with random codes at several depths.
      - Cause explicit, code, address 0, event within 6 cycles.
    * - ``tx_abort_interrupt``
-     - ``irq`` raised in idle, in the TBEGIN cycle, while active, at the
-       commit point and in the aborted state.
-     - Abort only while active and before the commit-point cycle.
+     - ``irq`` raised in idle, while active after a transactional store, and
+       in the aborted state, then a new transaction. The TBEGIN cycle is not
+       tested, and ``irq_commit_cycle`` tests the commit point.
+     - No abort in idle. Abort with cause interrupt within 6 cycles while
+       active, no second abort in the aborted state, and the next
+       transaction commits.
    * - ``tx_abort_priority``
      - Pairs of abort sources in the same arrival cycle: snoop conflict with
        TABORT, interrupt with TABORT, interrupt with nesting overflow.
@@ -341,6 +380,14 @@ Transactions
        of the set 2 cycles before to 2 cycles after it.
      - Commit point at most 3 cycles after TCOMMIT. The clean copy holds the
        data from before TBEGIN. Committed data in loads and memory.
+   * - ``formal_abort_store_in_flight``
+     - Transactional stores to an owned clean or dirty line presented in six
+       consecutive cycles, and a TABORT, a SnpInvalidate to a read-set line
+       or an interrupt 0 to 6 cycles after the first. The case comes from a
+       formal counterexample.
+     - The transaction aborts, with cause conflict and the snooped line for
+       the snoop and cause interrupt for the interrupt. After TACK the line
+       reads back and memory matches the model.
    * - ``tx_abort_store_in_pipe``
      - A transactional store to a clean, dirty, write-set or absent line.
        A TABORT, an interrupt or a conflicting snoop to a read-set line
@@ -456,7 +503,7 @@ Two-hart build
        the new requests and transaction complete.
 
 Races with commands, registers and reset
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -584,7 +631,8 @@ other hart holds a turn.
      - Traffic
    * - ``random_mixed``
      - Loads, stores and transactions on a small pool of lines shared with
-       the other instance and the caching agents, seeds 1 to 8.
+       the other instance and the caching agents, seeds 1 to 8 on
+       ``rbh_top_st`` and 1 to 4 on ``rbh_top_smt2``.
    * - ``random_backpressure``
      - As ``random_mixed`` with the core models withdrawing and delaying
        requests and the home delaying every message at random.
@@ -665,20 +713,38 @@ Each measurement prints its result and fails when the target is missed.
        is accepted together with TCOMMIT, on a clean and a dirty line.
      - Commit point at most 3 cycles after TCOMMIT
    * - ``measure_abort_latency``
-     - Conflicting snoops, TABORT and ``irq`` with write sets of 1, 64, 512
-       and 1,024 lines.
-     - Abort event at most 6 cycles after the snoop, TABORT or ``irq``. Write
-       set invalid and read set clear (checked by snoops from ``E`` - 3).
-       Conflicting snoop answered within 12 cycles
+     - dir: write sets of 1, 64, 512 and 1,024 lines, with 8 read-set lines
+       below 1,024 and some write-set lines dirty before TBEGIN, aborted by
+       a SnpInvalidate to a write-set line, a TABORT or ``irq``. tb:
+       footprints of 1, 64, 512 and 1,024 lines, half stores and half loads,
+       aborted by a SnpInvalidate (to a read-set line, or to the store at
+       footprint 1) or a TABORT.
+     - Abort event at most 6 cycles after the snoop, TABORT or ``irq``, with
+       cause conflict and the line for the snoop. The bound checker
+       (``a_abort_leaves_nothing``) requires the write set invalid and the
+       read set clear in the cycle after the abort point. After TACK, dir
+       checks that a snoop finds the last write-set line absent, that
+       SnpInvalidate to each read-set line does not abort a new transaction,
+       and that every write-set line reads back its data from before the
+       transaction. tb checks that the first write-set line misses and that
+       a SnpInvalidate to a former read-set line does not abort a new
+       transaction
    * - ``measure_commit_latency``
      - Footprints of 1, 64, 512 and 1,024 lines with no miss outstanding,
        each once with a store accepted with TCOMMIT, a concurrent snoop to
        another line, and a clean-copy push.
      - Commit point at most 3 cycles after TCOMMIT for every footprint
    * - ``measure_snoop_bound``
-     - Snoops of every kind against every row of the snoop table, with RSP
-       and DAT credits available.
-     - SnpResp within 12 cycles, last data beat within 14
+     - dir: four snoops with credits available, a SnpInvalidate to a
+       read-set line, SnpShared to a write-set line that was clean and to
+       one whose clean copy waits in the write-back buffer, and a
+       SnpInvalidate to a dirty line outside a transaction. tb: four rounds
+       of SnpShared and SnpInvalidate to 64 lines, a third of them owned, a
+       third read and a third absent, outside transactions, with RSP and DAT
+       credits available.
+     - SnpResp within 12 cycles (dir and tb), answers as the snoop table
+       gives and the read-set abort within 6 cycles (dir), last data beat
+       within 14 cycles (tb)
    * - ``same_dw_pairs``
      - 6,000 cycles at a 100 % hit rate in which a load and a store of one
        hart meet on one doubleword at distances of 0 to 4 cycles, in both
@@ -687,9 +753,13 @@ Each measurement prints its result and fails when the target is missed.
        reference model predicts
    * - ``measure_sig_false_conflicts``
      - A transaction reads 264 lines of one set, so that 256 of them
-       overflow. Then 10,000 SnpShared to lines never read, drawn with a
-       fixed seed. Every S answer must be predicted by the hash formula.
-     - At most 200 S answers (2 %)
+       overflow. dir: SnpInvalidate to random lines never read, until a
+       false conflict aborts the transaction, after which the read set is
+       built again, until 10,000 snoops accepted by ``E`` - 4 are counted.
+       tb: 10,000 SnpShared to lines never read, drawn with a fixed seed.
+     - Every hit is predicted by the hash formula and no read-set line
+       leaves through Evict. dir: at most 2 % of the snoops abort the
+       transaction. tb: at most 200 S answers (2 %)
 
 Requirement corner cases
 ------------------------
@@ -716,28 +786,38 @@ Requirement corner cases
 Cover points
 ------------
 
-The testbench collects these cover points, and the coverage target requires
-each to be hit.
+The bound checker ``rbh_cover`` holds 25 cover points, and ``make coverage``
+fails unless every one is hit:
+
+- The four requirement corner cases above, in the cycle the cache sees them
+  (a snoop in P2 in the commit cycle, a refill for a miss of an aborted
+  transaction, a snoop that hits a clean copy in the write-back buffer, and
+  a capacity abort while a secondary miss waits on the set).
+- Each of the six abort causes of hart 0.
+- Each of the six request kinds (ReadShared, ReadUnique, Upgrade,
+  WriteBackRelease, WriteBackKeep, Evict).
+- SnpShared and SnpInvalidate each against a line in I, S, E and M.
+- In the two-hart build, stores of both harts to one line accepted in one
+  cycle.
+
+These points of the plan are not collected yet:
 
 - Every command in every transaction state, including during the port hold.
-- Every abort cause, and every pair of causes arriving in one cycle.
+- Every pair of abort causes arriving in one cycle.
 - Nesting depth 15 reached, and the sixteenth TBEGIN.
-- Every row of the snoop answer table for both snoop kinds.
 - Snoops accepted at every offset from ``E`` - 6 to ``E`` + 2 of commit and
   abort events.
-- Eviction of each kind, and an eviction cancelled by a load, a store and a
-  snoop hit.
+- An eviction cancelled by a load, a store and a snoop hit.
 - Clean-copy push with the write-back buffer free, reserved and full.
 - Store merge buffer holding a plain and a transactional entry for one
   doubleword.
 - An MSHR with five parked requests, and every MSHR busy.
 - An Upgrade that loses its copy.
-- A refill for a transaction that has aborted.
 - Each protocol error.
 - Each credit counter at zero with a message waiting.
 - A request accepted in the first cycle after reset.
-- In the two-hart build: each cross-hart abort rule, two stores to one line
-  presented together, and a woken request finding its line invalid.
+- In the two-hart build, each cross-hart abort rule and a woken request
+  finding its line invalid.
 
 Protocol models
 ---------------
