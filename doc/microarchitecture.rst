@@ -3,7 +3,7 @@ Microarchitecture
 
 This document describes how the units of ``rbh_cache`` work together. The
 ports seen by the core, the home node and software are specified in the
-interface specification (``interface.rst``). Here you find the contracts
+interface specification. Here you find the contracts
 between units: which cycle a signal belongs to, who owns a decision, and what
 happens when two units touch one line in the same cycle. The unit port lists
 in ``rtl/`` are authoritative for names and widths.

@@ -2,8 +2,9 @@ Mutation testing
 ================
 
 The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each row is a
-one-line fault in a unit's RTL, and the unit testbench named in the row must
-fail when the fault is present. A fault is applied only to a copy of the tree
+one-line fault in a unit's RTL, and the test named in the row must fail when
+the fault is present. That test is a unit testbench, or for row m33 a
+top-level test. A fault is applied only to a copy of the tree
 in the build folder, never to ``rtl/``, and no part of the product can switch
 it on.
 
@@ -351,14 +352,14 @@ register, so they left the table, and the draw script added m32 (control) and
 m33 (data). Row m33 inverts the skid flag that S2 carries, which only acts in
 the two-hart build, because the one-hart pipe has no skid register and the
 flag is always low there. The one-hart unit testbench passed with it, so the
-row names the two-hart directed test ``smt2_skid_order``, which kills it. Both
-new rows were run on their own on the merged tree. The other 28 rows keep the
-results of the last full run, ``make mutants`` in CI, in which 26 were killed
-and two survivors are waived. Row m22 had lost its line to the change of the
-load pipe's store check, so it left the table earlier, and m31 took its
-place. After the MSHR allocation was pipelined and its slots made reusable,
-the rows whose test is ``rbh_mshr`` or ``rbh_victim`` were run again on their
-own, with the same results.
+row names the two-hart directed test ``smt2_skid_order``, which kills it.
+Row m22 had lost its line to the change of the load pipe's store check, so it
+left the table earlier, and m31 took its place.
+
+All 30 rows ran in ``make mutants`` in the CI run of 8c232c8. 28 were killed,
+and m01 and m17 survived and are waived. The mutants have not run on the
+shipped RTL, whose store pipe differs from that of 8c232c8 in the port's open
+decision.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
