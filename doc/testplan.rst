@@ -39,10 +39,12 @@ Reset, port basics and registers
      - Stimulus
      - Checks
    * - ``reset_outputs``
-     - Holds ``rst_n`` low for 1, 2 and 10 cycles with random inputs on every
-       port, including credit pulses and valid requests.
+     - Holds ``rst_n`` low for 1, 2 and 10 cycles while a load, a store, a
+       TBEGIN and an APB write to SEED0 are presented.
      - Every ready, credit and valid output and ``m_irq`` low while in reset.
-       No input is taken. Registers read their reset values afterwards.
+       No request and no APB write is taken. SEED0 and CTRL read their reset
+       values afterwards, the requests then complete, and the TBEGIN opens a
+       transaction that commits.
    * - ``reset_first_cycle``
      - Presents a load, a store, a TBEGIN and an APB read in the first cycle
        after reset.
@@ -132,8 +134,8 @@ Coherence
        and ID reuse are not checked.
    * - ``upgrade_grant``
      - Store to a shared line, another cache holding it S.
-     - Upgrade sent, UpgradeGrant installs the line unique, store performed,
-       CompAck.
+     - One Upgrade sent and one UpgradeGrant received, and an agent load
+       sees the store. CompAck is not checked.
    * - ``upgrade_lost_copy``
      - SnpInvalidate to the shared line while the Upgrade is outstanding.
      - Answer I without data, data accepted for the Upgrade, store performed.
@@ -154,12 +156,20 @@ Coherence
        pipes, then hits and a snoop on both lines.
      - Both lines are installed under their own tags and answer correctly.
    * - ``secondary_miss_overflow``
-     - Eight stores to one missing line, then eight loads.
-     - All complete in order without a watchdog failure.
+     - tb: eight stores and then eight loads to the doublewords of one
+       missing line. dir: eight stores to the doublewords of one missing
+       line and eight byte stores to one doubleword of another, then loads
+       of both.
+     - Every access completes without a watchdog failure. tb: a load
+       accepted after the store to its doubleword returns that store's
+       data. dir: memory matches the model.
    * - ``all_mshrs_busy``
-     - Seventeen misses to different lines with the home holding refills
-       back, then releasing them.
-     - Ready drops, no request is lost, all complete.
+     - More misses to different lines than there are MSHRs while the home
+       holds the refills back, then releasing them. tb: twenty lines, each
+       with a store or load and a second load. dir: 24 load misses and 6
+       store misses.
+     - No request is lost and every access completes. dir: the stored lines
+       read back and memory matches the model. Ready is not checked.
    * - ``eviction_kinds``
      - Twelve plain dirty lines into one set and twelve plain clean lines
        into another. No read-set line is evicted.
@@ -292,9 +302,13 @@ Transactions
      - Stimulus
      - Checks
    * - ``tx_commit_basic``
-     - Transactions of hits and misses that commit.
-     - Commit event, committed data visible to the other cache only after the
-       commit point.
+     - A transaction that reads one line and writes another, both hits, and
+       commits. Then a transaction whose write-set line an agent reads
+       (SnpShared), and one whose read-set line an agent writes
+       (SnpInvalidate).
+     - The commit, and an agent load that sees the committed store. Each
+       snoop aborts its transaction with cause conflict and the line, and
+       the agent's load does not see the uncommitted store.
    * - ``tx_command_matrix``
      - Every command in idle, active at depth 1, 2 and 15, during the
        commit, and aborted.
@@ -420,8 +434,8 @@ Two-hart build
        model.
    * - ``smt2_load_hits_other_w``
      - Plain and transactional loads of hart 1 to a write-set line of hart 0.
-     - Hart 0 aborts with cause conflict and the line. The load returns the
-       pre-transaction data.
+     - Hart 0 aborts with cause conflict and the line. The load does not
+       return the aborted store's data.
    * - ``smt2_store_hits_other_set``
      - Stores of hart 1 to read-set and write-set lines of hart 0.
      - Hart 0 aborts. The store is performed after the abort.
