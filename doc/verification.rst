@@ -6,14 +6,14 @@ own, and ``rbh_stpipe`` is also built in its two-hart form, so ``make unit``
 makes eleven runs. At the top level, the system testbench (``dv/tb``) and the
 directed port-level testbench (``dv/dir``) are each built once per top and
 run the tests of their lists in parallel on that binary. The tests are
-described in the Test plan. Every run has the bound checkers of ``rtl/sva/``
-on, starts from random initial state, and collects coverage.
+described in the Test plan. Every run has the bound checkers of its units
+(``rtl/sva/``) on, starts from random initial state, and collects coverage.
 
 Running the tests
 -----------------
 
 ``make test`` runs the four top-level suites (``tb-st``, ``tb-smt2``,
-``dir-st``, ``dir-smt2``) and then the unit runs. You can run one suite with
+``dir-st``, ``dir-smt2``) and the unit runs, and starts the suites first. You can run one suite with
 ``make dir-smt2``, one test of it with ``make dir-smt2 ONLY=<test>``, and one
 unit with ``make unit-<name>``. The test lists are ``dv/tests/tests_st.lst``
 and ``dv/tests/tests_smt2.lst`` for the system testbench and
