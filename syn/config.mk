@@ -64,8 +64,17 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-export CORE_UTILIZATION = 35
+# rbh_coh has 1,659 ports, which do not fit on the perimeter of a die at 35 %,
+# so its die is made larger.
+UTILIZATION_rbh_coh = 25
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),35)
 export PLACE_DENSITY  = 0.55
+
+# Repair hold to 20 ps above zero after clock tree synthesis and global
+# routing. The extracted parasitics after detailed routing differ from the
+# estimates, and rbh_csr once ended at -0.5 ps of hold slack at BC when
+# repaired to zero.
+export HOLD_SLACK_MARGIN = 20
 
 # Keep the large units as their own modules so that ABC maps them one at a time
 export SYNTH_HIERARCHICAL = 1
