@@ -259,28 +259,46 @@ cycle or later.
        after acceptance, while the Accesses and Uncacheable sections still
        give 3 cycles after acceptance.
      - minor, spec
-     - None yet. Listed as a known issue of the specification.
+     - Accesses now states that a request enters in its acceptance cycle
+       unless it waits one cycle in a skid register, and counts every access
+       latency from entry. The uncacheable error response comes 3 cycles
+       after entry, and the skid-register section gives the 4 cycles from
+       acceptance once. The missed load-to-use target stays SK-1.
      - ``smt2_skid_order`` passes in dir smt2 with the latency counted from
-       entry.
+       entry. No test presents an uncacheable access that waits.
    * - SK-4
      - Hart 0's transactional store X and hart 1's plain store Y to one line
        are accepted with hart 0's TCOMMIT. If Y's conflict request arrives
        after hart 0's commit point, hart 0 commits and the line holds Y over
        X, while the two-store table gives an abort of hart 0.
      - minor, spec
-     - None yet. The arrival of a conflict request between the harts needs a
-       stated bound. Listed as a known issue.
-     - Not covered. ``smt2_same_cycle_stores`` passes in dir smt2 without a
-       TCOMMIT in the same cycle.
+     - A new section states the bound. An access is checked 2 cycles after
+       it enters (3 for the signature query of a store miss), and the request
+       cancels the commit only when it arrives before the commit-point cycle.
+       An access entering 3 cycles before the commit event or later is
+       ordered after the commit.
+       In the failing case the commit point comes 3 cycles after TCOMMIT, in
+       the cycle of Y's check, so hart 0 commits and Y is performed after it,
+       which the specification now gives. When X misses, the order is free.
+     - ``smt2_pair_commit_stores`` (24 runs) and ``smt2_pair_commit_window``
+       (48 runs, the access 3 cycles before to 2 cycles after TCOMMIT) pass
+       in dir smt2. The free order when X misses is not covered.
    * - SK-5
      - The two-store table covers only lines in neither hart's sets. When the
        line is in hart 1's signature, hart 0's first store aborts hart 1 and
        the first store wins. When it is in hart 1's read set, both harts can
        abort.
      - minor, spec
-     - None yet. Listed as a known issue.
-     - ``random_turns`` in tb smt2 mixes reads with same-cycle stores, not
-       yet run on the merged design at review time.
+     - A second table covers a line in either hart's read set, write set or
+       signature. The hart that holds the line aborts, whichever store enters
+       first, because the other hart's store is the requester. The abort
+       event comes 4 cycles after that store enters, or 5 for a signature
+       query. No case aborts both harts. With the line in hart 1's read set,
+       hart 1's own store reaches its check in hart 1's abort-point cycle and
+       is discarded.
+     - ``smt2_pair_set_stores`` passes in dir smt2 (24 runs: three sets, two
+       owners, both entry orders, a plain or transactional other store). A
+       line in both harts' read sets is not covered.
    * - SK-6
      - A load of hart 1 enters, loses its bank and replays. A store of hart 0
        to the same doubleword enters a cycle later and is performed first, so
@@ -295,5 +313,12 @@ cycle or later.
        TBEGIN, says the clean copy is taken once Y is performed, and parks
        both stores in the MSHR even when X takes its last slot.
      - minor, spec
-     - None yet. Listed as a known issue.
-     - Not covered.
+     - The section now refers to the rule of Clean copies (a line that is
+       dirty when the hart's first transactional store to it is performed),
+       states that Y's clean copy holds X's bytes and not Y's, and lets Y
+       wait in the hold FIFO when X takes the last MSHR slot, in entry order.
+     - ``smt2_pair_last_slot`` passes in dir smt2 with a plain and a
+       transactional Y, checking the entry order of the responses and the
+       clean copy. The test sees the port only, so that X took the fifth
+       slot follows from the RTL. ``smt2_same_cycle_stores`` passes and
+       checks the clean copy for a plain X and transactional Y.

@@ -281,19 +281,22 @@ then visible to every later access of any hart or cache. A transactional store
 is then visible to later accesses of its own hart, and to everyone else from
 the commit point of its transaction.
 
-A load that hits responds exactly 3 cycles after acceptance unless it is
+A load or store enters its pipe in its acceptance cycle. Only in the two-hart
+build can it wait one cycle in a skid register first (see `Acceptance and
+entry`_). Every latency of an access is counted from its entry cycle.
+
+A load that hits responds exactly 3 cycles after entry unless it is
 replayed. A load is replayed when it loses its data bank or the tag lookup to
 a snoop line read, a refill write, an eviction or clean-copy line read or an
 allocation, when an older store of its hart to overlapping bytes has not yet
 been performed, when it needs an MSHR or an MSHR slot and none is free, and in
 the two-hart build when it hits the other hart's write-set line. A store that
-hits a line held unique responds 3 cycles after acceptance unless an
+hits a line held unique responds 3 cycles after entry unless an
 allocation took its tag lookup. A miss responds after its refill.
 
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
-load responds 3 cycles after it enters the load pipe. In the one-hart build
-every request enters in its acceptance cycle. This holds for stores with full and
+load responds 3 cycles after entry. This holds for stores with full and
 partial byte enables to random banks, for back-to-back byte stores to one
 doubleword, and for loads and stores of one hart to one doubleword in either
 order and at any distance. A load never waits at the port for a store of its
@@ -302,7 +305,7 @@ hart, and a store never waits for a load.
 A replayed load still returns the bytes of the stores of its hart that were
 accepted before it and none of a later one. A later store to overlapping bytes
 is performed only after the replayed load has read its data, so its response
-can come later than 3 cycles after acceptance. Partial stores to one bank of
+can come later than 3 cycles after entry. Partial stores to one bank of
 different lines need a read and a write of that bank each, so a stream of
 them is accepted at one store every two cycles.
 
@@ -317,10 +320,10 @@ The cache has no uncacheable path.
    * - Access (``uc`` = 1)
      - Outcome
    * - ``tx`` = 0, any hart state
-     - Error response (``err`` = 1, zero data) 3 cycles after acceptance, no
+     - Error response (``err`` = 1, zero data) 3 cycles after entry, no
        other effect.
    * - ``tx`` = 1, hart idle
-     - Error response 3 cycles after acceptance, no other effect.
+     - Error response 3 cycles after entry, no other effect.
    * - ``tx`` = 1, hart active
      - No response. The transaction aborts with cause uncacheable and
        conflict address ``addr[43:6]``.
@@ -483,8 +486,9 @@ following causes: TABORT and TBEGIN in their acceptance cycle, an interrupt in
 the cycle in which ``irq`` is sampled high, and a conflicting snoop two cycles
 after the snoop is accepted. When several requests arrive in one cycle, the
 lowest encoding wins. A request arriving after the first one is ignored. The
-arrival of capacity, uncacheable and two-hart conflict requests depends on
-internal arbitration. When such a request can arrive in the same cycle as
+arrival of capacity and uncacheable requests depends on internal arbitration.
+Two-hart conflict requests arrive as `Timing of the checks between the
+harts`_ gives. When such a request can arrive in the same cycle as
 another one, the order is free and either cause may be reported. Two requests
 of the same cause in one cycle may report either address.
 
@@ -1031,8 +1035,10 @@ and the outcome is that of the chosen order.
    * - Credits and messages on one channel in one cycle
      - A credit pulse and a message in the same cycle are both counted.
    * - Stores of both harts to one line accepted in one cycle
-     - Performed in entry order, and the second is the requester that wins.
-       See `Two stores to one line in one cycle`_.
+     - Performed in entry order. For a line in neither hart's sets the second
+       is the requester that wins, and for a line in one hart's sets the
+       other hart's store wins. See `Two stores to one line in one cycle`_
+       and `Two stores to a line in one hart's sets`_.
 
 Two-hart build
 --------------
@@ -1099,11 +1105,13 @@ document that covers an accepted request covers it:
   point is not reached before it has performed.
 - A reset discards it with no response, like every other accepted request.
 
-The hit latencies count from entry. A load that waits and hits responds 4
-cycles after acceptance, and a store that waits and hits a unique line
-responds 4 cycles after acceptance. A transactional store that waits and was
-accepted together with its hart's TCOMMIT moves the commit point to 4 cycles
-after the TCOMMIT.
+A request that waits enters one cycle after its acceptance, so each latency
+that `Accesses`_ and `Uncacheable accesses`_ give from entry is one cycle
+longer from acceptance. A load that waits and hits, a store that waits and
+hits a unique line, and an uncacheable access that waits and gets its error
+response all respond 4 cycles after acceptance. A transactional store that
+waits and was accepted together with its hart's TCOMMIT moves the commit point
+to 4 cycles after the TCOMMIT.
 
 Accesses of different harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1125,19 +1133,71 @@ one hart check the other hart's sets, requester-wins:
 
 The conflict address is the line of the access.
 
+Timing of the checks between the harts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access is checked against the other hart's read and write sets 2 cycles
+after it enters its pipe. A store that misses, unless it was woken from an
+MSHR, also queries the other hart's signature, and the answer comes 3 cycles
+after the store enters. A conflict found by either check is an abort request
+of the other hart in that cycle, so the abort point follows one cycle later
+and ``m_evt_abort`` two cycles later. A load that is replayed, and a store that
+is retried from the hold FIFO or woken from an MSHR, pass through their pipe
+again and are checked again 2 cycles after they re-enter. An access whose tag
+lookup was taken by an allocation is checked only in its next pass.
+
+Like every abort request (see `Aborts`_), a conflict request cancels the
+commit when it arrives before the commit-point cycle, and it is ignored in
+that cycle and later. Let ``n`` be the entry cycle of an access of hart B and
+``C`` the commit point of hart A's transaction, with the line in hart A's sets
+when the access is checked. For a check made in the first pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Check
+     - Hart A aborts when
+     - Hart A commits when
+   * - Read and write sets
+     - ``n`` + 2 < ``C``. ``m_evt_abort`` comes in ``n`` + 4.
+     - ``n`` + 2 >= ``C``, that is ``n`` >= ``E`` - 3.
+   * - Signature (store miss)
+     - ``n`` + 3 < ``C``. ``m_evt_abort`` comes in ``n`` + 5.
+     - ``n`` + 3 >= ``C``, that is ``n`` >= ``E`` - 4.
+
+Here ``E`` = ``C`` + 1 is the cycle of ``m_evt_commit``. An access that enters
+in ``E`` - 3 or later therefore sees the transaction committed, just as a
+snoop accepted in those cycles does (`Events and snoops`_). It is ordered
+after the commit. A load returns the committed data, and a store is performed
+in or after the commit-point cycle. A load or store that meets a write-set
+line of hart A in the commit-point cycle replays and is served after it.
+
+The commit point comes at least one cycle after TCOMMIT is accepted. An access
+of hart B that conflicts, is checked in its first pass and enters 2 or more
+cycles before the cycle of TCOMMIT (3 or more for a signature query) therefore
+always aborts hart A. With no transactional miss outstanding, the commit point
+comes at most 3 cycles after TCOMMIT (4 when the hart's store waits in the skid
+register, see `Requests in a skid register`_). An access that enters 1 cycle
+after TCOMMIT or later (2 cycles in the skid case) therefore always sees the
+transaction committed. In between, the outcome follows from ``C`` as the table
+gives.
+
 Two stores to one line in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two stores of different harts to one line can be accepted in one cycle. They
 then enter in consecutive cycles by the rule of `Acceptance and entry`_, and
 they are performed in that order. Call the store that enters first X (of hart
-A) and the one that enters second Y (of hart B). Y is the requester that wins.
-The table gives the outcome when the line is in neither hart's read or write
-set before the two stores. "Hit" means that the line is held E or M. "Miss"
-means that it is absent or held S, or that an MSHR already has a miss of the
-line in progress. In every miss case X and Y are parked in that line's MSHR
-in entry order behind any earlier requests, and they are woken and performed
-in that order after the refill or UpgradeGrant.
+A) and the one that enters second Y (of hart B). The table gives the outcome
+when the line is in neither hart's read or write set or signature before the
+two stores, and then Y is the requester that wins. "Hit" means that the line
+is held E or M. "Miss" means that it is absent or held S, or that an MSHR
+already has a miss of the line in progress. In every miss case X and Y wait
+for the line in entry order behind any earlier requests of the line, and they
+are performed in that order after the refill or UpgradeGrant. Each waits in
+the line's MSHR, or in the hold FIFO when the MSHR has no free slot left, so
+the order holds also when X takes the last slot.
 
 .. list-table::
    :header-rows: 1
@@ -1155,12 +1215,11 @@ in that order after the refill or UpgradeGrant.
        for the line.
    * - Plain
      - Transactional
-     - X is performed, then Y. The line is dirty after X, so Y (the first
-       transactional store of hart B to the line) pushes a clean copy that
-       contains X's bytes. Y's bytes are in hart B's write set. No hart
-       aborts.
-     - The same result after the refill, with the clean copy taken once Y is
-       performed.
+     - X is performed, then Y. The line is dirty after X, so Y pushes a clean
+       copy (see `Clean copies`_) that holds X's bytes and not Y's. Y's bytes
+       are in hart B's write set. No hart aborts.
+     - The same result after the refill. Y pushes the clean copy when it is
+       performed, and the copy holds X's bytes.
    * - Transactional
      - Plain
      - X is performed and responds, and the line enters hart A's write set.
@@ -1170,10 +1229,11 @@ in that order after the refill or UpgradeGrant.
        after the refill of a new ReadUnique. The line then holds Y's bytes
        over the line's data from before hart A's first transactional store
        to it.
-     - X is woken first, performed and responds. Y is woken, aborts hart A
-       as in the hit case and finds the line invalid after the abort. The
-       MSHR sends CompAck and a new ReadUnique, and Y is performed after its
-       refill. The line holds the same data as in the hit case.
+     - X is performed first and responds. Y then aborts hart A as in the hit
+       case and finds the line invalid after the abort. The line is read
+       again with a new ReadUnique (see `MSHRs shared by the harts`_), and Y
+       is performed after its refill. The line holds the same data as in the
+       hit case.
    * - Transactional
      - Transactional
      - As for a plain Y, and Y's bytes are in hart B's write set. Hart A
@@ -1181,9 +1241,83 @@ in that order after the refill or UpgradeGrant.
      - As for a plain Y, and Y's bytes are in hart B's write set.
 
 In the cases where hart A aborts, every other store of hart A's transaction is
-discarded with it, as `Aborts`_ gives. When the line was dirty before hart A's
-TBEGIN, X pushed its clean copy first, so the data that Y's refill returns is
-the line's data from before the transaction.
+discarded with it, as `Aborts`_ gives. X pushes a clean copy when the line is
+dirty as X is performed, so the data that Y's refill returns is the line's
+data from before hart A's first transactional store to it.
+
+Two stores to a line in one hart's sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the line is in the read set, write set or signature of one hart (the
+owner), the store of the other hart is the requester and the owner aborts,
+whichever of the two stores enters first. The owner's store must be
+transactional, because a plain store to a line of the hart's own live set has
+an undefined outcome (see `States`_). The other hart's store can be plain or
+transactional, and its transaction continues. The abort comes at the fixed
+offset of `Timing of the checks between the harts`_ after the other hart's
+store enters, with cause conflict and the line as address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Line in
+     - Owner
+     - Outcome
+   * - Read or write set
+     - Hart A (X)
+     - As the table above gives for a transactional X. The owner aborts 4
+       cycles after Y enters.
+   * - Signature
+     - Hart A (X)
+     - Both stores miss and are parked. Y's signature query aborts hart A 5
+       cycles after Y enters, before X can be woken, so X is discarded
+       without a response. Y is performed after the refill, and the line
+       holds Y's bytes over its data from before hart A's transaction.
+   * - Read set
+     - Hart B (Y)
+     - X hits the read-set line and aborts hart B 4 cycles after X enters. X
+       is performed as for a line in no set. Y reaches its check in hart B's
+       abort-point cycle and is discarded without a response.
+   * - Write set
+     - Hart B (Y)
+     - X hits the write-set line and aborts hart B 4 cycles after X enters. X
+       replays, misses, and is performed after the refill of a new
+       ReadUnique, which returns the line's data from before hart B's first
+       transactional store to it. Y is discarded without a response.
+   * - Signature
+     - Hart B (Y)
+     - X misses, and its signature query aborts hart B 5 cycles after X
+       enters. Y is parked behind X and is discarded. X is performed after
+       the refill.
+
+When the line is in the read sets of both harts, X aborts hart B as in the
+third row, and hart A keeps the line in its sets.
+
+A commit with the two stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a hart's outermost TCOMMIT is accepted together with the two stores,
+`Timing of the checks between the harts`_ decides between its commit and its
+abort:
+
+- The committing hart's store is X and hits. The commit point comes at most 3
+  cycles after TCOMMIT, which is no later than the check of Y, so the hart
+  commits whichever of its sets the line was in. Y is ordered after the
+  commit and is performed in or after the commit-point cycle. The line holds
+  Y's bytes over X's bytes.
+- The committing hart's store is X and misses. The commit point follows the
+  refill, and whether it comes before the check of the woken Y depends on the
+  wake-up order. The order is free. Either the hart aborts as the table for
+  lines in no set gives, or it commits and Y is performed after it.
+- The committing hart's store is Y and waits in the skid register. X is
+  checked 2 cycles after TCOMMIT, before the commit point. If the line is in
+  the committing hart's read or write set, the hart aborts, ``m_evt_abort``
+  comes 4 cycles after TCOMMIT, and Y is discarded. If the line is in neither
+  hart's sets and X is plain, Y is performed and the commit point comes 4
+  cycles after TCOMMIT when Y hits. If X is transactional, Y aborts the other
+  hart as the table gives, waits for the line, and the commit point follows
+  Y's refill.
 
 MSHRs shared by the harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
