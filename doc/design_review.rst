@@ -265,7 +265,8 @@ cycle or later.
        after entry, and the skid-register section gives the 4 cycles from
        acceptance once. The missed load-to-use target stays SK-1.
      - ``smt2_skid_order`` passes in dir smt2 with the latency counted from
-       entry. No test presents an uncacheable access that waits.
+       entry. ``smt2_skid_uncacheable`` passes in dir smt2 (error responses
+       3 and 4 cycles after acceptance for a load pair and a store pair).
    * - SK-4
      - Hart 0's transactional store X and hart 1's plain store Y to one line
        are accepted with hart 0's TCOMMIT. If Y's conflict request arrives
@@ -282,7 +283,9 @@ cycle or later.
        which the specification now gives. When X misses, the order is free.
      - ``smt2_pair_commit_stores`` (24 runs) and ``smt2_pair_commit_window``
        (48 runs, the access 3 cycles before to 2 cycles after TCOMMIT) pass
-       in dir smt2. The free order when X misses is not covered.
+       in dir smt2. ``smt2_pair_commit_miss`` (8 runs) passes and accepts
+       either event for a missing X, but every run reached the abort, so the
+       commit outcome of that case is not exercised.
    * - SK-5
      - The two-store table covers only lines in neither hart's sets. When the
        line is in hart 1's signature, hart 0's first store aborts hart 1 and
@@ -297,8 +300,8 @@ cycle or later.
        hart 1's own store reaches its check in hart 1's abort-point cycle and
        is discarded.
      - ``smt2_pair_set_stores`` passes in dir smt2 (24 runs: three sets, two
-       owners, both entry orders, a plain or transactional other store). A
-       line in both harts' read sets is not covered.
+       owners, both entry orders, a plain or transactional other store).
+       ``smt2_pair_both_read`` passes for a line in both harts' read sets.
    * - SK-6
      - A load of hart 1 enters, loses its bank and replays. A store of hart 0
        to the same doubleword enters a cycle later and is performed first, so

@@ -454,6 +454,59 @@ Two-hart build
      - Every ready low in reset. No response for a request from before the
        reset, the lines are read again, no waiting store reaches memory, and
        the new requests and transaction complete.
+   * - ``smt2_skid_uncacheable``
+     - Both harts present an uncacheable load in one cycle, then an
+       uncacheable store in one cycle.
+     - Error responses 3 cycles after acceptance for hart 0 and 4 for hart 1,
+       whose access waits in the skid register.
+   * - ``smt2_pair_set_stores``
+     - Both harts store to overlapping bytes of one doubleword in one cycle,
+       with the line in hart 0's or hart 1's read set, write set or
+       signature, either hart's store entering first, and the other hart's
+       store plain or transactional.
+     - The hart that holds the line aborts with cause conflict and the line,
+       4 cycles after the other hart's store enters (5 for a signature). Its
+       own store responds before the abort point when it entered first and
+       hit, and is discarded otherwise. The other hart never aborts. Loads of
+       both harts and memory match the reference model.
+   * - ``smt2_pair_both_read``
+     - As ``smt2_pair_set_stores`` with the line in both harts' read sets and
+       both stores transactional.
+     - The second hart aborts 4 cycles after the first store enters, and its
+       store is discarded. The first hart commits.
+   * - ``smt2_pair_commit_stores``
+     - A hart's TCOMMIT and transactional store and the other hart's plain or
+       transactional store to one doubleword in one cycle, on a line held E
+       or M in the committing hart's read set, write set or neither, with
+       either store entering first.
+     - When the committing hart's store enters first, the commit event comes
+       at most 4 cycles after TCOMMIT and the other store responds no
+       earlier, and memory holds it over the committed bytes. When it enters
+       second, the hart aborts 4 cycles after TCOMMIT if the line was in its
+       sets. Otherwise it commits, and a transactional first store of the
+       other hart aborts that hart 5 cycles after TCOMMIT.
+   * - ``smt2_pair_commit_window``
+     - A load or store of one hart enters 3 cycles before to 2 cycles after
+       the other hart's TCOMMIT, with the line in that hart's read or write
+       set.
+     - Entering 2 or more cycles before TCOMMIT aborts the hart and entering
+       after it commits. In between, an abort event comes 4 cycles after the
+       entry, and a commit event at most 3 cycles after it. A load of a
+       read-set line never aborts. An access ordered after the commit sees
+       the committed data.
+   * - ``smt2_pair_commit_miss``
+     - As ``smt2_pair_commit_stores`` with the committing hart's store entering
+       first on an absent line, the other store to the same or another
+       doubleword.
+     - Either event, with a conflict on the line for an abort. After a
+       commit the other store responds no earlier than the commit event.
+       Memory follows the order of the event. All its runs end in the
+       abort.
+   * - ``smt2_pair_last_slot``
+     - A held ReadShared and three parked loads of hart 0, then stores of
+       both harts to the line in one cycle, hart 1's plain or transactional.
+     - The stores respond in entry order after the refill. A transactional
+       second store pushes a clean copy holding the first store's bytes.
 
 Races with commands, registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,7 +764,9 @@ Requirement corner cases
      - ``tx_capacity_abort``
    * - In the two-hart build, both harts store to one line in the same cycle
      - ``smt2_same_cycle_stores``, ``smt2_same_line_stores``,
-       ``smt2_same_line_store_states``
+       ``smt2_same_line_store_states``, ``smt2_pair_set_stores``,
+       ``smt2_pair_both_read``, ``smt2_pair_commit_stores``,
+       ``smt2_pair_commit_miss``, ``smt2_pair_last_slot``
 
 Cover points
 ------------

@@ -334,4 +334,154 @@ task automatic test_smt2_pair_last_slot();
   pair_last_slot_run(0);
   pair_last_slot_run(1);
 endtask
+// Both harts hold the line in their read sets, both stores transactional
+task automatic pair_both_read_run(int first);
+  logic [37:0] x = ln(2300 + first, 51);
+  logic [37:0] y = ln(2302, 52);
+  int second = 1 - first;
+  logic [63:0] data[2];
+  logic [7:0] be[2] = '{8'h0f, 8'h3c};
+  abort_rec_t r;
+  longint at;
+  longint e;
+  int tickets[2];
+  int t;
+  $display("[%0d] pair on a line in both read sets: hart %0d enters first", cyc, first);
+  begin_test();
+  fill_lines('{y}, 0, 1);
+  fill_lines('{x});
+  for (int h = 0; h < 2; h++) begin
+    txn(h, `RBH_CMD_TBEGIN);
+    t = load(h, ad(x, 5), 8'hff, 1);
+  end
+  wait_quiet();
+  tick(4);
+
+  // The first store aborts the second hart, whose own store is discarded
+  at = cyc + 3;
+  expect_abort(second, `RBH_CAUSE_CONFLICT, x, 0, at + 4);
+  if (first == 1) t = load(1, ad(y, 3), 8'hff, 0, 0, at);
+  for (int h = 0; h < 2; h++) begin
+    data[h] = rnd64();
+    tickets[h] = store(h, ad(x, 1), data[h], be[h], 1, 0, at);
+  end
+  wait_abort(second, 0, r);
+  check(acc_cycle.exists(tickets[0]) && acc_cycle.exists(tickets[1]) && acc_cycle[tickets[0]] == at &&
+        acc_cycle[tickets[1]] == at, $sformatf("stores not both accepted in cycle %0d", at));
+  check(r.cycle == at + 4, $sformatf("hart %0d abort event in cycle %0d, expected %0d", second, r.cycle, at + 4));
+  check(dropped.exists(tickets[second]) && !rsp_cycle.exists(tickets[second]),
+        "the second store was answered, expected it discarded");
+  txn(second, `RBH_CMD_TACK);
+
+  // The first hart keeps the line and commits its store
+  wait_core();
+  check(rsp_cycle.exists(tickets[first]), "the first store got no response");
+  txn(first, `RBH_CMD_TCOMMIT);
+  wait_commit(first, 0, e);
+  tick(20);
+  check(abort_log[first].size() == 0, $sformatf("hart %0d, whose store entered first, aborted", first));
+  pair_read_back(x);
+endtask
+
+task automatic test_smt2_pair_both_read();
+  pair_both_read_run(0);
+  pair_both_read_run(1);
+endtask
+
+// TCOMMIT with the hart's store and the other hart's store, both missing
+// The order is free, so either event is taken and the data must follow it.
+task automatic pair_commit_miss_run(int hart, bit other_tx, bit same_dw);
+  logic [37:0] x = ln(2400 + 4 * hart + 2 * other_tx + same_dw, 60);
+  int other = 1 - hart;
+  logic [40:0] dw_other = {x, same_dw ? 3'd1 : 3'd4};
+  logic [63:0] data[2];
+  logic [7:0] be[2] = '{8'h0f, 8'h3c};
+  bit committed;
+  longint at;
+  longint e;
+  longint oe;
+  int tickets[2];
+  int t;
+  $display("[%0d] commit pair on a miss: hart %0d commits, other store %0s to %0s doubleword", cyc, hart,
+           other_tx ? "transactional" : "plain", same_dw ? "the same" : "another");
+  begin_test();
+  if (hart == 1) fill_lines('{ln(2410, 61)}, 0, 1);
+  txn(hart, `RBH_CMD_TBEGIN);
+  if (other_tx) txn(other, `RBH_CMD_TBEGIN);
+  abort_any_ok[hart] = 1;
+
+  // The committing hart's store enters first
+  at = cyc + 3;
+  if (hart == 1) t = load(1, ad(ln(2410, 61), 3), 8'hff, 0, 0, at);
+  t = command(hart, `RBH_CMD_TCOMMIT, 0, at);
+  data[hart] = rnd64();
+  data[other] = rnd64();
+  tickets[hart] = store(hart, ad(x, 1), data[hart], be[hart], 1, 0, at);
+  tickets[other] = store(other, {dw_other, 3'b000}, data[other], be[other], other_tx, 0, at);
+  wait_end(hart, committed, e);
+  check(acc_cycle.exists(tickets[0]) && acc_cycle.exists(tickets[1]) && acc_cycle[tickets[0]] == at &&
+        acc_cycle[tickets[1]] == at && acc_cycle.exists(t) && acc_cycle[t] == at,
+        $sformatf("TCOMMIT and stores not all accepted in cycle %0d", at));
+  $display("[%0d] hart %0d %0s in cycle %0d, TCOMMIT in %0d", cyc, hart, committed ? "committed" : "aborted", e, at);
+
+  // A commit orders the other store after it, an abort is a conflict on the line
+  if (committed && !other_tx) begin
+    check(!rsp_cycle.exists(tickets[other]) || rsp_cycle[tickets[other]] >= e,
+          "the other hart's store was performed before the commit point");
+    arch[dw_other] = merge_bytes(arch_get(dw_other), data[other], be[other]);
+  end
+  if (!committed) begin
+    check(abort_log[hart][0].cause == `RBH_CAUSE_CONFLICT && abort_log[hart][0].line == x,
+          $sformatf("hart %0d abort cause %0d line %h, expected a conflict on %h", hart, abort_log[hart][0].cause,
+                    abort_log[hart][0].line, x));
+    txn(hart, `RBH_CMD_TACK);
+  end
+  abort_any_ok[hart] = 0;
+
+  // The other hart ends its own transaction
+  wait_core();
+  if (other_tx) begin
+    txn(other, `RBH_CMD_TCOMMIT);
+    wait_commit(other, 0, oe);
+  end
+  tick(20);
+  check(rsp_cycle.exists(tickets[other]) && !rsp_err[tickets[other]], "the other hart's store got no good response");
+  pair_read_back(x);
+endtask
+
+task automatic test_smt2_pair_commit_miss();
+  for (int hart = 0; hart < 2; hart++)
+    for (int other_tx = 0; other_tx < 2; other_tx++)
+      for (int same_dw = 0; same_dw < 2; same_dw++) pair_commit_miss_run(hart, other_tx, same_dw);
+endtask
+
+// Uncacheable accesses of both harts in one cycle, one of them waits
+task automatic test_smt2_skid_uncacheable();
+  logic [37:0] x = ln(2500, 70);
+  int loads[2];
+  int stores[2];
+  longint at;
+  begin_test();
+
+  // Loads, then stores, each pair accepted in one cycle
+  at = cyc + 3;
+  for (int h = 0; h < 2; h++) loads[h] = load(h, ad(x, h), 8'hff, 0, 1, at);
+  for (int h = 0; h < 2; h++) stores[h] = store(h, ad(x, 2 + h), rnd64(), 8'hff, 0, 1, at + 2);
+  wait_quiet();
+
+  // Hart 0 enters first in both channels, hart 1 one cycle later
+  for (int h = 0; h < 2; h++) begin
+    check(acc_cycle[loads[h]] == at && acc_cycle[stores[h]] == at + 2,
+          $sformatf("hart %0d uncacheable accesses accepted in cycles %0d and %0d, planned %0d and %0d", h,
+                    acc_cycle[loads[h]], acc_cycle[stores[h]], at, at + 2));
+    check(rsp_cycle.exists(loads[h]) && rsp_err[loads[h]] && rsp_cycle[loads[h]] - acc_cycle[loads[h]] == 3 + h,
+          $sformatf("hart %0d uncacheable load answered %0d cycles after acceptance, expected %0d", h,
+                    rsp_cycle[loads[h]] - acc_cycle[loads[h]], 3 + h));
+    check(rsp_cycle.exists(stores[h]) && rsp_err[stores[h]] &&
+          rsp_cycle[stores[h]] - acc_cycle[stores[h]] == 3 + h,
+          $sformatf("hart %0d uncacheable store answered %0d cycles after acceptance, expected %0d", h,
+                    rsp_cycle[stores[h]] - acc_cycle[stores[h]], 3 + h));
+  end
+  end_checks();
+endtask
 `endif

@@ -291,6 +291,9 @@ module tb_dir;
   `DIR_TEST(smt2_pair_commit_stores)
   `DIR_TEST(smt2_pair_commit_window)
   `DIR_TEST(smt2_pair_last_slot)
+  `DIR_TEST(smt2_pair_both_read)
+  `DIR_TEST(smt2_pair_commit_miss)
+  `DIR_TEST(smt2_skid_uncacheable)
 `else
   initial begin
     wait (started);
@@ -298,7 +301,8 @@ module tb_dir;
                           "smt2_round_robin", "smt2_woken_line_invalid", "smt2_same_line_store_states",
                           "smt2_same_cycle_stores", "smt2_skid_order", "smt2_skid_abort", "smt2_skid_commit", "smt2_commit_latency_skid",
                           "smt2_skid_snoop", "smt2_skid_reset", "smt2_pair_set_stores", "smt2_pair_commit_stores",
-                          "smt2_pair_commit_window", "smt2_pair_last_slot"}) begin
+                          "smt2_pair_commit_window", "smt2_pair_last_slot", "smt2_pair_both_read",
+                          "smt2_pair_commit_miss", "smt2_skid_uncacheable"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
