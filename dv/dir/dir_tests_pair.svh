@@ -87,7 +87,7 @@ task automatic pair_set_run(int kind, int owner, bit owner_first, bit other_tx);
     tickets[h] = store(h, ad(x, 1), data[h], be[h], h == owner || other_tx, 0, at);
   end
 
-  // The owner aborts at the fixed offset after the other store enters
+  // Check the owner's abort at its fixed offset
   wait_abort(owner, 0, r);
   check(acc_cycle.exists(tickets[0]) && acc_cycle.exists(tickets[1]) && acc_cycle[tickets[0]] == at &&
         acc_cycle[tickets[1]] == at, $sformatf("stores not both accepted in cycle %0d", at));
@@ -100,7 +100,7 @@ task automatic pair_set_run(int kind, int owner, bit owner_first, bit other_tx);
           "the owner's store was answered, expected it discarded");
   txn(owner, `RBH_CMD_TACK);
 
-  // The other store is performed, and its transaction commits
+  // Finish the other store and its transaction
   wait_core();
   if (other_tx) begin
     txn(other, `RBH_CMD_TCOMMIT);
@@ -142,14 +142,14 @@ task automatic pair_commit_run(int kind, int hart, bit hart_first, bit other_tx)
   own_line(kind, hart, x, 5);
   if (other_tx) txn(other, `RBH_CMD_TBEGIN);
 
-  // Expected outcome
+  // Expect the abort of a hart whose line is checked first
   // A store entering first is checked before the commit point. The hart's
   // store entering first puts the commit point 3 cycles after TCOMMIT at the
   // latest, which is no later than the check of the other store.
   if (!hart_first && kind != SET_NONE) expect_abort(hart, `RBH_CAUSE_CONFLICT, x, 0, cyc + 7);
   if (!hart_first && kind == SET_NONE && other_tx) expect_abort(other, `RBH_CAUSE_CONFLICT, x, 0, cyc + 8);
 
-  // TCOMMIT and both stores in one cycle
+  // Present TCOMMIT and both stores in one cycle
   at = cyc + 3;
   if (first == 1) t = load(1, ad(y, 3), 8'hff, 0, 0, at);
   t = command(hart, `RBH_CMD_TCOMMIT, 0, at);
@@ -163,7 +163,7 @@ task automatic pair_commit_run(int kind, int hart, bit hart_first, bit other_tx)
         $sformatf("TCOMMIT and stores not all accepted in cycle %0d", at));
   $display("[%0d] hart %0d %0s in cycle %0d, TCOMMIT in %0d", cyc, hart, committed ? "committed" : "aborted", e, at);
 
-  // The other store after the commit point is performed after it
+  // Order the other store after a commit
   if (hart_first) begin
     check(committed && e - at <= 4, $sformatf("hart %0d did not commit by cycle %0d", hart, at + 4));
     if (committed && !other_tx) begin
@@ -179,7 +179,7 @@ task automatic pair_commit_run(int kind, int hart, bit hart_first, bit other_tx)
   end
   if (!committed) txn(hart, `RBH_CMD_TACK);
 
-  // The other hart ends its own transaction
+  // End the other hart's transaction
   wait_core();
   if (abort_log[other].size() != 0) begin
     check(abort_log[other][0].cycle == at + 5, $sformatf("hart %0d abort event in cycle %0d, expected %0d", other,
@@ -226,7 +226,7 @@ task automatic pair_window_run(int kind, int hart, bit is_load, int offset);
   begin_test();
   own_line(kind, hart, x, 1);
 
-  // TCOMMIT with no store, the other access before or after it
+  // Present TCOMMIT with no store and the other access around it
   abort_any_ok[hart] = 1;
   tc = cyc + 6;
   entry = tc + offset;
@@ -253,7 +253,7 @@ task automatic pair_window_run(int kind, int hart, bit is_load, int offset);
                     r.line, r.cycle, x, entry + 4));
   end
 
-  // An access ordered after the commit sees the committed line
+  // Expect the committed line for an access ordered after the commit
   if (committed && conflict) begin
     if (is_load) begin
       check(!rsp_cycle.exists(ta), "the load was answered before the commit event");
@@ -299,7 +299,7 @@ task automatic pair_last_slot_run(bit second_tx);
   tick(6);
   wbs = wb_log.size();
 
-  // Hart 0's store takes the last slot, hart 1's store waits behind it
+  // Store from both harts, hart 0 taking the last slot
   at = cyc + 3;
   for (int h = 0; h < 2; h++) begin
     data[h] = rnd64();
@@ -315,7 +315,7 @@ task automatic pair_last_slot_run(bit second_tx);
   tick(12);
   release_reads();
 
-  // Both are performed in entry order, and the clean copy holds the first store
+  // Check the entry order and the clean copy
   wait_done(tickets[0]);
   wait_done(tickets[1]);
   check(rsp_cycle.exists(tickets[0]) && rsp_cycle.exists(tickets[1]) &&
@@ -357,7 +357,7 @@ task automatic pair_both_read_run(int first);
   wait_quiet();
   tick(4);
 
-  // The first store aborts the second hart, whose own store is discarded
+  // Abort the second hart with the first store
   at = cyc + 3;
   expect_abort(second, `RBH_CAUSE_CONFLICT, x, 0, at + 4);
   if (first == 1) t = load(1, ad(y, 3), 8'hff, 0, 0, at);
@@ -373,7 +373,7 @@ task automatic pair_both_read_run(int first);
         "the second store was answered, expected it discarded");
   txn(second, `RBH_CMD_TACK);
 
-  // The first hart keeps the line and commits its store
+  // Commit the first hart's store
   wait_core();
   check(rsp_cycle.exists(tickets[first]), "the first store got no response");
   txn(first, `RBH_CMD_TCOMMIT);
@@ -410,7 +410,7 @@ task automatic pair_commit_miss_run(int hart, bit other_tx, bit same_dw);
   if (other_tx) txn(other, `RBH_CMD_TBEGIN);
   abort_any_ok[hart] = 1;
 
-  // The committing hart's store enters first
+  // Present TCOMMIT with both stores, the committing hart's first
   at = cyc + 3;
   if (hart == 1) t = load(1, ad(ln(2410, 61), 3), 8'hff, 0, 0, at);
   t = command(hart, `RBH_CMD_TCOMMIT, 0, at);
@@ -424,7 +424,7 @@ task automatic pair_commit_miss_run(int hart, bit other_tx, bit same_dw);
         $sformatf("TCOMMIT and stores not all accepted in cycle %0d", at));
   $display("[%0d] hart %0d %0s in cycle %0d, TCOMMIT in %0d", cyc, hart, committed ? "committed" : "aborted", e, at);
 
-  // A commit orders the other store after it, an abort is a conflict on the line
+  // Check the order that the event gives
   if (committed && !other_tx) begin
     check(!rsp_cycle.exists(tickets[other]) || rsp_cycle[tickets[other]] >= e,
           "the other hart's store was performed before the commit point");
@@ -438,7 +438,7 @@ task automatic pair_commit_miss_run(int hart, bit other_tx, bit same_dw);
   end
   abort_any_ok[hart] = 0;
 
-  // The other hart ends its own transaction
+  // End the other hart's transaction
   wait_core();
   if (other_tx) begin
     txn(other, `RBH_CMD_TCOMMIT);
@@ -463,13 +463,13 @@ task automatic test_smt2_skid_uncacheable();
   longint at;
   begin_test();
 
-  // Loads, then stores, each pair accepted in one cycle
+  // Present a load pair, then a store pair
   at = cyc + 3;
   for (int h = 0; h < 2; h++) loads[h] = load(h, ad(x, h), 8'hff, 0, 1, at);
   for (int h = 0; h < 2; h++) stores[h] = store(h, ad(x, 2 + h), rnd64(), 8'hff, 0, 1, at + 2);
   wait_quiet();
 
-  // Hart 0 enters first in both channels, hart 1 one cycle later
+  // Expect hart 1 to enter one cycle after hart 0
   for (int h = 0; h < 2; h++) begin
     check(acc_cycle[loads[h]] == at && acc_cycle[stores[h]] == at + 2,
           $sformatf("hart %0d uncacheable accesses accepted in cycles %0d and %0d, planned %0d and %0d", h,
