@@ -4,9 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 build=${BUILD:-build}/soak
-seeds=${SOAK_SEEDS:-2}
+seeds=${SOAK_SEEDS:-4}
 first=${SOAK_FIRST:-101}
-items=${SOAK_ITEMS:-500}
+items=${SOAK_ITEMS:-2000}
 limit=${SOAK_TIMEOUT:-7200}
 tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle random_races random_races_reset"
 smt2_tests="random_alternate random_bursts random_stream random_turns"
@@ -43,8 +43,11 @@ for variant in st smt2; do
   mkdir -p "$obj"
   rm -f "$obj"/*.verdict
   echo "soak: build $variant testbench"
+  # Build like the test suites, one compile job per generated file
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
-      --x-initial unique --x-assign unique -j "${JOBS:-2}" \
+      --x-initial unique --x-assign unique \
+      --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
+      -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
       -Irtl/include -Idv/tb $define -f rtl/rbh_sva.f -f dv/tb/tb.f --top-module tb_top \
       -Mdir "$obj" > "$obj/build.log" 2>&1; then
     tail -30 "$obj/build.log"

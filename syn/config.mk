@@ -70,11 +70,12 @@ UTILIZATION_rbh_coh = 25
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),35)
 export PLACE_DENSITY  = 0.55
 
-# Repair hold to 20 ps above zero after clock tree synthesis and global
+# Repair hold to 5 ps above zero after clock tree synthesis and global
 # routing. The extracted parasitics after detailed routing differ from the
 # estimates, and rbh_csr once ended at -0.5 ps of hold slack at BC when
-# repaired to zero.
-export HOLD_SLACK_MARGIN = 20
+# repaired to zero. A margin of 20 ps put a buffer on every wide input of
+# rbh_coh and rbh_csr and stopped at the resizer's buffer limit.
+export HOLD_SLACK_MARGIN = 5
 
 # Keep the large units as their own modules so that ABC maps them one at a time
 export SYNTH_HIERARCHICAL = 1
