@@ -180,6 +180,7 @@ module tb_dir;
   `include "dir_tests_model.svh"
   `include "dir_tests_race.svh"
   `include "dir_tests_turns.svh"
+  `include "dir_tests_gaps.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -271,6 +272,7 @@ module tb_dir;
   `DIR_TEST(reset_in_flight)
   `DIR_TEST(tx_abort_store_in_pipe)
   `DIR_TEST(turn_taking_throughput)
+  `DIR_TEST(load_hit_under_miss)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
