@@ -244,6 +244,23 @@
     expect_true(u_home.transactions_done > 1000, "agents: too few home transactions");
   endtask
 
+  // One CompAck for a read of the line, after its data and before its ID is used again
+  task automatic check_compack(line_t line);
+    int txn = u_home.last_txn(0, line);
+    longint data_cycle = -1;
+    int acks = 0;
+    foreach (u_home.message_log[i]) begin
+      int kind = u_home.message_log[i].kind;
+      longint at = u_home.message_log[i].cycle;
+      if (u_home.message_log[i].port != 0 || u_home.message_log[i].id != txn) continue;
+      if (kind == 5 && u_home.message_log[i].line == line) data_cycle = at;
+      else if (kind == 3 && data_cycle >= 0) acks++;
+      else if (kind == 0 && data_cycle >= 0 && at > data_cycle) break;
+    end
+    expect_true(data_cycle >= 0 && acks == 1, $sformatf(
+                "smoke: %0d CompAcks with ID %0d after the refill of 0x%010h", acks, txn, line));
+  endtask
+
   // Plain loads and stores that miss and hit
   task automatic test_smoke();
     tb_access a;
@@ -268,6 +285,9 @@
     cores[0].load(byte_addr(make_line(9, 101), 0), 8'hFF, 0, 0, a);
     expect_true(u_home.count_log(0, 0, `RBH_REQ_READ_SHARED, make_line(9, 101), 0) == 1,
                 "smoke: load miss did not send one ReadShared");
+    edges(10);
+    check_compack(line);
+    check_compack(make_line(9, 101));
     agent_load(0, byte_addr(line, 1), 8'hFF, a.rdata);
     expect_true(a.rdata == 64'h1122_3344_5566_7788, "smoke: agent did not see the store");
     final_checks();
@@ -743,11 +763,32 @@
                 "secondary: load after store read 0x%016h", list[2].rdata));
     expect_true(list[4].rdata[31:0] == 32'hCAFE_F00D, $sformatf(
                 "secondary: last load read 0x%016h", list[4].rdata));
+
+    note("secondary: load hit, then a store and a load to one doubleword in one cycle");
+    begin
+      tb_access hit;
+      tb_access store;
+      tb_access load;
+      core(0).load(byte_addr(line, 1), 8'hFF, 0, 0, hit);
+      expect_true(hit.rdata == 64'h0101_0202_0303_0404 && hit.response - hit.accept == 3,
+                  $sformatf("secondary: hit read 0x%016h after %0d cycles", hit.rdata,
+                            hit.response - hit.accept));
+      store = core(0).issue(1, byte_addr(line, 1), 8'h0F, 64'h1234_5678_9ABC_DEF0, 0, 0);
+      load = core(0).issue(0, byte_addr(line, 1), 8'hFF, 0, 0, 0);
+      core(0).wait_access(store);
+      core(0).wait_access(load);
+      expect_true(store.accept == load.accept, $sformatf(
+                  "secondary: store accepted in cycle %0d, load in cycle %0d", store.accept,
+                  load.accept));
+      expect_true(load.rdata == 64'h0101_0202_9ABC_DEF0, $sformatf(
+                  "secondary: load with the store in its cycle read 0x%016h", load.rdata));
+    end
     final_checks();
   endtask
 
   // Evictions send WriteBack for dirty and Evict for clean victims
   task automatic test_evict_writeback();
+    tb_access a;
     longint start;
     reset_system();
     start = cycle;
@@ -772,6 +813,45 @@
       bit [63:0] value;
       agent_load(1, byte_addr(make_line(30, 400 + t), 7), 8'h80, value);
     end
+
+    // Fill set 32 with dirty read-set lines, so the next miss to it evicts one of them
+    note("evict: dirty read-set line of set 32 in a transaction");
+    for (int t = 0; t < 8; t++) own_line(core(0), make_line(32, 400 + t));
+    tbegin(core(0));
+    for (int t = 0; t < 8; t++) core(0).load(byte_addr(make_line(32, 400 + t), 0), 8'hFF, 1, 0, a);
+    start = cycle;
+    core(0).load(byte_addr(make_line(32, 408), 0), 8'hFF, 1, 0, a);
+    edges(40);
+    begin
+      int keeps = 0;
+      int others = 0;
+      int id;
+      line_t evicted = make_line(32, 400);
+      for (int t = 0; t < 8; t++) begin
+        line_t line = make_line(32, 400 + t);
+        if (u_home.count_log(0, 0, `RBH_REQ_WB_KEEP, line, start) != 0) evicted = line;
+        keeps += u_home.count_log(0, 0, `RBH_REQ_WB_KEEP, line, start);
+        others += u_home.count_log(0, 0, `RBH_REQ_WB_RELEASE, line, start) +
+            u_home.count_log(0, 0, `RBH_REQ_EVICT, line, start);
+      end
+      expect_true(keeps == 1 && others == 0, $sformatf(
+                  "evict: %0d WriteBackKeep and %0d other requests for one dirty read-set victim",
+                  keeps, others));
+
+      // Check that the victim went into the signature
+      snoop_now(0, `RBH_SNP_SHARED, evicted, id);
+      expect_true(snoop_state_of(0, id) == `RBH_ST_S, $sformatf(
+                  "evict: SnpShared on the evicted read-set line answered state %0d",
+                  snoop_state_of(0, id)));
+      u_home.release_snoop(0, id);
+      edges(8);
+      expect_true(!core(0).abort_seen, "evict: SnpShared on a signature line aborted");
+      snoop_now(0, `RBH_SNP_INVALIDATE, evicted, id);
+      expect_true(snoop_state_of(0, id) == `RBH_ST_I, "evict: SnpInvalidate did not answer I");
+      u_home.release_snoop(0, id);
+      expect_abort(core(0), `RBH_CAUSE_CONFLICT, evicted, "evict: signature conflict");
+      core(0).acknowledge();
+    end
     final_checks();
   endtask
 
@@ -786,6 +866,7 @@
     u_home.grant_shared_percent = 0;
     own_line(core(0), dirty);
     read_line(core(0), clean);
+    own_line(core(0), victim);
 
     note("snoop: SnpShared on an M line");
     home_snoop(0, `RBH_SNP_SHARED, dirty);
@@ -810,24 +891,43 @@
                   "snoop: invalidated line did not miss");
     end
 
+    note("snoop: SnpShared on a read-set line");
+    tbegin(core(0));
+    core(0).load(byte_addr(clean, 1), 8'hFF, 1, 0, a);
+    snoop_now(0, `RBH_SNP_SHARED, clean, id);
+    expect_true(snoop_state_of(0, id) == `RBH_ST_S && !u_home.snoop_has_data[0][id],
+                "snoop: read-set line should answer S without data");
+    u_home.release_snoop(0, id);
+    edges(8);
+    expect_true(!core(0).abort_seen, "snoop: SnpShared on a read-set line aborted");
+
+    // Leave the dirty victim as the only way of its set outside the write set, so the next
+    // miss to the set must evict it whatever the replacement order
     note("snoop: line waiting in the write-back buffer");
-    own_line(core(0), victim);
+    for (int t = 1; t <= 7; t++)
+      core(0).store(byte_addr(make_line(43, 500 + t), 1), 8'hFF, 64'(t), 1, 0, a);
     u_home.hold_line[victim] = 1;
     begin
       longint start = cycle;
-      for (int t = 1; t <= 10; t++) own_line(core(0), make_line(43, 500 + t));
-      if (u_home.count_log(0, 0, `RBH_REQ_WB_RELEASE, victim, start) == 0)
-        note("snoop: victim not evicted, write-back buffer case not reached");
-      else begin
-        snoop_now(0, `RBH_SNP_SHARED, victim, id);
-        expect_true(snoop_state_of(0, id) == `RBH_ST_I && u_home.snoop_has_data[0][id],
-                    "snoop: write-back buffer hit should answer I with data");
-        expect_true(snoop_data_of(0, id)[7*64+56+:8] == 8'(victim[7:0] ^ 8'h5A),
-                    "snoop: write-back buffer answered stale data");
-        u_home.release_snoop(0, id);
-      end
+      core(0).load(byte_addr(make_line(43, 508), 0), 8'hFF, 1, 0, a);
+      wait_log(0, 0, `RBH_REQ_WB_RELEASE, victim, start, 200);
+      expect_true(u_home.count_log(0, 0, `RBH_REQ_WB_RELEASE, victim, start) == 1,
+                  "snoop: victim not evicted by a miss to a set with seven write-set lines");
+      snoop_now(0, `RBH_SNP_SHARED, victim, id);
+      expect_true(snoop_state_of(0, id) == `RBH_ST_I && u_home.snoop_has_data[0][id],
+                  "snoop: write-back buffer hit should answer I with data");
+      expect_true(snoop_data_of(0, id)[7*64+56+:8] == 8'(victim[7:0] ^ 8'h5A),
+                  "snoop: write-back buffer answered stale data");
+      u_home.release_snoop(0, id);
     end
     u_home.hold_line[victim] = 0;
+    edges(8);
+    expect_true(!core(0).abort_seen, "snoop: write-back buffer hit aborted the transaction");
+    begin
+      bit committed;
+      tcommit(core(0), committed);
+      expect_true(committed, "snoop: transaction around the eviction did not commit");
+    end
     final_checks();
   endtask
 
@@ -1855,7 +1955,9 @@
     own_line(core(0), line);
     for (int n = 0; n < 4; n++) begin
       int delay = 0;
-      if (!response) u_home.inject_data(0, 5'(16 + 2 * n));
+      bit [4:0] data_ids[4] = '{5'd16, 5'd5, 5'd20, 5'd29};
+      edges(20);
+      if (!response) u_home.inject_data(0, data_ids[n]);
       else if (n % 2 == 0) u_home.inject_response(0, `RBH_RSPI_WB_ACK, 5'(3 * n));
       else u_home.inject_response(0, `RBH_RSPI_UPG_GRANT, 5'(17 + n));
       edges(8);
@@ -1903,6 +2005,16 @@
     final_checks();
   endtask
 
+  task automatic check_plain_uncacheable(line_t line, string state);
+    tb_access a;
+    core(0).load(byte_addr(line, 3), 8'hFF, 0, 1, a);
+    expect_true(a.err && a.rdata == 0 && a.response - a.accept == 3, $sformatf(
+                "uncacheable: plain load while %s not an error response after 3 cycles", state));
+    core(0).store(byte_addr(line, 3), 8'hFF, 64'hBAD, 0, 1, a);
+    expect_true(a.err && a.response - a.accept == 3, $sformatf(
+                "uncacheable: plain store while %s not an error response after 3 cycles", state));
+  endtask
+
   // Every row of the uncacheable table
   task automatic test_uncacheable_access();
     tb_access a;
@@ -1921,7 +2033,9 @@
     note("uncacheable: plain access while active");
     tbegin(core(0));
     core(0).load(byte_addr(make_line(17, 2901), 0), 8'hFF, 1, 0, a);
-    expect_true(!core(0).abort_seen, "uncacheable: transaction aborted early");
+    check_plain_uncacheable(line, "active");
+    edges(8);
+    expect_true(!core(0).abort_seen, "uncacheable: plain access aborted the transaction");
     note("uncacheable: transactional store while active");
     a = core(0).issue(1, byte_addr(line, 1), 8'hFF, 64'hBAD, 1, 1);
     expect_abort(core(0), `RBH_CAUSE_UNCACHE, line, "uncacheable");
@@ -1929,6 +2043,7 @@
     a = core(0).issue(0, byte_addr(line, 2), 8'hFF, 0, 1, 1);
     edges(10);
     core(0).withdraw();
+    check_plain_uncacheable(line, "aborted");
     core(0).acknowledge();
     expect_true(a.response < 0, "uncacheable: access while aborted got a response");
     read_line(core(0), line);
@@ -2013,6 +2128,26 @@
     edges(5);
     core(0).irq_level = 0;
     expect_true(core(0).aborts == 0, "interrupt: irq in idle caused an abort");
+
+    // The hart is still idle in the cycle of its TBEGIN
+    begin
+      tb_command c = core(0).issue_command(`RBH_CMD_TBEGIN, 0);
+      longint raised;
+      core(0).irq_level = 1;
+      @(posedge clk);
+      raised = cycle;
+      #1;
+      core(0).irq_level = 0;
+      core(0).wait_command(c);
+      expect_true(c.accept == raised, $sformatf(
+                  "interrupt: TBEGIN accepted in cycle %0d, irq high in cycle %0d", c.accept,
+                  raised));
+      core(0).store(byte_addr(line, 2), 8'hFF, 64'h3, 1, 0, a);
+      edges(8);
+      expect_true(core(0).aborts == 0, "interrupt: irq in the TBEGIN cycle caused an abort");
+      tcommit(core(0), committed);
+      expect_true(committed, "interrupt: transaction begun with irq high did not commit");
+    end
     tbegin(core(0));
     core(0).store(byte_addr(line, 0), 8'hFF, 64'h1, 1, 0, a);
     core(0).irq_level = 1;
