@@ -332,7 +332,7 @@ function automatic logic [11:0] sig_hash(int k, logic [31:0] seed_value, logic [
 endfunction
 
 // False conflicts of the read-set signature
-task automatic test_measure_sig_false_conflicts();
+task automatic sig_false_conflict_run(int h);
   localparam int LINES = 264;
   localparam int SNOOPS = 10000;
   bit model[4096];
@@ -341,9 +341,10 @@ task automatic test_measure_sig_false_conflicts();
   int unpredicted = 0;
   int rounds = 0;
   int t;
+  $display("[%0d] signature of hart %0d", cyc, h);
   read_lat = 1;
   begin_test();
-  abort_any_ok[0] = 1'b1;
+  abort_any_ok[h] = 1'b1;
 
   // Every line that can overflow is placed in the model
   for (int i = 0; i < LINES; i++) begin
@@ -356,14 +357,14 @@ task automatic test_measure_sig_false_conflicts();
     int tickets[logic [37:0]];
     int evicts = 0;
     int req_before = req_log.size();
-    int aborts_before = abort_log[0].size();
+    int aborts_before = abort_log[h].size();
     bit aborted = 0;
     longint e = 0;
 
     // Read 264 lines of one set, so that 256 of them overflow
     rounds++;
-    txn(0, `RBH_CMD_TBEGIN);
-    for (int i = 0; i < LINES; i++) tickets[ln(16 + i, 5)] = load(0, ad(ln(16 + i, 5), 0), 8'hff, 1);
+    txn(h, `RBH_CMD_TBEGIN);
+    for (int i = 0; i < LINES; i++) tickets[ln(16 + i, 5)] = load(h, ad(ln(16 + i, 5), 0), 8'hff, 1);
     wait_core(LINES * 40);
 
     // A line read in this transaction must leave silently
@@ -372,13 +373,13 @@ task automatic test_measure_sig_false_conflicts();
           rsp_cycle.exists(tickets[req_log[i].line]) && rsp_cycle[tickets[req_log[i].line]] < req_log[i].cycle)
         evicts++;
     check(evicts == 0, $sformatf("%0d read-set lines left through Evict instead of silently", evicts));
-    if (abort_log[0].size() != aborts_before) begin
+    if (abort_log[h].size() != aborts_before) begin
       fail_check("transaction aborted while its read set was built");
       break;
     end
 
     // Snoop random lines that were never read until a false conflict hits
-    while (tested + seqs.size() < SNOOPS && abort_log[0].size() == aborts_before) begin
+    while (tested + seqs.size() < SNOOPS && abort_log[h].size() == aborts_before) begin
       if (snp_queue.size() == 0 && snoops_open() < SNP_SLOTS)
         seqs.push_back(snoop_send(`RBH_SNP_INVALIDATE, ln(4096 + $urandom_range(1 << 20, 0), $urandom_range(127, 0))));
       tick();
@@ -388,8 +389,8 @@ task automatic test_measure_sig_false_conflicts();
     tick(8);
 
     // Only snoops accepted by E-4 saw the transaction live
-    if (abort_log[0].size() != aborts_before) begin
-      abort_rec_t r = abort_log[0][aborts_before];
+    if (abort_log[h].size() != aborts_before) begin
+      abort_rec_t r = abort_log[h][aborts_before];
       bit mine = 0;
       aborted = 1;
       e = r.cycle;
@@ -400,20 +401,24 @@ task automatic test_measure_sig_false_conflicts();
       if (!model[sig_hash(0, 32'h9e3779b9, r.line)] || !model[sig_hash(1, 32'h7f4a7c15, r.line)]) unpredicted++;
     end
     foreach (seqs[i]) if (!aborted || snoops[seqs[i]].sent <= e - 4) tested++;
-    if (aborted) txn(0, `RBH_CMD_TACK);
+    if (aborted) txn(h, `RBH_CMD_TACK);
     else begin
-      int n = commit_log[0].size();
-      txn(0, `RBH_CMD_TCOMMIT);
-      wait_commit(0, n, e);
+      int n = commit_log[h].size();
+      txn(h, `RBH_CMD_TCOMMIT);
+      wait_commit(h, n, e);
     end
     if (rounds % 10 == 0 || tested >= SNOOPS)
       $display("[%0d] round %0d: %0d snoops tested, %0d false conflicts", cyc, rounds, tested, false_aborts);
   end
   read_lat = 3;
   check(unpredicted == 0, $sformatf("%0d signature hits not predicted by the hash formula", unpredicted));
-  measure("sig_false_conflict_pct", $sformatf("%.2f", 100.0 * false_aborts / tested), "2.00",
-          false_aborts * 50 <= tested && tested >= SNOOPS);
+  measure(h == 0 ? "sig_false_conflict_pct" : $sformatf("sig_false_conflict_pct_hart%0d", h),
+          $sformatf("%.2f", 100.0 * false_aborts / tested), "2.00", false_aborts * 50 <= tested && tested >= SNOOPS);
   end_checks();
+endtask
+
+task automatic test_measure_sig_false_conflicts();
+  for (int h = 0; h < NH; h++) sig_false_conflict_run(h);
 endtask
 
 // Byte stores to one doubleword and 4-byte stores at a 64-byte stride
