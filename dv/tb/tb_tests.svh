@@ -2130,6 +2130,7 @@
     expect_true(core(0).aborts == 0, "interrupt: irq in idle caused an abort");
 
     // The hart is still idle in the cycle of its TBEGIN
+    note("interrupt: irq high only in the TBEGIN cycle");
     begin
       tb_command c = core(0).issue_command(`RBH_CMD_TBEGIN, 0);
       longint raised;
@@ -2148,6 +2149,7 @@
       tcommit(core(0), committed);
       expect_true(committed, "interrupt: transaction begun with irq high did not commit");
     end
+    note("interrupt: irq while active");
     tbegin(core(0));
     core(0).store(byte_addr(line, 0), 8'hFF, 64'h1, 1, 0, a);
     core(0).irq_level = 1;
