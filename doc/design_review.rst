@@ -133,7 +133,7 @@ First review
        register.
        Strided 4-byte stores to one bank in ``store_byte_burst`` sit in one
        way, so each needs a read and a write of one macro and they run at
-       0.735 stores per cycle in dir st and one every two cycles in tb st.
+       0.726 stores per cycle in dir st and one every two cycles in tb st.
        These are known failures on the tops where they miss.
 
 Second review

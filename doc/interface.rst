@@ -246,19 +246,22 @@ plain one.
      - The store pipe's port-open register, its store skid register
        (two-hart build), the hart's port-hold register and ``rst_n``. The
        port is open when the merge buffer and the hold FIFO have room for
-       every store in flight plus the next ones, and no wake-up or hold-FIFO
-       retry was left waiting.
+       every store in flight plus the next ones, counted as if no store in
+       flight had left, and no wake-up or hold-FIFO retry waits while the
+       port could take a store.
    * - ``s_cmd_ready``
      - The hart's port-hold register, its transaction state and ``rst_n``.
 
 A load or store whose ready was high is taken ahead of wake-ups, replays and
-hold-FIFO retries, which then close the port for the next cycle. In the
-two-hart build both harts can see ready high in the same cycle and both can
-be accepted. A request that cannot enter its pipe at once then waits one
-cycle in the skid register of its channel (see `Two-hart build`_). The store
-port also stays closed while fewer than three write-back-buffer entries are free of
-reservations, because every transactional store reserves one entry in its
-acceptance cycle for a possible clean copy.
+hold-FIFO retries. A load wake-up or replay that has to wait closes the load
+port for the next cycle. A store wake-up that has to wait closes the store
+port one cycle later, and a hold-FIFO retry that is due closes it for the next
+cycle. In the two-hart build both harts can see ready high in the same cycle
+and both can be accepted. A request that cannot enter its pipe at once then
+waits one cycle in the skid register of its channel (see `Two-hart build`_).
+The store port also stays closed while fewer than three write-back-buffer
+entries are free of reservations, because every transactional store reserves
+one entry in its acceptance cycle for a possible clean copy.
 
 Responses have no ready and last one cycle. There is one load response and one
 store response per hart at most in any cycle. Every accepted load and store

@@ -320,12 +320,26 @@ only wait for older stores, so the wait always ends.
 
 Both core ports drive ready from flops only. Each pipe keeps a port-open
 register. A request promised a slot goes ahead of wake-ups, replays and
-hold-FIFO retries, and any of those that has to wait closes the port for the
-next cycle. The load pipe opens its port only when its wake-up skid register
-and its replay queue end the cycle empty. The store pipe opens its port only
-when the merge buffer and the hold FIFO, as they will be after the cycle, keep
-room for every store then in S1 and S2 plus the next ones, and
-``wb_rsv_room`` is high.
+hold-FIFO retries. The load pipe opens its port only when its wake-up skid
+register and its replay queue end the cycle empty, and a load wake-up or
+replay that has to wait closes the port for the next cycle.
+
+The store pipe decides from its own flops and ``wb_rsv_room`` only, because
+the S2 outcome, the store valids and the wake-up valid arrive late in the
+cycle. It counts every store in S1 and S2, and one in S0, as a merge-buffer
+fill. Every port store among them counts as a hold push, and S0 holds one
+whenever the port is open or the skid register is full. Only a dead
+hold-FIFO head counts as a pop. The port opens when, after all of these, the
+merge buffer and the hold FIFO keep room for the next store, and for one more
+in the two-hart build. It also stays closed for one cycle when a hold-FIFO
+retry was due, or a store wake-up was refused in the previous cycle, while
+the port could take a store. A refused wake-up therefore enters one cycle
+later than it would with an exact count.
+
+A store that performs in S2 is counted as a hold push all the same, so the
+hold FIFO needs one entry more than an exact count would. It has four
+entries in the one-hart build and five in the two-hart build, which lets a
+store enter in every cycle at 100 % hits.
 
 A woken load skips the store check, because every older store to its line
 is older in its entry, which wakes requests in age order, or has performed.

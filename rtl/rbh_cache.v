@@ -105,7 +105,7 @@ module rbh_cache #(
   localparam TAG_W = `RBH_LINE_W - SET_W;
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
-  localparam HOLD_ENTRIES = 4;
+  localparam HOLD_ENTRIES = (NUM_HARTS > 1) ? 5 : 4;
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;

@@ -27,7 +27,6 @@ module rbh_st_smb #(
     input wire                     fill_hold,
 
     output wire [CNT_W-1:0] used_count,
-    output wire [CNT_W-1:0] used_next,
 
     // bank operations
     output wire [            `RBH_BANKS-1:0] smb_aged,
@@ -371,17 +370,6 @@ module rbh_st_smb #(
 
   assign used_count = count;
 
-  // Count the entries left at the end of this cycle
-  reg [CNT_W-1:0] count_next;
-  always @(*) begin
-    count_next = {CNT_W{1'b0}};
-    for (c = 0; c < ENTRIES; c = c + 1) begin
-      count_next = count_next + {{(CNT_W - 1) {1'b0}}, fill_new[c] ||
-          (valid_reg[c] && !discard[c] && !(wr_done[c] && !fill_into[c]))};
-    end
-  end
-
-  assign used_next = count_next;
   assign snp_drain_busy = |snp_hit;
   assign ev_drain_busy = |ev_hit;
   assign cc_busy = |cc_hit;

@@ -316,7 +316,6 @@ module rbh_stpipe #(
 
   // Submodule outputs
   wire [     SMB_CNT_W-1:0] smb_used;
-  wire [     SMB_CNT_W-1:0] smb_used_next;
   wire                      smb_cc_busy;
   wire                      hold_head_valid;
   wire                      hold_head_dead;
@@ -343,8 +342,8 @@ module rbh_stpipe #(
 
   // Port acceptance
   // Ready comes from flops only. A store promised a slot in the previous cycle
-  // goes ahead of wake-ups and hold retries, which close the port for the next
-  // cycle when they have to wait.
+  // goes ahead of wake-ups and hold retries, which close the port later when
+  // they have to wait.
   wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
   wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
   wire [NUM_HARTS-1:0] port_direct;
@@ -786,20 +785,39 @@ module rbh_stpipe #(
   wire hold_push = hold_out && !s2_retry_reg;
 
   // Decide whether the port opens next cycle
-  // The merge buffer and the hold FIFO, as they will be after this cycle, must
-  // keep room for every store then in S1 and S2 plus the next one.
-  wire s0_port = port_take;
-  wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg;
-  wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used_next} +
-      {{SMB_CNT_W{1'b0}}, port_take || wake_take || retry_go} + {{SMB_CNT_W{1'b0}}, s1_valid_reg};
+  // Only flops of this pipe and wb_rsv_room feed the decision, because the S2
+  // outcome and the port and wake-up inputs settle late in the cycle. Every
+  // store in S1 and S2 and the one that S0 may take now is counted as a
+  // merge-buffer fill and, if it came from the port, as a hold push. Only a
+  // dead head is counted as a pop.
+  wire port_may = open_reg || port_skid_valid;
+  wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg && !s1_kill_reg && !s1_uc_reg;
+  wire s2_port = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
+  wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used} + {{SMB_CNT_W{1'b0}}, s2_valid_reg} +
+      {{SMB_CNT_W{1'b0}}, s1_valid_reg} + {{SMB_CNT_W{1'b0}}, 1'b1};
   wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
-      {{(HOLD_CNT_W + 1) {1'b0}}, hold_push} + {{(HOLD_CNT_W + 1) {1'b0}}, s0_port} +
-      {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} - {{(HOLD_CNT_W + 1) {1'b0}}, hold_pop};
+      {{(HOLD_CNT_W + 1) {1'b0}}, s2_port} + {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} +
+      {{(HOLD_CNT_W + 1) {1'b0}}, port_may} - {{(HOLD_CNT_W + 1) {1'b0}}, pop_dead};
+
   // Two harts can both be accepted, so they keep room for one more store.
   localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
+
+  // A wake-up refused in the previous cycle and a retry that may be refused
+  // now close the port only while it may still take a store, so that a
+  // closed port is not kept closed for a request that has already entered.
+  reg  wake_wait_reg;
   wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
-      (hold_claim_next < HOLD_ENTRIES - EXTRA) &&
-      wb_rsv_room && !(wk_valid && !wake_take) && !(retry_want && !retry_go);
+      (hold_claim_next < HOLD_ENTRIES - EXTRA) && wb_rsv_room &&
+      !(port_may && (wake_wait_reg || retry_want));
+
+  // Register a refused wake-up
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wake_wait_reg <= 1'b0;
+    end else begin
+      wake_wait_reg <= wk_valid && !wake_take;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -941,7 +959,6 @@ module rbh_stpipe #(
       .fill_wset      (s2_w_own),
       .fill_hold      (cc_need || cc_line_pend),
       .used_count     (smb_used),
-      .used_next      (smb_used_next),
       .smb_aged       (smb_aged),
       .smb_rd_req     (smb_rd_req),
       .smb_rd_set     (smb_rd_set),

@@ -17,6 +17,7 @@ module tb_rbh_stpipe;
   localparam MSHRS = `RBH_MSHRS_DEF;
   localparam WBUF = `RBH_WBUF_DEF;
   localparam SMB_ENTRIES = `RBH_SMB_DEF;
+  localparam HOLD_ENTRIES = (NUM_HARTS > 1) ? 5 : 4;
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam TAG_W = `RBH_LINE_W - SET_W;
@@ -66,7 +67,7 @@ module tb_rbh_stpipe;
   logic [SET_W-1:0] cc_lr_set;
   logic [WAY_W-1:0] cc_lr_way;
   logic ldchk_valid, ldchk_hit, ldchk_fresh;
-  logic [3:0] hold_live;
+  logic [HOLD_ENTRIES-1:0] hold_live;
   logic [HART_W-1:0] ldchk_hart;
   dwa_t ldchk_dwa;
   logic [7:0] ldchk_be;
@@ -104,12 +105,13 @@ module tb_rbh_stpipe;
   logic [NUM_HARTS-1:0] stq_hit;
 
   rbh_stpipe #(
-      .NUM_HARTS  (NUM_HARTS),
-      .SETS       (SETS),
-      .WAYS       (WAYS),
-      .MSHRS      (MSHRS),
-      .WBUF       (WBUF),
-      .SMB_ENTRIES(SMB_ENTRIES)
+      .NUM_HARTS   (NUM_HARTS),
+      .SETS        (SETS),
+      .WAYS        (WAYS),
+      .MSHRS       (MSHRS),
+      .WBUF        (WBUF),
+      .SMB_ENTRIES (SMB_ENTRIES),
+      .HOLD_ENTRIES(HOLD_ENTRIES)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -156,7 +156,7 @@ otherwise. The suite and test that measured it are named.
 | Stores accepted at 100 % hits | 1 per cycle | 1.0000, rbh_top_smt2 1.0000 | dir `measure_throughput` |
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | 1.0000 loads, 1.0000 stores, rbh_top_smt2 the same | dir `same_dw_pairs` |
 | Loads and stores entering per cycle with a request presented or waiting, harts alternating, in bursts with gaps or one streaming | 1 load and 1 store per cycle | 1.0000 and 1.0000 in every pattern, both tops | dir `turn_taking_throughput`, dir smt2 `smt2_round_robin` |
-| Strided 4-byte stores to one bank | 1 per cycle | 0.735 (missed) | dir `store_byte_burst` |
+| Strided 4-byte stores to one bank | 1 per cycle | 0.726 (missed) | dir `store_byte_burst` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | consecutive cycles, both tops | dir `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | 4, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | 2, footprints of 1 to 1,024 lines | dir `measure_abort_latency` |
@@ -405,7 +405,7 @@ netlists of fc9e81e.
   of the design review.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
-  0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
+  0.726 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
 - On rbh_top_smt2 the path from `rst_n` to the store port's open register
   has +228.0 ps of setup slack before placement at fc9e81e, under the 260 ps
@@ -413,6 +413,9 @@ netlists of fc9e81e.
   the open decision gave +157.7 ps, because `rst_n` also reaches the decision
   through unit outputs that are gated with it (wake-up valid, port hold), so
   that change was not kept. Before placement the reset net is not buffered.
+  The decision now reads only flops of the store pipe and `wb_rsv_room`,
+  which the write-back buffer still gates with `rst_n`. `make synth` has not
+  been run on it.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 13 minutes, and the
   invariants that k-induction would need are not written. Strong isolation
