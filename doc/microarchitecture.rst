@@ -409,7 +409,8 @@ request enters L0 or S0 and the other is written into the skid register. In
 the next cycle the skid register enters ahead of everything else, and ready
 is low for both harts, so a request never waits more than one cycle and the
 skid register never holds more than one. The one-hart build generates no skid
-register.
+register. Both pipes build theirs from ``rbh_skid``, a valid flop and a payload
+register that reads as zero while empty.
 
 .. list-table::
    :header-rows: 1

@@ -310,45 +310,31 @@ module rbh_ldpipe #(
   // because the load belongs to the state of its acceptance cycle.
   generate
     if (NUM_HARTS > 1) begin : g_port_skid
-      reg              valid_reg;
-      reg [CTAG_W-1:0] core_tag_reg;
-      reg [ DWA_W-1:0] dwa_reg;
-      reg [  BE_W-1:0] be_reg;
-      reg              tx_reg;
-      reg              uc_reg;
-      reg              discard_reg;
+      localparam SKID_W = CTAG_W + DWA_W + BE_W + 3;
 
       wire both = port_accept[0] & port_accept[1];
       wire tx_now = s_ld_tx[1] & (tx_active[1] | tx_aborted[1]);
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          valid_reg <= 1'b0;
-        end else begin
-          valid_reg <= both;
-        end
-      end
+      rbh_skid #(
+          .WIDTH(SKID_W)
+      ) u_skid (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .load     (both),
+          .load_data({
+            s_ld_tag[CTAG_W+:CTAG_W],
+            s_ld_addr[PA_W+DWA_LSB+:DWA_W],
+            s_ld_be[BE_W+:BE_W],
+            tx_now,
+            s_ld_uc[1],
+            tx_now & (tx_aborted[1] | abort_point[1])
+          }),
+          .valid    (port_skid_valid),
+          .data     ({skid_core_tag, skid_dwa, skid_be, skid_tx, skid_uc, skid_discard})
+      );
 
-      always @(posedge clk) begin
-        if (both) begin
-          core_tag_reg <= s_ld_tag[CTAG_W+:CTAG_W];
-          dwa_reg      <= s_ld_addr[PA_W+DWA_LSB+:DWA_W];
-          be_reg       <= s_ld_be[BE_W+:BE_W];
-          tx_reg       <= tx_now;
-          uc_reg       <= s_ld_uc[1];
-          discard_reg  <= tx_now & (tx_aborted[1] | abort_point[1]);
-        end
-      end
-
-      assign port_direct     = {port_accept[1] & ~port_accept[0], port_accept[0]};
-      assign port_skid_valid = valid_reg;
-      assign skid_hart_oh    = {valid_reg, 1'b0};
-      assign skid_core_tag   = {CTAG_W{valid_reg}} & core_tag_reg;
-      assign skid_dwa        = {DWA_W{valid_reg}} & dwa_reg;
-      assign skid_be         = {BE_W{valid_reg}} & be_reg;
-      assign skid_tx         = valid_reg & tx_reg;
-      assign skid_uc         = valid_reg & uc_reg;
-      assign skid_discard    = valid_reg & discard_reg;
+      assign port_direct  = {port_accept[1] & ~port_accept[0], port_accept[0]};
+      assign skid_hart_oh = {port_skid_valid, 1'b0};
     end else begin : g_no_port_skid
       assign port_direct     = port_accept;
       assign port_skid_valid = 1'b0;

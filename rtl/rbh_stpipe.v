@@ -373,55 +373,44 @@ module rbh_stpipe #(
   // enters, so it may find none left (see the S2 clean-copy check).
   generate
     if (NUM_HARTS > 1) begin : g_port_skid
-      reg              valid_reg;
-      reg [HART_W-1:0] hart_reg;
-      reg              tx_reg;
-      reg              drop_reg;
-      reg              uc_reg;
-      reg              rsv_reg;
-      reg [CTAG_W-1:0] ctag_reg;
-      reg [ DWA_W-1:0] dwa_reg;
-      reg [  BE_W-1:0] be_reg;
-      reg [DATA_W-1:0] data_reg;
+      localparam SKID_W = HART_W + 4 + CTAG_W + DWA_W + BE_W + DATA_W;
 
       wire both = port_take_vec[0] && port_take_vec[1];
       wire hart1_first = ld_accept[1] && !ld_accept[0];
       wire [HART_W-1:0] wait_hart = hart1_first ? {HART_W{1'b0}} : {{(HART_W - 1) {1'b0}}, 1'b1};
+      wire wait_tx = sel_hart(s_st_tx & tx_active, wait_hart);
+      wire wait_drop = sel_hart(
+          s_st_tx & ((~tx_active & tx_aborted) | (tx_active & abort_point)), wait_hart
+      );
+      wire wait_uc = sel_hart(s_st_uc, wait_hart);
+      wire wait_rsv = sel_hart(need_rsv, wait_hart);
+      wire skid_rsv_flag;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          valid_reg <= 1'b0;
-        end else begin
-          valid_reg <= both;
-        end
-      end
+      rbh_skid #(
+          .WIDTH(SKID_W)
+      ) u_skid (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .load     (both),
+          .load_data({
+            wait_hart,
+            wait_tx,
+            wait_drop,
+            wait_uc,
+            wait_rsv,
+            s_st_tag[wait_hart*CTAG_W+:CTAG_W],
+            s_st_addr[wait_hart*`RBH_PA_W+DW_W+:DWA_W],
+            s_st_be[wait_hart*BE_W+:BE_W],
+            s_st_data[wait_hart*DATA_W+:DATA_W]
+          }),
+          .valid    (port_skid_valid),
+          .data     ({
+            skid_hart, skid_tx, skid_drop, skid_uc, skid_rsv_flag, skid_ctag, skid_dwa, skid_be, skid_data
+          })
+      );
 
-      always @(posedge clk) begin
-        if (both) begin
-          hart_reg <= wait_hart;
-          tx_reg   <= sel_hart(s_st_tx & tx_active, wait_hart);
-          drop_reg <= sel_hart(s_st_tx & ((~tx_active & tx_aborted) | (tx_active & abort_point)),
-                               wait_hart);
-          uc_reg   <= sel_hart(s_st_uc, wait_hart);
-          rsv_reg  <= sel_hart(need_rsv, wait_hart);
-          ctag_reg <= s_st_tag[wait_hart*CTAG_W+:CTAG_W];
-          dwa_reg  <= s_st_addr[wait_hart*`RBH_PA_W+DW_W+:DWA_W];
-          be_reg   <= s_st_be[wait_hart*BE_W+:BE_W];
-          data_reg <= s_st_data[wait_hart*DATA_W+:DATA_W];
-        end
-      end
-
-      assign port_direct     = both ? {hart1_first, !hart1_first} : port_take_vec;
-      assign port_skid_valid = valid_reg;
-      assign skid_hart       = hart_reg;
-      assign skid_tx         = tx_reg;
-      assign skid_drop       = drop_reg;
-      assign skid_uc         = uc_reg;
-      assign skid_rsv        = rsv_reg && wb_rsv_ok;
-      assign skid_ctag       = ctag_reg;
-      assign skid_dwa        = dwa_reg;
-      assign skid_be         = be_reg;
-      assign skid_data       = data_reg;
+      assign port_direct = both ? {hart1_first, !hart1_first} : port_take_vec;
+      assign skid_rsv    = skid_rsv_flag && wb_rsv_ok;
     end else begin : g_no_port_skid
       // Load acceptances only order two stores of different harts
       /* verilator lint_off UNUSEDSIGNAL */
@@ -473,15 +462,15 @@ module rbh_stpipe #(
   integer              ph;
 
   always @(*) begin
-    port_hart = {HART_W{port_skid_valid}} & skid_hart;
-    port_tx   = port_skid_valid && skid_tx;
-    port_drop = port_skid_valid && skid_drop;
-    port_uc   = port_skid_valid && skid_uc;
-    port_rsv  = port_skid_valid && skid_rsv;
-    port_ctag = {CTAG_W{port_skid_valid}} & skid_ctag;
-    port_dwa  = {DWA_W{port_skid_valid}} & skid_dwa;
-    port_be   = {BE_W{port_skid_valid}} & skid_be;
-    port_data = {DATA_W{port_skid_valid}} & skid_data;
+    port_hart = skid_hart;
+    port_tx   = skid_tx;
+    port_drop = skid_drop;
+    port_uc   = skid_uc;
+    port_rsv  = skid_rsv;
+    port_ctag = skid_ctag;
+    port_dwa  = skid_dwa;
+    port_be   = skid_be;
+    port_data = skid_data;
     for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
       port_hart = port_hart | ({HART_W{port_direct[ph]}} & ph[HART_W-1:0]);
       port_tx   = port_tx | (port_direct[ph] && s_st_tx[ph] && tx_active[ph]);

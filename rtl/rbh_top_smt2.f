@@ -1,6 +1,7 @@
 rtl/lib/rbh_credit.v
 rtl/lib/rbh_h3.v
 rtl/lib/rbh_ram_sp.v
+rtl/lib/rbh_skid.v
 rtl/rbh_arrays.v
 rtl/rbh_coh.v
 rtl/rbh_coh_grant.v

@@ -1,3 +1,4 @@
+rtl/lib/rbh_skid.v
 rtl/rbh_ld_replayq.v
 rtl/rbh_ldpipe.v
 rtl/sva/rbh_ldpipe_sva.sv

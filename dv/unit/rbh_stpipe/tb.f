@@ -1,3 +1,4 @@
+rtl/lib/rbh_skid.v
 rtl/rbh_st_hold.v
 rtl/rbh_st_smb.v
 rtl/rbh_stpipe.v

@@ -1,4 +1,5 @@
 +define+RBH_STPIPE_SMT2
+rtl/lib/rbh_skid.v
 rtl/rbh_st_hold.v
 rtl/rbh_st_smb.v
 rtl/rbh_stpipe.v

@@ -294,13 +294,13 @@ synthesis (see Synthesis).
 
 | Module | Unit run | Size of the run | Cells after synthesis (rbh_top_st) |
 |---|---|---|---|
-| rbh_stpipe, rbh_st_smb, rbh_st_hold | rbh_stpipe | full | 34,764 before the skid register |
+| rbh_stpipe, rbh_st_smb, rbh_st_hold, rbh_skid | rbh_stpipe | full | 34,764 before the skid register |
 | rbh_wbuf | rbh_wbuf | full | 33,021 |
 | rbh_mshr, rbh_mshr_entry, rbh_mshr_wake, rbh_mshr_rfb, rbh_mshr_alloc | rbh_mshr | 4 of 16 entries | 29,526 |
 | rbh_arrays, rbh_ram_sp | rbh_arrays | 128 sets, 2 of 8 ways | 29,864 and 22 macros |
 | rbh_sig, rbh_h3 | rbh_sig | 1,024 of 4,096 bits | 19,815 |
 | rbh_snoop | rbh_snoop | full | 17,224 |
-| rbh_ldpipe, rbh_ld_replayq | rbh_ldpipe | full | 4,641 |
+| rbh_ldpipe, rbh_ld_replayq, rbh_skid | rbh_ldpipe | full | 4,641 |
 | rbh_coh, rbh_coh_grant, rbh_coh_mesi, rbh_credit | rbh_coh | full | 3,032 |
 | rbh_csr | rbh_csr | full | 1,223 |
 | rbh_txctl | rbh_txctl | full | 740 |
