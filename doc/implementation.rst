@@ -98,7 +98,7 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - Unit run
      - Size of the run
      - Cells after synthesis (rbh_top_st)
-   * - rbh_stpipe, rbh_st_smb, rbh_st_hold
+   * - rbh_stpipe, rbh_st_smb, rbh_st_hold, rbh_skid
      - rbh_stpipe
      - full
      - not measured on the current RTL (34,764 at 191f9d4, before the skid
@@ -123,7 +123,7 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - rbh_snoop
      - full
      - 17,224
-   * - rbh_ldpipe, rbh_ld_replayq
+   * - rbh_ldpipe, rbh_ld_replayq, rbh_skid
      - rbh_ldpipe
      - full
      - 4,641

@@ -110,7 +110,7 @@ dir-smt2` and `make tb-smt2` at 6746799, on the shipped RTL.
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `same_dw_pairs` | 6746799 |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` | 8c232c8 |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps and with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` | 6746799 |
-| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.735 (missed) | `make dir-st`, `store_byte_burst` | 8c232c8 |
+| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.726 (missed) | `make dir-st`, `store_byte_burst` | 2083adf |
 | Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | not measured | none | |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` | 8c232c8, 6746799 |
 | Abort event after a conflicting snoop | 6 cycles or less | rbh_top_st | 4, footprints of 1 to 1,024 lines | `make dir-st`, `measure_abort_latency` | 8c232c8 |
@@ -255,7 +255,7 @@ run of it on the rbh_top_smt2 netlist has been recorded.
   are findings SK-3 to SK-7 of the design review.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
-  0.735 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
+  0.726 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
   (tb `store_byte_burst`).
 - Strided and byte stores and signature false conflicts are measured on
   rbh_top_st only, because `store_byte_burst` and
