@@ -114,12 +114,13 @@ transactional data a few cycles before its beats could leave.
    * - Task
      - Property
      - Assertions
-   * - ``isolation``
-     - No data written by a live transaction leaves the cache, and no snoop
-       response carries a line whose W bit is set.
+   * - ``isolation_read``
+     - No snoop response carries a line whose W bit is set.
+     - A snoop or eviction line read never reads a line with a W bit.
+   * - ``isolation_data``
+     - No data written by a live transaction leaves the cache.
      - No DAT-out beat and no write-back-buffer entry carries the marker
-       before a commit point. A snoop or eviction line read never reads a line
-       with a W bit.
+       before a commit point.
    * - ``commit``
      - Every W bit of the hart clears in exactly one cycle.
      - A W bit clears only in the cycle after a commit or abort point.
@@ -142,8 +143,10 @@ transactional data a few cycles before its beats could leave.
        the cache from the snoop's acceptance on, its SnpResp is driven within
        12 cycles and its second data beat within 14.
 
-The ``isolation``, ``commit``, ``abort`` and ``swmr`` tasks (and their deep
-forms) name the same assertions, so a task differs from its deep form only in
+Strong isolation is split in two tasks, because the line-read checks need only
+the control logic while the marker checks keep the whole data path (about
+12,000 latches against 4,000). Every deep task keeps the same assertions as
+the CI task of the same name without ``_deep``, so the two differ only in
 depth.
 
 Events and their reach
@@ -217,9 +220,12 @@ every snoop accepted up to cycle N-16.
    * - Property
      - Events that it constrains
      - Depth needed
-   * - Isolation
-     - DAT-out beats of a clean copy (25), a snoop (30) and an eviction (31),
-       snoop line reads for a unique line (21)
+   * - Isolation, line reads
+     - Snoop line read of a unique line (SnpInvalidate accepted in 21),
+       eviction line read (before the eviction beat of 31)
+     - 32
+   * - Isolation, data
+     - DAT-out beats of a clean copy (25), a snoop (30) and an eviction (31)
      - 32
    * - Atomic commit
      - Commit point with W lines (21)
@@ -239,42 +245,48 @@ Running the proofs
 ------------------
 
 ``make formal`` needs Yosys with ``read_slang``, SymbiYosys and ABC, and the
-deep run also needs Yices. It
-elaborates the harness once and then runs the CI set: ``isolation``,
-``commit``, ``abort``, ``swmr`` and ``snoop`` at their CI depths and the
-``flash`` proof. ``make formal FORMAL_RUN=deep`` runs the deep set outside CI:
-``isolation_deep``, ``swmr_deep`` and ``snoop_deep`` at the depths needed
-above, and the three cover tasks. Three tasks run at once unless
-``FORMAL_JOBS`` gives another count. The depths are set in
-``dv/formal/rbh_cache.sby``, and the work folders and logs are placed under
+deep run also needs Yices. It elaborates the harness once and then runs the CI
+set: ``isolation_read``, ``isolation_data``, ``commit``, ``abort``, ``swmr``
+and ``snoop`` at their CI depths and the ``flash`` proof.
+``make formal FORMAL_RUN=deep`` runs the deep set outside CI:
+``isolation_read_deep``, ``isolation_data_deep``, ``swmr_deep`` and
+``snoop_deep`` at the depths needed above, and the three cover tasks. Three
+tasks run at once unless ``FORMAL_JOBS`` gives another count, and
+``FORMAL_TASKS`` picks some tasks of the chosen set (for example
+``make formal FORMAL_RUN=deep FORMAL_TASKS=snoop_deep``). The depths are set
+in ``dv/formal/rbh_cache.sby``, and the work folders and logs are placed under
 ``build/formal``.
 
 A task fails the target if it runs past its time limit (1,800 seconds in the
-CI set, 7,200 seconds for a deep task and 3,600 seconds for a cover task),
+CI set, 14,400 seconds for a deep task and 3,600 seconds for a cover task),
 stops with an error, finds a counterexample, leaves a proof undecided, keeps
 no assertion or cover point, or leaves a cover point unreached. A task listed
 in ``dv/known_failures.lst`` with its reason does not fail the target. The
-runner prints the cycle of every counterexample and the reach cycle of every
-cover point.
+runner prints the cycle of every counterexample, the reach cycle of every
+cover point and, for a bounded task that stopped without a counterexample,
+the depth that it completed.
 
 .. list-table::
    :header-rows: 1
 
    * - Tasks
      - Engine
-   * - ``isolation``, ``commit``, ``abort``, ``swmr`` and the deep forms
-     - ``abc bmc3``
-   * - ``snoop``, ``snoop_deep``
-     - ``abc scorr; dc2; bmc3``
+   * - ``isolation_read``, ``commit``, ``swmr``, ``snoop`` and their deep forms
+     - ``abc scorr; dc2; bmc3 -c``
+   * - ``isolation_data``, ``abort`` and the deep form
+     - ``abc dc2; bmc3 -c``
    * - ``flash``
      - ``abc scorr; dc2; pdr``
    * - Cover tasks
      - ``smtbmc yices``
 
 Signal correspondence (``scorr``) merges the registers that hold equal or
-constant values in every reachable state. In the snoop task it cuts the
-latches from 4,081 to 2,892. Yices was tried on ``isolation_deep`` and ``swmr_deep`` and was slower
-than ``bmc3`` on both (see Results).
+constant values in every reachable state and cuts the control models from
+about 4,100 latches to 2,900. On the models that keep the data path it takes
+about eight minutes and removes only 100 of 12,000 latches, so
+``isolation_data`` and ``abort`` skip it. The ``-c`` option makes ``bmc3`` use
+CaDiCaL instead of its default MiniSat solver, which cuts the time of the
+hard cycles several-fold (see Engine measurements).
 
 The ABC witness cannot be replayed into a trace (``aigsmt none``), because the
 RAM models become flops named like memory words. To study a counterexample of
@@ -290,10 +302,10 @@ Results
 
 The ``flash`` task is proved for every depth by PDR. Every other property is
 checked by bounded model checking from reset to its depth. Times are engine
-seconds of one run of ``make formal`` with ``FORMAL_JOBS=1`` on a machine
-loaded by other jobs (load average 20 to 35 on eight cores). The whole target
-took about 13 minutes, of which one minute went to elaborating the harness and
-three to building the task models.
+seconds of one run of ``make formal`` with ``FORMAL_JOBS=2`` on the shared
+eight-core machine at a load average of 11 to 16. ``isolation_data`` was run
+alone afterwards with ``FORMAL_TASKS=isolation_data``, because the first run
+still had it at depth 24 (see Engine measurements).
 
 .. list-table::
    :header-rows: 1
@@ -301,51 +313,59 @@ three to building the task models.
    * - Task
      - Property
      - Proved or bounded
-     - Depth
-     - Depth needed
+     - CI depth
+     - Deep depth
      - Engine
      - Result
      - Time (s)
-   * - ``isolation``
-     - Strong isolation
+   * - ``isolation_read``
+     - Strong isolation, line reads
      - Bounded
-     - 21
+     - 23
      - 32
-     - ``bmc3``
+     - ``scorr; dc2; bmc3 -c``
      - No counterexample
-     - 55
+     - 120
+   * - ``isolation_data``
+     - Strong isolation, data
+     - Bounded
+     - 23
+     - 32
+     - ``dc2; bmc3 -c``
+     - No counterexample
+     - 260
    * - ``commit``
      - Atomic commit
      - Bounded
      - 24
-     - 23
-     - ``bmc3``
+     - not needed
+     - ``scorr; dc2; bmc3 -c``
      - No counterexample
-     - 155
+     - 132
    * - ``abort``
      - Abort cleanliness
      - Bounded
      - 23
-     - 22
-     - ``bmc3``
+     - not needed
+     - ``dc2; bmc3 -c``
      - No counterexample
-     - 97
+     - 232
    * - ``swmr``
      - Single writer or multiple readers
      - Bounded
-     - 16
+     - 20
      - 34
-     - ``bmc3``
+     - ``scorr; dc2; bmc3 -c``
      - No counterexample
-     - 2
+     - 238
    * - ``snoop``
      - Bounded snoop response
      - Bounded
-     - 31
+     - 33
      - 40
-     - ``scorr; dc2; bmc3``
+     - ``scorr; dc2; bmc3 -c``
      - No counterexample
-     - 195
+     - 374
    * - ``flash``
      - Commit and abort clears
      - Proved for every depth
@@ -353,11 +373,28 @@ three to building the task models.
      - unbounded
      - ``scorr; dc2; pdr``
      - Proved
-     - 69
+     - 59
 
-Atomic commit and abort cleanliness reach their events within CI. The deep
-tasks were run one at a time with ``sby`` on the same task file, because the
-shared machine allowed at most two solvers at once.
+The run took 18 minutes of wall time with two tasks at a time, of which about
+eight went to ``isolation_data`` at depth 24 before it was stopped in cycle 23.
+At depth 23 the engine times add up to about 1,415 seconds, so with three
+tasks at a time, one minute of elaboration and the model builds the CI set
+takes about 11 minutes on this machine.
+
+Atomic commit and abort cleanliness reach their events within CI. The CI
+``snoop`` task checks the response bound of every snoop accepted up to cycle
+19 and the data bound up to cycle 17. ``swmr`` reaches the refill in E but
+neither the SnpResp of a SnpInvalidate of a unique line nor an eviction.
+``isolation_data`` ends before the first DAT-out beat, so within CI it checks
+the write-back-buffer entries only.
+
+Deep runs
+~~~~~~~~~
+
+The deep set has not been run to the end. The first table gives the earlier
+runs with the default ``bmc3`` solver, one task at a time on the machine at a
+load average of 20 to 35. Each was stopped by hand, so the cycle given is the
+last that it checked without a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -367,20 +404,20 @@ shared machine allowed at most two solvers at once.
      - Engine
      - Result
      - Time (s)
-   * - ``isolation_deep``
+   * - Isolation, all seven assertions
      - 32
      - ``bmc3``
-     - Not completed (stopped in cycle 23)
+     - Stopped in cycle 23
      - 1,300
    * - ``swmr_deep``
      - 34
      - ``bmc3``
-     - Not completed (stopped in cycle 19)
+     - Stopped in cycle 19
      - 1,620
    * - ``snoop_deep``
      - 40
      - ``scorr; dc2; bmc3``
-     - Not completed (stopped in cycle 33)
+     - Stopped in cycle 33
      - 1,620
    * - ``cover_events``
      - 34
@@ -398,18 +435,161 @@ shared machine allowed at most two solvers at once.
      - Reached in cycles 24 and 30
      - 203
 
-No deep task finished. Each was stopped by hand before the deadline of this
-run, so the cycles below are the last that each checked without a
-counterexample. ``isolation_deep`` with ``bmc3`` completed cycle 22 after 184
-seconds and had not completed cycle 23 after a further 18 minutes. Yices
-completed cycle 22 after 631 seconds and had not completed cycle 23 after a
-further 7 minutes. On ``swmr_deep`` Yices had not completed cycle 18 after 20
-minutes, and ``bmc3`` completed cycle 18 after 700 seconds. ``snoop_deep``
-completed cycle 32 after 1,430 seconds, so it checked the response bound of
-every snoop accepted up to cycle 19 and the data bound up to cycle 17. The ``cover_events`` time is that
-of a run that also searched for the eviction beat in the full environment.
-That search had not ended after 37 minutes (cycle 27), which is why the
-eviction beat has its own narrowed task.
+In those runs Yices completed isolation cycle 22 after 631 seconds and had
+not completed cycle 23 after a further 7 minutes. On ``swmr_deep`` Yices had
+not completed cycle 18 after 20 minutes, and ``bmc3`` completed cycle 18 after
+700 seconds. The ``cover_events`` time is that of a run that also searched for
+the eviction beat in the full environment. That search had not ended after 37
+minutes (cycle 27), which is why the eviction beat has its own narrowed task.
+
+To run the deep set when the machine is free, start each deep task on its own
+core, for example::
+
+   make formal FORMAL_RUN=deep FORMAL_JOBS=4 FORMAL_TASKS="snoop_deep isolation_data_deep isolation_read_deep swmr_deep"
+   make formal FORMAL_RUN=deep FORMAL_JOBS=3 FORMAL_TASKS="cover_events cover_eviction cover_snoop"
+
+Engine measurements
+~~~~~~~~~~~~~~~~~~~
+
+Each model below was written by SymbiYosys for one task and then run with
+``yosys-abc`` alone (``fold; strash``, the preprocessing and ``bmc3 -v``), one
+or two solvers at a time, on the shared eight-core machine at a load average
+of 11 to 16. The table gives the seconds that ``bmc3`` spent on each cycle,
+which is the time from the end of one cycle to the end of the next. Cycles
+before 16 took under 10 seconds each in every model. A dash means that the run
+was stopped earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``swmr``, ``bmc3 -c``
+     - ``swmr``, ``scorr; dc2; bmc3 -c``
+     - ``snoop``, ``scorr; dc2; bmc3 -c``
+     - ``isolation_read``, ``scorr; dc2; bmc3 -c``
+     - DAT-out marker check, ``dc2; bmc3 -c``
+     - Write-back-buffer marker check, ``dc2; bmc3 -c``
+   * - Latches
+     - 4,198
+     - 3,009
+     - 2,901
+     - 2,861
+     - 11,995
+     - 10,715
+   * - 16
+     - 48
+     - 26
+     - 26
+     - 1
+     - 5
+     - 6
+   * - 17
+     - 44
+     - 36
+     - 3
+     - 1
+     - 10
+     - 4
+   * - 18
+     - 50
+     - 43
+     - 3
+     - 11
+     - 5
+     - 22
+   * - 19
+     - 79
+     - 53
+     - 3
+     - 24
+     - 38
+     - 28
+   * - 20
+     - ``-``
+     - 104
+     - 4
+     - 7
+     - 23
+     - 15
+   * - 21
+     - ``-``
+     - 179
+     - 7
+     - 14
+     - 29
+     - 40
+   * - 22
+     - ``-``
+     - ``-``
+     - 5
+     - 49
+     - 63
+     - 66
+   * - 23
+     - ``-``
+     - ``-``
+     - 11
+     - 137
+     - 104
+     - over 500, stopped
+   * - 24
+     - ``-``
+     - ``-``
+     - 10
+     - 154
+     - 164
+     - ``-``
+   * - 25
+     - ``-``
+     - ``-``
+     - 7
+     - 289
+     - over 400, stopped
+     - ``-``
+   * - 26 to 31
+     - ``-``
+     - ``-``
+     - 16, 17, 10, 25, 45, 53
+     - ``-``
+     - ``-``
+     - ``-``
+   * - 32 to 34
+     - ``-``
+     - ``-``
+     - 106, 260, 371
+     - ``-``
+     - ``-``
+     - ``-``
+   * - Total to the last cycle
+     - 230
+     - 448
+     - 1,019
+     - 696
+     - 494
+     - 217
+
+For comparison, the earlier runs with the default solver (see the first
+table of Deep runs) completed ``swmr`` cycle 18 after 700 seconds, against 112
+and 151 seconds here, and ``snoop`` cycle 32 after 1,430 seconds, against 387
+seconds here. The combined isolation model with all seven assertions spent
+eight minutes in ``scorr``, completed cycle 21 after a further 230 seconds and
+had not completed cycle 22 after five more minutes, while its two halves
+completed cycle 22 after 118 and 225 seconds. That is why isolation runs as two
+tasks.
+
+From cycle 20 on, each further cycle costs 1.4 (``snoop``) to 1.9
+(``isolation_read``) times the one before, and the write-back-buffer check
+jumps by more than seven times at cycle 23, the cycle in which a clean copy
+can first fill a buffer entry. Extrapolated at these rates, ``snoop_deep``
+needs about two hours on one loaded core, ``isolation_data_deep`` and
+``isolation_read_deep`` need several hours, and ``swmr_deep`` several days.
+None of the deep tasks can therefore end within an hour on one core with these
+engines. The deep tasks keep a time limit of four hours, and a task that
+reaches it fails and reports the depth that it completed.
+
+PDR (``abc scorr; dc2; pdr``) was also run for 600 seconds on the ``swmr`` and
+``snoop`` models. Both ended undecided, ``swmr`` in frame 6 and ``snoop`` in
+frame 9.
 
 Unbounded proofs
 ~~~~~~~~~~~~~~~~
@@ -417,26 +597,34 @@ Unbounded proofs
 PDR (``abc scorr; dc2; pdr``) was run on each property group on its own. On
 ``commit`` it reached frame 9 after 799 seconds with no proof, and on
 ``abort`` it reached frame 8 after 372 seconds while two of its five outputs
-timed out in every frame. Both runs were stopped there. K-induction would need
-strengthening invariants over the MSHR way allocation, the victim pipeline and
-the data paths. A W bit can be cleared by a fill or a victim allocation as
-well as by the commit and abort points, and a snoop invalidation leaves the W
-bit of an invalid line set until the abort point. These invariants are not
-written, so no property other than ``flash`` is proved for every depth.
+timed out in every frame. On ``swmr`` and ``snoop`` it ended undecided after
+600 seconds (see Engine measurements). K-induction would need strengthening
+invariants over the MSHR way allocation, the victim pipeline, the store pipe
+stages and the data paths. A W bit can be cleared by a fill or a victim
+allocation as well as by the commit and abort points, and a snoop
+invalidation leaves the W bit of an invalid line set until the abort point,
+so even the commit property needs an invariant that ties every allocated way
+and every pending fill to a line without a W bit, including stores still in
+flight to that way. These invariants are not written, so no property other
+than ``flash`` is proved for every depth.
 
 Open gaps
 ~~~~~~~~~
 
-The isolation check of the CI set ends at cycle 20, before the first DAT-out
-beat of a clean copy (25), a snoop (30) and an eviction (31), and its deep run
-did not finish. No DAT-out beat is therefore checked against the marker. The
-isolation task still checks the snoop and eviction line reads and the
-write-back-buffer data up to cycle 20.
+No DAT-out beat is checked against the marker, because the CI depth of
+``isolation_data`` ends at cycle 22, before the first DAT-out beat of a clean
+copy (25), a snoop (30) and an eviction (31), and its deep run would take
+several hours. The write-back-buffer marker check and the snoop and eviction
+line reads are checked up to cycle 22.
 
-The snoop task of the CI set checks the response bound of every snoop
-accepted up to cycle 17 and the data bound up to cycle 15. The first snoop
-answered with data is accepted in cycle 24.
+The ``snoop`` task of the CI set checks the response bound of every snoop
+accepted up to cycle 19 and the data bound up to cycle 17. The first snoop
+answered with data is accepted in cycle 24, so no snoop answered with data is
+checked against its bound.
 
-The single-writer task of the CI set reaches the refill in E (12) but not the
+The ``swmr`` task of the CI set reaches the refill in E (12) but not the
 SnpResp of a SnpInvalidate of a unique line (due by cycle 33) or an eviction
 (31).
+
+None of the four deep tasks can end within an hour on one core with the
+engines measured here.

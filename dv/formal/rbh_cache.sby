@@ -1,39 +1,43 @@
 [tasks]
-isolation iso plain ci
-commit com plain ci
-abort abt plain ci
-swmr swr plain ci
-snoop snp ci
+isolation_read isr ctl ci
+isolation_data isd wide ci
+commit com ctl ci
+abort abt wide ci
+swmr swr ctl ci
+snoop snp ctl ci
 flash ci
-isolation_deep iso plain deep
-swmr_deep swr plain deep
-snoop_deep snp deep
+isolation_read_deep isr ctl deep
+isolation_data_deep isd wide deep
+swmr_deep swr ctl deep
+snoop_deep snp ctl deep
 cover_events cover
 cover_eviction cover focus
 cover_snoop cover focus
 
 [options]
-plain: mode bmc
-snp: mode bmc
+ctl: mode bmc
+wide: mode bmc
 flash: mode prove
 cover: mode cover
-isolation: depth 21
+isolation_read: depth 23
+isolation_data: depth 23
 commit: depth 24
 abort: depth 23
-swmr: depth 16
-snoop: depth 31
-isolation_deep: depth 32
+swmr: depth 20
+snoop: depth 33
+isolation_read_deep: depth 32
+isolation_data_deep: depth 32
 swmr_deep: depth 34
 snoop_deep: depth 40
 cover: depth 34
 ci: timeout 1800
-deep: timeout 7200
+deep: timeout 14400
 cover: timeout 3600
 ~cover: aigsmt none
 
 [engines]
-plain: abc bmc3
-snp: abc scorr; dc2; bmc3
+ctl: abc scorr; dc2; bmc3 -c
+wide: abc dc2; bmc3 -c
 flash: abc scorr; dc2; pdr
 cover: smtbmc yices
 
@@ -41,7 +45,8 @@ cover: smtbmc yices
 # Drop the other tasks' checks by cell type and name. A name pattern alone
 # also deletes design nets such as abort_point, which then become free inputs.
 read_rtlil rbh_cache_formal.il
-~iso: delete t:$check n:isolation_* n:*.isolation_* %u %i
+~isr: delete t:$check n:isolation_snoop_read n:isolation_evict_read %u %i
+~isd: delete t:$check n:isolation_dat_clean n:*.isolation_wbuf_clean %u %i
 ~com: delete t:$check n:commit_* %i
 ~abt: delete t:$check n:abort_* n:*.abort_* %u %i
 ~swr: delete t:$check n:swmr_* n:*.swmr_* %u %i

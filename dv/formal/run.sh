@@ -4,11 +4,22 @@
 build=${1:-build/formal}
 run=${2:-ci}
 case $run in
-  ci) tasks="isolation commit abort swmr snoop flash" ;;
-  deep) tasks="isolation_deep swmr_deep snoop_deep cover_events cover_eviction cover_snoop" ;;
+  ci) tasks="isolation_read isolation_data commit abort swmr snoop flash" ;;
+  deep) tasks="isolation_read_deep isolation_data_deep swmr_deep snoop_deep cover_events cover_eviction cover_snoop" ;;
   *) echo "formal: unknown run '$run', use ci or deep"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
+
+# Run a subset of the tasks on request
+if [ -n "$FORMAL_TASKS" ]; then
+  for task in $FORMAL_TASKS; do
+    case " $tasks " in
+      *" $task "*) ;;
+      *) echo "formal: task '$task' is not in the $run run"; echo "0 passed, 1 failed"; exit 1 ;;
+    esac
+  done
+  tasks=$FORMAL_TASKS
+fi
 sbyfile=dv/formal/rbh_cache.sby
 
 tools="yosys sby yosys-abc"
@@ -51,6 +62,11 @@ for task in $tasks; do
   log=$dir/engine_0/logfile.txt
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
   frame=$(sed -n 's/.*asserted in frame \([0-9]*\).*/\1/p' "$log" 2>/dev/null | head -1)
+
+  # Count the cycles that bmc3 completed, for a task stopped by its time limit
+  reached=$(sed -n 's/^ *\([0-9]*\) + :.*/\1/p' "$log" 2>/dev/null | tail -1)
+  checked=""
+  [ -n "$reached" ] && [ -z "$frame" ] && checked=", checked to depth $((reached + 1))"
   depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" $sbyfile)
 
   # Time the engine alone, because tasks queue for the job slots
@@ -85,14 +101,14 @@ for task in $tasks; do
       echo "formal: $task XPASS (listed as known failure, $good, engine ${seconds:-?} s)"
     else
       xfail=$((xfail + 1))
-      echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame})"
+      echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame}$checked)"
     fi
   elif [ "$status" = PASS ]; then
     pass=$((pass + 1))
     echo "formal: $task PASS ($good, engine ${seconds:-?} s)"
   else
     fail=$((fail + 1))
-    echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame})"
+    echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame}$checked)"
   fi
 done
 

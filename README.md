@@ -182,17 +182,21 @@ the commit and abort points is proved for every depth. The other properties
 are bounded, and no counterexample exists within the CI depths below. A
 bounded depth checks an event only if it exceeds the cycle in which the event
 is first reached plus the time the property allows it. The deep depths are
-run by `make formal FORMAL_RUN=deep` outside CI (see `doc/formal.rst`).
-`make formal` took about 13 minutes with one task at a time
-(`FORMAL_JOBS=1`) on a machine loaded by other jobs.
+run by `make formal FORMAL_RUN=deep` outside CI, and none of its four deep
+tasks has been run to the end (see `doc/formal.rst`). `make formal` took
+18 minutes with two tasks at a time (`FORMAL_JOBS=2`) on a machine loaded by
+other jobs, eight of them on a depth of `isolation_data` that was then cut to
+23. The engine times below add up to about 1,415 seconds.
 
-| Property | Proved or bounded | CI depth | Depth needed | Deep run | Events (first cycle) |
+| Property | Proved or bounded | CI depth | Deep depth | Engine time in CI (s) | Events (first cycle) |
 |---|---|---|---|---|---|
-| Strong isolation | Bounded | 21 | 32 | Stopped after cycle 22 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
-| Atomic commit | Bounded | 24 | 23 | Not needed | commit with W lines 21 |
-| Abort cleanliness | Bounded | 23 | 22 | Not needed | abort with W lines 20 |
-| Single writer or multiple readers | Bounded | 16 | 34 | Stopped after cycle 18 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
-| Bounded snoop response | Bounded | 31 | 40 | Stopped after cycle 32 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
+| Strong isolation, line reads | Bounded | 23 | 32 | 120 | SnpInvalidate of a unique line 21, eviction beat 31 |
+| Strong isolation, data | Bounded | 23 | 32 | 260 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
+| Atomic commit | Bounded | 24 | not needed | 132 | commit with W lines 21 |
+| Abort cleanliness | Bounded | 23 | not needed | 232 | abort with W lines 20 |
+| Single writer or multiple readers | Bounded | 20 | 34 | 238 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
+| Bounded snoop response | Bounded | 33 | 40 | 374 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
+| Commit and abort clears | Proved for every depth | unbounded | unbounded | 59 | |
 
 The cycles are the cover points of `make formal FORMAL_RUN=deep`. The snoop
 and eviction cycles were found under narrowed stimulus, so the earliest cycle
@@ -414,18 +418,20 @@ netlists of fc9e81e.
   through unit outputs that are gated with it (wake-up valid, port hold), so
   that change was not kept. Before placement the reset net is not buffered.
 - The formal checks are bounded except for the commit and abort clears. PDR
-  gave no proof of the other properties within 13 minutes, and the
-  invariants that k-induction would need are not written. Strong isolation
-  is checked to 21 cycles in CI and needs 32, because the first DAT-out
-  beats are a clean copy in cycle 25, a snoop in cycle 30 and an eviction
-  in cycle 31. Its deep run was stopped in cycle 23 after 21 minutes, so no
-  DAT-out beat is checked against the marker.
-- The single-writer check reaches 16 cycles in CI and needs 34, and its deep
-  run was stopped in cycle 19 after 27 minutes. The snoop check reaches 31
-  cycles in CI and needs 40, because the first snoop answered with data is
-  accepted in cycle 24. CI checks the data bound only for snoops accepted up
-  to cycle 15, and the deep run, stopped in cycle 33 after 27 minutes, up to
-  cycle 17. `make formal FORMAL_RUN=deep` has never finished.
+  gave no proof of the other properties within 10 to 13 minutes each, and
+  the invariants that k-induction would need are not written. The isolation
+  data check reaches 23 cycles in CI and needs 32, because the first DAT-out
+  beats are a clean copy in cycle 25, a snoop in cycle 30 and an eviction in
+  cycle 31, so no DAT-out beat is checked against the marker. The line-read
+  check also reaches 23 and needs 32.
+- The single-writer check reaches 20 cycles in CI and needs 34. The snoop
+  check reaches 33 cycles in CI and needs 40, because the first snoop
+  answered with data is accepted in cycle 24. CI checks the data bound only
+  for snoops accepted up to cycle 17.
+- `make formal FORMAL_RUN=deep` has never finished. From the measured time
+  per cycle, `snoop_deep` needs about two hours on one loaded core,
+  `isolation_read_deep` and `isolation_data_deep` several hours and
+  `swmr_deep` several days, against one hour asked.
 - `make pnr` does not pass. Only rbh_sig of rbh_top_st is routed and passes.
   rbh_wbuf and rbh_mshr of rbh_top_st reached global routing, and no unit of
   rbh_top_smt2 has been laid out (see Layout).
