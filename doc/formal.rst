@@ -587,6 +587,15 @@ None of the deep tasks can therefore end within an hour on one core with these
 engines. The deep tasks keep a time limit of four hours, and a task that
 reaches it fails and reports the depth that it completed.
 
+Three more engines were measured on the ``swmr`` model. The ABC9 form
+``&get -n; &scorr; &dc2; &put`` gives the same 3,009 latches within seconds,
+against minutes for ``scorr``, and ``bmc3 -c`` then spent 26, 38, 37, 50, 73,
+106 and 185 seconds on cycles 16 to 22, about the same as after ``scorr``.
+With Glucose (``bmc3 -g``) instead of CaDiCaL, cycles 16 to 19 took 18, 38,
+107 and 138 seconds. SymbiYosys with ``smtbmc bitwuzla`` took 50, 44, 69, 87 and
+114 seconds on cycles 16 to 20 and completed cycle 20 after 570 seconds,
+against 269 seconds for ``scorr; dc2; bmc3 -c``.
+
 PDR (``abc scorr; dc2; pdr``) was also run for 600 seconds on the ``swmr`` and
 ``snoop`` models. Both ended undecided, ``swmr`` in frame 6 and ``snoop`` in
 frame 9.
