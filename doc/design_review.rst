@@ -285,11 +285,18 @@ cycle or later.
      - A load of hart 1 enters, loses its bank and replays. A store of hart 0
        to the same doubleword enters a cycle later and is performed first, so
        the load returns it although the specification orders the harts'
-       accesses by entry cycle.
+       accesses by entry cycle. A plain load parked in an MSHR behind the
+       other hart's transactional store is likewise woken and performed
+       first, and that transaction commits.
      - minor, spec
-     - None yet. The harts' accesses should be ordered by the cycle in which
-       they are performed. Listed as a known issue.
-     - Not covered.
+     - The specification now orders the harts' accesses by the cycle in which
+       they are performed, the cycle before the response, with a load ahead
+       of a store of the other hart performed in the same cycle. Both cases
+       are then serializable as the design performs them, and the requester
+       check of the system testbench uses that order.
+     - ``random_turns`` (tb smt2, seeds 11 to 13) and
+       ``smt2_load_passes_parked_store`` (dir smt2) cover the parked load.
+       The replayed load has no directed test.
    * - SK-7
      - The two-store section ties the clean copy to a line dirty before
        TBEGIN, says the clean copy is taken once Y is performed, and parks

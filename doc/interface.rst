@@ -1108,22 +1108,35 @@ after the TCOMMIT.
 Accesses of different harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Accesses of different harts are ordered by their entry cycles. Accesses of
-one hart check the other hart's sets, requester-wins:
+Accesses of different harts are ordered by the cycles in which they are
+performed. A load is performed in the cycle in which it reads its data, and a
+store in the cycle in which it writes the line. For every access that responds
+this is the cycle before its response, whether it hit at once, replayed or
+was woken from an MSHR. When a load and a store of different harts are
+performed in one cycle, the load is ordered first. The entry order does not
+decide between the harts, because a replayed or parked access can be
+performed after a later access of the other hart.
+
+Each access checks the other hart's sets in the cycle in which it is
+performed, requester-wins:
 
 - A load (plain or transactional) that hits a write-set line of the other hart
   aborts the other hart, cause conflict, and replays.
 - A store that hits a read-set or write-set line of the other hart aborts the
   other hart. When the line was in its write set, the store replays after the
   abort.
-- A store that enters in the same cycle as a transactional load of the other
-  hart to the same line sees that load's R bit.
+- A store that is performed in the same cycle as a transactional load of the
+  other hart to the same line sees that load's R bit.
 - A store miss whose line hits the other hart's signature aborts the other
   hart.
 - A refill sets the R bit of each hart with a live transaction whose signature
   hits the line, so a later store of the other hart to that line aborts it.
 
-The conflict address is the line of the access.
+The conflict address is the line of the access. A transactional access has
+no effect on an access of the other hart that is performed before it. A plain
+load performed before the other hart's transactional store to its line
+therefore returns the data from before that store and does not abort the
+transaction.
 
 Two stores to one line in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1193,6 +1206,15 @@ its line invalid (the other hart's abort invalidated it), the MSHR sends
 CompAck if it has not done so and then sends a new read for the line with the
 same ID, keeping the remaining requests in order. At the port you see a
 CompAck followed by a new ReadShared or ReadUnique for the same line.
+
+An entry wakes its stores in the order in which they were parked, and no
+request is woken ahead of an older request of its own hart to overlapping
+bytes. A load and a store of different harts are woken independently, so
+after the refill either can be performed first, and the order between them is
+free. The outcome is that of the perform order (`Accesses of different
+harts`_). A load performed first returns the data from before the store and
+aborts nothing. A load performed after a transactional store aborts that
+store's hart and replays.
 
 Registers
 ---------

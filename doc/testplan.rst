@@ -16,8 +16,9 @@ In the two-hart build the model derives from the port the cycle in which each
 accepted load and store enters its pipe. Of two requests of one channel
 accepted in one cycle, the one that the interface specification lets enter
 second gets the next cycle, and the testbench checks that both harts then see
-ready low on that channel. Plain stores of the two harts of one cache take
-effect in entry order.
+ready low on that channel. Accesses of the two harts of one cache take effect
+in the order in which they are performed, which for an access that responds is
+the cycle before its response.
 
 Every test runs on ``rbh_top_st`` unless its name starts with ``smt2_``. The
 random tests run on both builds. Test names are stable, because other
@@ -628,8 +629,8 @@ other hart holds a turn.
        transaction may read the line first, read it back, commit or abort
        with TABORT. The agents and interrupts add conflicts. A seed that is a
        multiple of 3 lets the harts start requests in bursts. A hart must not
-       commit when an access of the other hart that entered after one of its
-       transactional accesses to the line was performed before its commit
+       commit when an access of the other hart that was performed after one
+       of its transactional accesses to the line responded before its commit
        point. Every load and the final sweep must match the reference model.
        Two-hart build only.
 

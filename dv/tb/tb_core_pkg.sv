@@ -339,7 +339,6 @@ package tb_core_pkg;
         if (a.uc && tx_state == ACTIVE) a.discarded = 1;
       end else if (a.store && !a.uc) begin
         a.write = scoreboard.add_write(a.addr, a.be, a.data, cycle, NEVER, source);
-        a.write.entry = cycle;
       end
     endfunction
 
@@ -809,7 +808,6 @@ package tb_core_pkg;
 
   function automatic void delay_entry(tb_access a);
     a.entry = cycle + 1;
-    if (a.write != null) a.write.entry = a.entry;
   endfunction
 
   // Order the requests that both harts of one cache transferred at this edge. One request of

@@ -106,7 +106,6 @@ package tb_pkg;
   class tb_write;
     longint accept;
     longint done;
-    longint entry = -1;
     int source;
     bit [63:0] data;
     bit [7:0] be;
@@ -170,13 +169,12 @@ package tb_pkg;
     endfunction
 
     // Write w2 is known to follow w. Plain stores of the two harts of one cache take effect in
-    // the order in which they enter the store pipe.
+    // the order in which they are performed, each in the cycle before its response.
     function bit after(tb_write w, tb_write w2);
       if (w == null) return 1;
       if (w.done < w2.accept) return 1;
       if (w.source == w2.source && w.accept < w2.accept) return 1;
-      if (w.entry >= 0 && w2.entry >= 0 && other_hart(w.source, w2.source) && w.entry < w2.entry)
-        return 1;
+      if (other_hart(w.source, w2.source) && w.done < w2.done) return 1;
       return 0;
     endfunction
 

@@ -344,9 +344,17 @@
   string pair_names[4] = '{"plain", "transactional", "hart 0 transactional",
                           "hart 1 transactional"};
 
-  // A committed hart must not have seen an access of the other hart that entered after one of
-  // its own transactional accesses to the line performed before its commit point. A store on
-  // a read-set line gets the slack of the commit window of the load checks.
+  // Access second of the other hart was performed after access first to one line. Every access
+  // is performed in the cycle before its response, and of a load and a store performed in one
+  // cycle the load comes first.
+  function automatic bit performed_after(tb_access first, tb_access second);
+    if (second.response != first.response) return second.response > first.response;
+    return second.store && !first.store;
+  endfunction
+
+  // A committed hart must not have seen an access of the other hart that was performed after
+  // one of its own transactional accesses to the line and before its commit point. A store on a
+  // read-set line gets the slack of the commit window of the load checks.
   task automatic check_requester_wins(int c, int h, tb_access own[$], tb_access other[$],
                                       longint point);
     foreach (own[i]) begin
@@ -354,11 +362,12 @@
         tb_access t = own[i];
         tb_access o = other[j];
         int slack = t.store ? 0 : 3;
-        if (t.entry < 0 || o.entry <= t.entry || o.response < 0 || !(t.store || o.store)) continue;
+        if (t.response < 0 || o.response < 0 || !(t.store || o.store)) continue;
+        if (!performed_after(t, o)) continue;
         if (o.response + slack < point)
-          fail($sformatf("cache %0d: hart %0d committed at %0d after hart %0d's %s to 0x%011h entered in %0d and was performed by %0d, behind its own %s that entered in %0d",
+          fail($sformatf("cache %0d: hart %0d committed at %0d after hart %0d's %s to 0x%011h entered in %0d and was performed in %0d, behind its own %s that entered in %0d and was performed in %0d",
                          c, h, point, 1 - h, o.store ? "store" : "load", o.addr, o.entry,
-                         o.response, t.store ? "store" : "load", t.entry));
+                         o.response - 1, t.store ? "store" : "load", t.entry, t.response - 1));
         else pass();
       end
     end

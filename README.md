@@ -388,20 +388,12 @@ netlists of fc9e81e.
   register and was accepted with its hart's TCOMMIT puts the commit point
   4 cycles after the TCOMMIT, against the 3-cycle commit target (dir
   `smt2_commit_latency_skid`, measured 4).
-- tb smt2 `random_turns` fails on seeds 11 and 12. A plain load of one hart
-  that enters a cycle after the other hart's transactional store to the same
-  line, both missing, is performed before that hart's commit point and does
-  not abort it, although the interface specification orders the harts'
-  accesses by entry cycle. The loaded values and the final sweep match the
-  model, so the load was probably served ahead of the parked store. It is
-  not yet traced to the testbench or the design.
 - The interface specification still gives 3 cycles from acceptance for hits
   and uncacheable responses in Accesses while the two-hart section gives 4
   for a waiting request. It does not bound when a conflict request between
   the harts arrives, so a hart that commits in that window keeps a store
   that the two-store table says is aborted. The two-store table covers only
-  lines in neither hart's sets, and ordering the harts' accesses by entry
-  cycle does not hold for a replayed load. These are findings SK-3 to SK-7
+  lines in neither hart's sets. These are findings SK-3, SK-4, SK-5 and SK-7
   of the design review.
 - Strided 4-byte stores to one bank of different lines all sit in one way,
   so each needs a read and a write of one single-port macro. They run at
