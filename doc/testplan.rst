@@ -408,6 +408,15 @@ Two-hart build
        hart 0 and replays on the invalidated line.
      - CompAck, then a new read for the line with the same ID. Both stores
        complete or are discarded as specified.
+   * - ``smt2_load_passes_parked_store``
+     - Hart 0's transactional store misses, and hart 1's plain load of the
+       same doubleword is accepted one cycle later and parks in the same MSHR.
+       The refill is held until both wait, then released, and hart 0 commits
+       unless it was aborted.
+     - One ReadUnique for the line. The load returns the data from before the
+       store. Hart 0 commits when the load was performed no later than the
+       store, and aborts with cause conflict and the line when the store was
+       performed first. Both harts then read the model's data.
    * - ``smt2_same_cycle_stores``
      - Both harts store to overlapping bytes of one doubleword in one cycle,
        for every combination of plain and transactional stores, with hart 0's

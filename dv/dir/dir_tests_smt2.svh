@@ -149,3 +149,63 @@ task automatic test_smt2_woken_line_invalid();
   flush_check();
   end_checks();
 endtask
+
+// Hart 1's plain load parks behind hart 0's transactional store miss to one line
+// The entry wakes the two harts' requests independently, so either may be
+// performed first. Hart 0 must commit exactly when the load came first.
+task automatic test_smt2_load_passes_parked_store();
+  logic [37:0] x = ln(1160, 37);
+  logic [43:0] addr = ad(x, 2);
+  abort_rec_t r;
+  longint first;
+  longint event_cycle;
+  int st;
+  int ld;
+  int t;
+  begin_test();
+  hold_reads = 1;
+  abort_any_ok[0] = 1'b1;
+
+  // Present the store, then the load one cycle later, both missing
+  txn(0, `RBH_CMD_TBEGIN);
+  first = cyc + 4;
+  st = store(0, addr, rnd64(), 8'hff, 1, 0, first);
+  ld = load(1, addr, 8'hff, 0, 0, first + 1);
+  wait_req(`RBH_REQ_READ_UNIQUE, x);
+  wait_accepted(ld);
+  tick(6);
+  $display("[%0d] store accepted in %0d, load in %0d, read held", cyc, acc_cycle[st], acc_cycle[ld]);
+  check(acc_cycle[ld] == acc_cycle[st] + 1, "load not accepted one cycle after the store");
+  check(count_req(`RBH_REQ_READ_UNIQUE, x) == 1 && count_req(`RBH_REQ_READ_SHARED, x) == 0,
+        "load and store of the line did not share one MSHR");
+  check(!rsp_cycle.exists(st) && !rsp_cycle.exists(ld), "store or load answered before the refill");
+
+  // Let the refill wake both requests
+  release_reads();
+  wait_done(ld);
+  wait_done(st);
+  tick(8);
+
+  // Commit when no abort came, and judge the outcome by the perform order
+  if (abort_log[0].size() == 0) begin
+    txn(0, `RBH_CMD_TCOMMIT);
+    wait_commit(0, 0, event_cycle);
+    $display("[%0d] load performed in %0d, store in %0d, commit event in %0d", cyc, rsp_cycle[ld] - 1,
+             rsp_cycle[st] - 1, event_cycle);
+    check(rsp_cycle[ld] <= rsp_cycle[st], "hart 0 committed although hart 1's load was performed after its store");
+  end else begin
+    r = abort_log[0][0];
+    txn(0, `RBH_CMD_TACK);
+    $display("[%0d] hart 0 aborted in %0d, load performed in %0d", cyc, r.cycle, rsp_cycle[ld] - 1);
+    check(r.cause == `RBH_CAUSE_CONFLICT && r.line == x, "hart 0 aborted for another cause or line");
+    check(rsp_cycle.exists(st) && rsp_cycle[st] < rsp_cycle[ld],
+          "hart 0 aborted although its store was not performed before hart 1's load");
+  end
+
+  // Read the line back in both harts
+  t = load(0, addr);
+  t = load(1, addr);
+  wait_quiet();
+  flush_check();
+  end_checks();
+endtask

@@ -286,13 +286,14 @@ module tb_dir;
   `DIR_TEST(smt2_commit_latency_skid)
   `DIR_TEST(smt2_skid_snoop)
   `DIR_TEST(smt2_skid_reset)
+  `DIR_TEST(smt2_load_passes_parked_store)
 `else
   initial begin
     wait (started);
     if (test_name inside {"smt2_same_line_stores", "smt2_same_cycle_load_store", "smt2_signature_store_hit",
                           "smt2_round_robin", "smt2_woken_line_invalid", "smt2_same_line_store_states",
                           "smt2_same_cycle_stores", "smt2_skid_order", "smt2_skid_abort", "smt2_skid_commit", "smt2_commit_latency_skid",
-                          "smt2_skid_snoop", "smt2_skid_reset"}) begin
+                          "smt2_skid_snoop", "smt2_skid_reset", "smt2_load_passes_parked_store"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
