@@ -320,6 +320,28 @@ package tb_core_pkg;
                                                           name));
     endfunction
 
+    // Order the requests that this hart 0 and its hart 1 transferred at this edge. One request
+    // of each channel enters now and the other waits one cycle in the channel's skid register.
+    // This is a method and not a package function, because Verilator 5.052 drops a call to a
+    // package function whose only effects are writes through class handles.
+    function void assign_entries(tb_core hart1);
+      if (load_taken != null && hart1.load_taken != null) begin
+        hart1.load_taken.entry = cycle + 1;
+        if (!load_taken.discarded && !hart1.load_taken.discarded) begin
+          load_skid_cycle = cycle + 1;
+          hart1.load_skid_cycle = cycle + 1;
+        end
+      end
+      if (store_taken != null && hart1.store_taken != null) begin
+        if (hart1.load_taken != null && load_taken == null) store_taken.entry = cycle + 1;
+        else hart1.store_taken.entry = cycle + 1;
+        if (!store_taken.discarded && !hart1.store_taken.discarded) begin
+          store_skid_cycle = cycle + 1;
+          hart1.store_skid_cycle = cycle + 1;
+        end
+      end
+    endfunction
+
     // Ready must stay low while the port hold lasts
     function void check_hold();
       if (!hold_check || !commit_pending || vif.evt_commit) return;
@@ -805,30 +827,6 @@ package tb_core_pkg;
       end
     endtask
   endclass
-
-  function automatic void delay_entry(tb_access a);
-    a.entry = cycle + 1;
-  endfunction
-
-  // Order the requests that both harts of one cache transferred at this edge. One request of
-  // each channel enters now and the other waits one cycle in the channel's skid register.
-  function automatic void assign_entries(tb_core hart0, tb_core hart1);
-    if (hart0.load_taken != null && hart1.load_taken != null) begin
-      delay_entry(hart1.load_taken);
-      if (!hart0.load_taken.discarded && !hart1.load_taken.discarded) begin
-        hart0.load_skid_cycle = cycle + 1;
-        hart1.load_skid_cycle = cycle + 1;
-      end
-    end
-    if (hart0.store_taken != null && hart1.store_taken != null) begin
-      if (hart1.load_taken != null && hart0.load_taken == null) delay_entry(hart0.store_taken);
-      else delay_entry(hart1.store_taken);
-      if (!hart0.store_taken.discarded && !hart1.store_taken.discarded) begin
-        hart0.store_skid_cycle = cycle + 1;
-        hart1.store_skid_cycle = cycle + 1;
-      end
-    end
-  endfunction
 
 endpackage
 

@@ -345,7 +345,7 @@ module tb_top;
     foreach (cores[i]) if (cores[i] != null) cores[i].sample();
     if (HARTS == 2)
       for (int c = 0; c < 2; c++)
-        if (cores[c*2] != null && cores[c*2+1] != null) assign_entries(cores[c*2], cores[c*2+1]);
+        if (cores[c*2] != null && cores[c*2+1] != null) cores[c*2].assign_entries(cores[c*2+1]);
   end
 
   always @(negedge clk) begin
