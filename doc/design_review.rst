@@ -295,8 +295,9 @@ cycle or later.
        are then serializable as the design performs them, and the requester
        check of the system testbench uses that order.
      - ``random_turns`` (tb smt2, seeds 11 to 13) and
-       ``smt2_load_passes_parked_store`` (dir smt2) cover the parked load.
-       The replayed load has no directed test.
+       ``smt2_load_passes_parked_store`` (dir smt2) cover the parked load and
+       passed in ``make tb-smt2`` and ``make dir-smt2``, not yet in ``make
+       test``. The replayed load has no directed test.
    * - SK-7
      - The two-store section ties the clean copy to a line dirty before
        TBEGIN, says the clean copy is taken once Y is performed, and parks
