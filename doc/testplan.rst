@@ -16,8 +16,9 @@ In the two-hart build the model derives from the port the cycle in which each
 accepted load and store enters its pipe. Of two requests of one channel
 accepted in one cycle, the one that the interface specification lets enter
 second gets the next cycle, and the testbench checks that both harts then see
-ready low on that channel. Plain stores of the two harts of one cache take
-effect in entry order.
+ready low on that channel. Accesses of the two harts of one cache take effect
+in the order in which they are performed, which for an access that responds is
+the cycle before its response.
 
 Tests named ``smt2_`` run on ``rbh_top_smt2`` only. The test lists say which
 other tests run on each top and in which testbench. Where the system
@@ -468,6 +469,15 @@ Two-hart build
        hart 0 and replays on the invalidated line.
      - CompAck, then a new read for the line with the same ID. Both stores
        complete or are discarded as specified.
+   * - ``smt2_load_passes_parked_store``
+     - Hart 0's transactional store misses, and hart 1's plain load of the
+       same doubleword is accepted one cycle later and parks in the same MSHR.
+       The refill is held until both wait, then released, and hart 0 commits
+       unless it was aborted.
+     - One ReadUnique for the line. The load returns the data from before the
+       store. Hart 0 commits when the load was performed no later than the
+       store, and aborts with cause conflict and the line when the store was
+       performed first. Both harts then read the model's data.
    * - ``smt2_same_cycle_stores``
      - Both harts store to overlapping bytes of one doubleword in one cycle,
        for every combination of plain and transactional stores, with hart 0's
@@ -743,8 +753,8 @@ other hart holds a turn.
        transaction may read the line first, read it back, commit or abort
        with TABORT. The agents and interrupts add conflicts. A seed that is a
        multiple of 3 lets the harts start requests in bursts. A hart must not
-       commit when an access of the other hart that entered after one of its
-       transactional accesses to the line was performed before its commit
+       commit when an access of the other hart that was performed after one
+       of its transactional accesses to the line responded before its commit
        point. Every load and the final sweep must match the reference model.
        Two-hart build only.
 

@@ -296,6 +296,7 @@ module tb_dir;
   `DIR_TEST(smt2_pair_both_read)
   `DIR_TEST(smt2_pair_commit_miss)
   `DIR_TEST(smt2_skid_uncacheable)
+  `DIR_TEST(smt2_load_passes_parked_store)
 `else
   initial begin
     wait (started);
@@ -304,7 +305,8 @@ module tb_dir;
                           "smt2_same_cycle_stores", "smt2_skid_order", "smt2_skid_abort", "smt2_skid_commit", "smt2_commit_latency_skid",
                           "smt2_skid_snoop", "smt2_skid_reset", "smt2_pair_set_stores", "smt2_pair_commit_stores",
                           "smt2_pair_commit_window", "smt2_pair_last_slot", "smt2_pair_both_read",
-                          "smt2_pair_commit_miss", "smt2_skid_uncacheable"}) begin
+                          "smt2_pair_commit_miss", "smt2_skid_uncacheable",
+                          "smt2_load_passes_parked_store"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
