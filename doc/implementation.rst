@@ -197,30 +197,34 @@ logic and can fail setup at WC by construction.
 Layout results
 ~~~~~~~~~~~~~~
 
-rbh_sig, rbh_wbuf and rbh_mshr of rbh_top_st were laid out on the RTL of
-835e45b, three at a time with 2 cores each, on a machine whose load average stayed
-between 6 and 36 because test builds shared it. rbh_sig of rbh_top_st passes
-``make pnr``. The rbh_wbuf run lost its detailed route to the out-of-memory
-killer after 20 % of the router's first pass, and the rbh_mshr run was
-stopped in the router's second pass (9,565 violations after the first) so
-that CI could run alone.
+The results of the finished runs are in the README under Layout. Two or
+three units were laid out at a time with 2 cores each, on a machine whose
+load average stayed between 2 and 16 because test builds shared it.
 
-``make pnr`` never passes ``LAYOUT_STAGE``, and it did not reach its report
-step for these two units. Their figures were produced in the ``make pnr``
-work folder of each unit by the flow's ``run`` target with
-``RUN_SCRIPT=syn/layout_report.tcl`` and ``LAYOUT_STAGE=5_1_grt``, which
-times the design after global routing with wire parasitics estimated from
-placement. This is not ``make pnr``.
+rbh_wbuf of rbh_top_st took 145 minutes, 100 of them in detailed routing,
+whose first pass left 8,003 violations and whose fifth left none. Its detailed
+route peaked at 11.1 GB, and that of rbh_arrays had reached 10.0 GB when it
+was stopped, so with both running less than 1 GB of the 23 GB stayed free. The rbh_arrays run was then stopped
+in the router's first pass, after global routing. Its work folder keeps the
+globally routed design, so ``make pnr`` for it starts again at detailed
+routing. rbh_sig of rbh_top_st was laid out on the RTL of 835e45b in an
+earlier run of 154 minutes.
 
-The dies are square, sized for 35 % utilization after synthesis (83 um for
-rbh_sig, 108 um for rbh_mshr, 113 um for rbh_wbuf). The worst setup paths at
-WC are ``fill_q_line`` to a hit register in rbh_sig, ``wsq_line`` to
-``wsq_clean_copy`` (input to output) in rbh_wbuf, and ``abort_point`` to an
-MSHR entry's ``spent_reg`` in rbh_mshr. The runs of rbh_snoop, rbh_stpipe and
-rbh_wbuf made before the change of the port budgets reached global routing on
-RTL that has changed since (the snoop state select and the store pipe's skid
-register), so their figures no longer apply. No unit of rbh_top_smt2 has been
-laid out.
+The first run of rbh_csr of rbh_top_st ended at -0.5 ps of hold slack at BC
+after detailed routing, on a path from ``err_reg[2]`` back to its own input,
+because the resizer repairs hold to zero on estimated parasitics. The flow
+now repairs hold to 5 ps (``HOLD_SLACK_MARGIN``). A margin of 20 ps put a hold
+buffer on nearly every input of rbh_coh and rbh_csr, whose inputs reach flops
+through little logic, and stopped at the resizer's buffer limit. rbh_coh has
+1,659 ports, which do not fit on the perimeter of a die sized for 35 %, so it
+is floorplanned at 25 %.
+
+rbh_mshr of rbh_top_st reached global routing on the RTL of 835e45b, with
++67.4 ps of setup slack at WC, and its load decisions have been restructured
+since, so that result no longer applies. The runs of rbh_snoop and rbh_stpipe
+made before the change of the port budgets reached global routing on RTL that
+has changed since (the snoop state select and the store pipe's skid register
+and open decision).
 
 Gate-level simulation
 ---------------------

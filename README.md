@@ -203,19 +203,34 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-rbh_sig of rbh_top_st passes `make pnr`. The rbh_wbuf and rbh_mshr rows were
-not produced by `make pnr`, which stopped before its report step for them.
-They come from `syn/layout_report.tcl` at global routing, as Synthesis and
-layout, section Layout results, describes.
+Nine unit runs pass `make pnr` (every net routed, no router DRC violation,
+no negative setup or hold slack at WC and BC): rbh_sig, rbh_wbuf, rbh_coh,
+rbh_csr, rbh_txctl and rbh_victim of rbh_top_st, and rbh_coh, rbh_csr,
+rbh_txctl and rbh_victim of rbh_top_smt2. The RTL of each unit is unchanged
+in the shipped tree since its run. The rbh_arrays run of rbh_top_st was
+stopped in its first detailed-routing pass, when the two detailed routes of
+rbh_wbuf and rbh_arrays together left less than 1 GB of the machine's 23 GB
+free. The other units have not been laid out on the current RTL (see Known
+issues).
 
-| Unit | Top | RTL | Last stage | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_sig | rbh_top_st | 835e45b, unchanged since | routed, passes | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865, none unrouted | 0 | 154 min |
-| rbh_wbuf | rbh_top_st | 835e45b, unchanged since | global route | 33,008 | 4,486 um2 | 36.3 % | +118.0 ps | +576.4 ps | +8.5 ps | 0.0 ps | not routed | not routed | 56 min to global route |
-| rbh_mshr, 4 entries | rbh_top_st | 835e45b, load decisions of rbh_mshr.v restructured since | global route | 30,453 | 4,119 um2 | 36.7 % | +67.4 ps | +601.5 ps | +9.2 ps | +0.1 ps | not routed | not routed | 58 min to global route |
+| Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rbh_wbuf | rbh_top_st | e85f9eb | 33,008 | 4,486 um2 | 36.3 % | +86.2 ps | +586.7 ps | +11.9 ps | +0.7 ps | 33,145 | 0 | 145 min |
+| rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
+| rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
+| rbh_coh | rbh_top_smt2 | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 24 min |
+| rbh_csr | rbh_top_st | e85f9eb | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 13 min |
+| rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
+| rbh_txctl | rbh_top_st | e85f9eb | 1,013 | 110 um2 | 44.0 % | +788.2 ps | +901.1 ps | +29.8 ps | +2.1 ps | 1,247 | 0 | 6 min |
+| rbh_txctl | rbh_top_smt2 | e85f9eb | 1,089 | 115 um2 | 46.2 % | +788.7 ps | +899.0 ps | +38.0 ps | +18.9 ps | 1,323 | 0 | 11 min |
+| rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
+| rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
 
-`make gatesim` passes on the rbh_top_st netlist of fc9e81e (23 checks). No
-run of it on the rbh_top_smt2 netlist has been recorded.
+The runs of rbh_coh and rbh_csr used the final `syn/config.mk`. The others
+ran before its hold-repair margin of 5 ps was added, rbh_txctl of rbh_top_smt2
+with a margin of 20 ps and the rest with none, and they pass without it. The
+reason for the margin and for the larger die of rbh_coh are given in
+Synthesis and layout, section Layout results.
 
 ## Known issues
 
