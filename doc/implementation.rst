@@ -22,13 +22,13 @@ unit on its own with port budgets that do not add up across units. Each full
 top must therefore keep at least 10 % of the period (260 ps) of setup slack
 before placement, as room for wire delay.
 
-The Yosys time of rbh_top_st was 8 CPU minutes at fc9e81e. When the ABC area
-script was adopted at 008dbeb, it took 14 CPU minutes against 27 with the
-speed script, on the RTL of that commit. That older pair is the one given in
-the comment of ``syn/config.mk``.
+The Yosys time of rbh_top_st was 10.4 CPU minutes at b8cf9db. When the ABC
+area script was adopted at 008dbeb, it took 14 CPU minutes against 27 with
+the speed script, on the RTL of that commit. That older pair is the one given
+in the comment of ``syn/config.mk``.
 
-Both tops meet the clock before placement at fc9e81e with no failing
-endpoint. These are the worst paths:
+Both tops meet the clock before placement at b8cf9db with no failing endpoint
+and keep the 260 ps margin. These are the worst paths between units:
 
 .. list-table::
    :header-rows: 1
@@ -38,32 +38,38 @@ endpoint. These are the worst paths:
      - End
      - Setup slack
    * - rbh_top_st
-     - ``rst_n``
-     - store port open register (``u_stpipe/open_reg``)
-     - +344.4 ps
-   * - rbh_top_st
      - hart 0 abort point (``u_txctl.abort_point``)
      - MSHR entry (``spent_reg``)
-     - +466.5 ps
+     - +452.1 ps
    * - rbh_top_st
-     - MSHR entry (``phase_reg``)
+     - ``rst_n``
+     - store merge buffer age (``u_stpipe/u_smb/age_reg``)
+     - +463.9 ps
+   * - rbh_top_st
+     - store pipe (``u_stpipe/stblk_dwa``)
      - MSHR entry (``lost_reg``)
-     - +562.4 ps
+     - +574.5 ps
    * - rbh_top_smt2
      - ``rst_n``
-     - store port open register (``u_stpipe/open_reg``)
-     - +228.0 ps
-   * - rbh_top_smt2
-     - store pipe (``u_stpipe/stblk_dwa``)
      - MSHR entry (``spent_reg``)
-     - +444.3 ps
+     - +398.7 ps
    * - rbh_top_smt2
      - store pipe (``u_stpipe/stblk_dwa``)
-     - R bits (``rbits_reg``)
-     - +491.9 ps
+     - MSHR entry (``way_held``)
+     - +442.4 ps
+   * - rbh_top_smt2
+     - ``rst_n``
+     - store merge buffer age (``u_stpipe/u_smb/age_reg``)
+     - +476.7 ps
 
-On rbh_top_smt2 the first path misses the 260 ps margin. The README lists it
-under Known issues.
+The store port's open register set the worst path of both tops at fc9e81e,
+from ``rst_n`` and from the load pipe's check address through the S2 outcome
+and the hold count (+228.0 ps on rbh_top_smt2). Its decision now reads only
+flops of the store pipe and the write-back buffer's reservation room, and
+counts every store in S1 and S2 and a possible port store as taking room, so
+the path left the list of the worst paths. The two-hart build keeps 5 hold
+FIFO entries instead of 4, because with 4 the conservative count halved the
+store rate of two streaming harts.
 
 The snoop used to set the worst path of both tops, from its P2 line register
 through the line-state read into the PLRU (+156.6 ps on rbh_top_st at
@@ -71,8 +77,8 @@ through the line-state read into the PLRU (+156.6 ps on rbh_top_st at
 and ``rbh_arrays`` reads the state in P2 through a registered one-hot select.
 The PLRU touches are written a cycle late, and the victim choice reads them
 through the pending touches. The MSHR gates its load decisions with the
-load's valid at the last gate. Every snoop path now has more than 400 ps of
-slack on both tops.
+load's valid at the last gate. No snoop path is among the worst paths of
+either top at b8cf9db.
 
 Layout
 ------

@@ -174,9 +174,10 @@ tops, and four more on rbh_top_smt2, seed by seed, so that a soak stopped
 early has still run every test. Its default size is 2 seeds (101 and 102) of
 500 items per core, 40 runs in all. ``SOAK_SEEDS``, ``SOAK_FIRST`` and
 ``SOAK_ITEMS`` change the size, and ``SOAK_TIMEOUT`` (7,200 s) limits one
-run. The last full soak ran the 32 runs of the eight tests on both tops
-before the four two-hart tests were added. Its result is given in the README
-under Soak. A single run took 34 to 136 s on rbh_top_st and 63 to 232 s on
+run. It builds its two testbenches without coverage, with one compile job per
+generated file like the test suites. The last full soak ran the 32 runs of
+the eight tests on both tops before the four two-hart tests were added. Its
+result is given in the README under Soak. A single run took 34 to 136 s on rbh_top_st and 63 to 232 s on
 rbh_top_smt2.
 
 Hand runs

@@ -95,48 +95,36 @@ in Verification flow, section Build time.
 
 ## Measured results
 
-Each latency and rate is a `MEASURE` line printed by the named test. The
-rbh_top_st latencies and rates come from the CI run of 8c232c8, whose store-port open decision
-differs from the shipped RTL. Those of rbh_top_smt2 come from `make
-dir-smt2` and `make tb-smt2` at 6746799, on the shipped RTL.
+Each latency and rate is a `MEASURE` line printed by the named test. Every
+figure below comes from one `.ci/run` of 690e42d on a clean clone with an
+empty HOME, whose RTL is that of the shipped tree.
 
-| Target | Requirement | Top | Measured | Make target and test | Commit |
-|---|---|---|---|---|---|
-| Load-to-use on a hit | 3 cycles | rbh_top_st | 3 | `make tb-st` and `make dir-st`, `load_hit_latency` and dir `measure_throughput` | 8c232c8 |
-| Load-to-use on a hit | 3 cycles | rbh_top_smt2 | 3. A load that waits in the skid register responds 4 cycles after acceptance (missed, not measured) | `make tb-smt2` and `make dir-smt2`, `load_hit_latency` and dir `measure_throughput` | 6746799 |
-| Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `measure_throughput` | 8c232c8 |
-| Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `measure_throughput` | 6746799 |
-| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `same_dw_pairs` | 8c232c8 |
-| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `same_dw_pairs` | 6746799 |
-| Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` | 8c232c8 |
-| Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps and with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` | 6746799 |
-| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.726 (missed) | `make dir-st`, `store_byte_burst` | 2083adf |
-| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | not measured | none | |
-| Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` | 8c232c8, 6746799 |
-| Abort event after a conflicting snoop | 6 cycles or less | rbh_top_st | 4, footprints of 1 to 1,024 lines | `make dir-st`, `measure_abort_latency` | 8c232c8 |
-| Abort event after a conflicting snoop | 6 cycles or less | rbh_top_smt2 | 4, footprints of 1 to 1,024 lines | `make tb-smt2`, `measure_abort_latency` | 6746799 |
-| Abort event after TABORT or interrupt | 6 cycles or less | rbh_top_st | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st`, `measure_abort_latency` | 8c232c8 |
-| Abort event after TABORT | 6 cycles or less | rbh_top_smt2 | 2, footprints of 1 to 1,024 lines (no interrupt case) | `make tb-smt2`, `measure_abort_latency` | 6746799 |
-| Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency` | 8c232c8 |
-| Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, footprints of 1 to 1,024 lines. 4 when a store waits in the skid register (missed) | `make tb-smt2`, `measure_commit_latency`, and `make dir-smt2`, `smt2_commit_latency_skid` | 6746799 |
-| Conflicting snoop answered | 12 cycles or less | rbh_top_st | 4 | `make dir-st`, `measure_snoop_bound` | 8c232c8 |
-| Conflicting snoop answered | 12 cycles or less | rbh_top_smt2 | 4, for snoops to M, E and I lines outside transactions (no conflicting snoop) | `make tb-smt2`, `measure_snoop_bound` | 6746799 |
-| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 1.22 % (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` | 8c232c8 |
-| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | not measured | none | |
-| Line and branch coverage | 90 % | both tops | 99.5 % of lines, 99.7 % of branches | `make coverage` | 028c119 |
-| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` | 8c232c8 |
+| Target | Requirement | Top | Measured | Make target and test |
+|---|---|---|---|---|
+| Load-to-use on a hit | 3 cycles | rbh_top_st | 3, also streaming and under a plain or transactional miss | `make dir-st`, `load_hit_latency`, `measure_throughput` and `load_hit_under_miss`; `make tb-st`, `load_hit_latency` |
+| Load-to-use on a hit | 3 cycles | rbh_top_smt2 | 3 from entry, also streaming and under a miss. A load that waits in the skid register responds 4 cycles after acceptance (missed, not measured) | `make dir-smt2`, the same tests; `make tb-smt2`, `load_hit_latency` |
+| Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `measure_throughput` |
+| Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `measure_throughput` |
+| Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | both tops | 1.0000 loads, 1.0000 stores | `make dir-st` and `make dir-smt2`, `same_dw_pairs` |
+| Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` |
+| Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps, with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` |
+| Byte stores to one doubleword | 1 per cycle | both tops | 1,000 per 1,000 cycles | `make tb-st` and `make tb-smt2`, `store_byte_burst` |
+| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.726 (dir), 500 per 1,000 cycles (tb), missed | `make dir-st` and `make tb-st`, `store_byte_burst` |
+| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | 0.718 (dir), 500 per 1,000 cycles (tb), missed | `make dir-smt2` and `make tb-smt2`, `store_byte_burst` |
+| Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
+| Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
+| Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
+| Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
+| Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3. 4 when the committing hart's store waits in the skid register (missed) | `make tb-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
+| Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
+| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
+| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
+| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,790 of 1,798), 99.7 % of branches (702 of 704), 25 of 25 cover points | `make coverage` |
+| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 
-`make coverage` was recorded at 028c119, whose RTL and tests are those of the
-CI run of aec2d18, before the two-hart acceptance changed. It merged the unit
-and top-level runs of both tops: 1,689 of 1,697 lines and 662 of 664 branches
-of the RTL of that commit, with no exclusion, and every one of the 25 cover
-points of `rtl/sva/rbh_cover.sv` hit. The point for two harts storing to one
-line in one cycle has since been changed to count both stores accepted in one
-cycle. The CI run of 8c232c8 stopped before
-coverage, because a new test failed (see Known issues).
-
-The two mutants that survived in the CI run of 8c232c8 are waived with
-their reasons in Mutation testing, section Waivers.
+`make coverage` merged the 11 unit runs, 125 rbh_top_st runs and 110
+rbh_top_smt2 runs of that CI run, with no exclusion. The two mutants that
+survived are waived with their reasons in Mutation testing, section Waivers.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
 The clearing of the R and W bits and of the transactional buffer entries at
@@ -145,20 +133,19 @@ are bounded, and no counterexample exists within the CI depths below. A
 bounded depth checks an event only if it exceeds the cycle in which the event
 is first reached plus the time the property allows it. The deep depths are
 run by `make formal FORMAL_RUN=deep` outside CI, and none of its four deep
-tasks has been run to the end (see `doc/formal.rst`). `make formal` took
-18 minutes with two tasks at a time (`FORMAL_JOBS=2`) on a machine loaded by
-other jobs, eight of them on a depth of `isolation_data` that was then cut to
-23. The engine times below add up to about 1,415 seconds.
+tasks has been run to the end (see Formal proofs). The engine times below are
+those of the CI run of 690e42d, three tasks at a time, and add up to
+1,756 seconds.
 
 | Property | Proved or bounded | CI depth | Deep depth | Engine time in CI (s) | Events (first cycle) |
 |---|---|---|---|---|---|
-| Strong isolation, line reads | Bounded | 23 | 32 | 120 | SnpInvalidate of a unique line 21, eviction beat 31 |
-| Strong isolation, data | Bounded | 23 | 32 | 260 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
-| Atomic commit | Bounded | 24 | not needed | 132 | commit with W lines 21 |
-| Abort cleanliness | Bounded | 23 | not needed | 232 | abort with W lines 20 |
-| Single writer or multiple readers | Bounded | 20 | 34 | 238 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
-| Bounded snoop response | Bounded | 33 | 40 | 374 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
-| Commit and abort clears | Proved for every depth | unbounded | unbounded | 59 | |
+| Strong isolation, line reads | Bounded | 23 | 32 | 189 | SnpInvalidate of a unique line 21, eviction beat 31 |
+| Strong isolation, data | Bounded | 23 | 32 | 331 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
+| Atomic commit | Bounded | 24 | not needed | 174 | commit with W lines 21 |
+| Abort cleanliness | Bounded | 23 | not needed | 314 | abort with W lines 20 |
+| Single writer or multiple readers | Bounded | 20 | 34 | 274 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
+| Bounded snoop response | Bounded | 33 | 40 | 412 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
+| Commit and abort clears | Proved for every depth | unbounded | unbounded | 62 | |
 
 The deep tasks and the reach covers that give the event cycles were run one
 task at a time with `sby` on `dv/formal/rbh_cache.sby`, and `make formal
@@ -179,10 +166,11 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | fc9e81e | 373,020 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,388 um2 | +344.4 ps | 8 CPU minutes |
-| rbh_top_smt2 | fc9e81e | 505,670 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,496 um2 | +228.0 ps | about 36 minutes on the loaded machine |
+| rbh_top_st | b8cf9db | 373,277 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,648 um2 | +452.1 ps | 14 minutes (10.4 CPU minutes) |
+| rbh_top_smt2 | b8cf9db | 503,011 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,406 um2 | +398.7 ps | 24 minutes (17.3 CPU minutes) |
 
-The shipped RTL differs from that of fc9e81e only in a bound checker.
+Both tops keep the 260 ps margin. The two syntheses ran side by side while
+`.ci/run` shared the machine. The RTL of b8cf9db is that of the shipped tree.
 
 ## Soak
 
@@ -232,44 +220,59 @@ with a margin of 20 ps and the rest with none, and they pass without it. The
 reason for the margin and for the larger die of rbh_coh are given in
 Synthesis and layout, section Layout results.
 
+`make gatesim` passes on the netlists of both tops from `make synth` at
+b8cf9db (23 checks each, every control output known after reset and through
+the test).
+
 ## Known issues
 
-- The shipped RTL has not been through a full CI run. The last CI run was
-  of 8c232c8, whose store-port open decision differs from the shipped RTL.
-  On the shipped RTL only the dir smt2 and tb smt2 suites have run (at
-  6746799), and tb-st, dir-st, the unit tests, mutants, formal, lint and elab
-  have not.
-- The CI run of 8c232c8 (`.ci/run` on a clean clone with an empty HOME) took
-  2,083 s (35 minutes) on eight cores, with a synthesis of rbh_top_smt2
-  sharing the machine and a load average of 7 to 12 while the testbenches
-  built. It failed on the new tb smt2 test `random_turns` (listed since), so
-  `make coverage` did not run in it. It is past the half-hour aim.
-- `make coverage` has not run on the RTL with the two-hart acceptance. Its
-  last figures are those of 028c119.
+- `.ci/run` of 690e42d on a clean clone with an empty HOME passed in 2,436 s
+  (41 minutes) on eight cores, past the half-hour aim. `make synth` of both
+  tops ran beside it for its first 25 minutes and `make gatesim` of both
+  netlists after that, and the load average went from 1.5 to about 11 and
+  back to 1.2. The longest step was the build of the tb smt2 testbench,
+  2,110 s. The CI run of the previous landing took 1,766 s.
 - The test plan's cover points are collected only in part. `make coverage`
   checks the 25 points of `rtl/sva/rbh_cover.sv`, and the other points listed
   in the test plan (Cover points) are not collected.
 - In rbh_top_smt2 a load that waits one cycle in the load skid register,
   because both harts were accepted in that cycle, responds 4 cycles after
-  acceptance instead of the 3 of the load-to-use target. No test measures it
+  acceptance instead of the 3 of the load-to-use target. The interface
+  specification counts the latency from entry. No test measures a hit load
   from acceptance.
 - In rbh_top_smt2 a transactional store that waits in the store skid
   register and was accepted with its hart's TCOMMIT puts the commit point
   4 cycles after the TCOMMIT, against the 3-cycle commit target (dir
-  `smt2_commit_latency_skid`, measured 4).
-- Strided 4-byte stores to one bank of different lines all sit in one way,
-  so each needs a read and a write of one single-port macro. They run at
-  0.726 stores per cycle (dir `store_byte_burst`) and 500 per 1,000 cycles
-  (tb `store_byte_burst`).
-- Strided and byte stores and signature false conflicts are measured on
-  rbh_top_st only, because `store_byte_burst` and
-  `measure_sig_false_conflicts` are in neither two-hart test list.
-- On rbh_top_smt2 the path from `rst_n` to the store port's open register
-  has +228.0 ps of setup slack before placement at fc9e81e, under the 260 ps
-  kept for wire delay (see Synthesis). Taking `rst_n` out of the take terms of
-  the open decision gave +157.7 ps, because `rst_n` also reaches the decision
-  through unit outputs that are gated with it (wake-up valid, port hold), so
-  that change was not kept. Before placement the reset net is not buffered.
+  `smt2_commit_latency_skid`, measured 4). Letting the committing hart's
+  store enter first does not help when that hart's load was accepted in the
+  same cycle, because the store must then enter after the load. A fix needs
+  the load check to see an older store waiting in S1, or a commit point that
+  takes a store performed in its own cycle.
+- Strided 4-byte stores to one bank of different lines need a read and a
+  write of one single-port macro each. They run at 0.726 stores per cycle on
+  rbh_top_st and 0.718 on rbh_top_smt2 (dir `store_byte_burst`), and at 500
+  per 1,000 cycles on both tops (tb `store_byte_burst`).
+- A store wake-up refused because a port store entered goes in one cycle
+  later, and a due hold retry closes the store port for one cycle even when
+  it goes. No test measures either.
+- The interface specification leaves free the outcome of a TCOMMIT whose own
+  store misses beside the other hart's store to the line. Dir smt2
+  `smt2_pair_commit_miss` accepts either outcome, and every run of it ended
+  in the abort, so the commit outcome has not been run. It does not state
+  what happens to an access of one hart performed in the other hart's
+  commit-point cycle.
+- A load replayed behind the other hart's store to its doubleword is ordered
+  by its perform cycle, as the interface specification now says, but no
+  directed test drives that case (only the parked-load case has one,
+  `smt2_load_passes_parked_store`).
+- Verilator 5.052 drops a call to a package function whose only effects are
+  writes through class handles. The system testbench's entry-order model was
+  such a function and never ran, so it is now a method of the core model.
+  Other package functions of the testbenches have not been checked for this.
+- `proto_err_dat_in` has no case of a data beat after both refill beats and
+  before CompAck, and `miss_refill_basic` does not interleave the refill
+  beats of different misses, because the system testbench's home spaces them
+  at random.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 10 to 13 minutes each, and
   the invariants that k-induction would need are not written. The isolation
@@ -284,16 +287,17 @@ Synthesis and layout, section Layout results.
 - `make formal FORMAL_RUN=deep` has never finished. From the measured time
   per cycle, `snoop_deep` needs about two hours on one loaded core,
   `isolation_read_deep` and `isolation_data_deep` several hours and
-  `swmr_deep` several days, against one hour asked.
-- `make pnr` does not pass. Only rbh_sig of rbh_top_st is routed and passes.
-  rbh_wbuf and rbh_mshr of rbh_top_st reached global routing, and no unit of
-  rbh_top_smt2 has been laid out (see Layout).
-- `make gatesim` has not been recorded on the rbh_top_smt2 netlist of
-  fc9e81e (see Layout).
-- `make soak` is short (2 seeds of 500 items per core) and was not run on
-  the two-hart acceptance. The new smt2 random tests (`random_turns`,
-  `random_alternate`, `random_bursts`, `random_stream`) have run only in
-  `make test` at their fixed seeds.
+  `swmr_deep` several days.
+- `make pnr` does not pass. The units not yet laid out on the current RTL
+  are rbh_stpipe, rbh_ldpipe, rbh_mshr, rbh_arrays and rbh_snoop of both
+  tops, and rbh_sig and rbh_wbuf of rbh_top_smt2. rbh_arrays of rbh_top_st
+  reached detailed routing and keeps its globally routed design (see
+  Layout).
+- `make soak` at 4 seeds of 2,000 items per core has not been run, because
+  it needs the machine without layout runs for about an hour and a half. Its
+  default stays 2 seeds of 500 items. The smt2 random tests
+  (`random_turns`, `random_alternate`, `random_bursts`, `random_stream`) have
+  run only in `make test` at their fixed seeds.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
