@@ -293,9 +293,11 @@ the test).
   tops, and rbh_sig and rbh_wbuf of rbh_top_smt2. rbh_arrays of rbh_top_st
   reached detailed routing and keeps its globally routed design (see
   Layout).
-- `make soak` at 4 seeds of 2,000 items per core has not been run, because
-  it needs the machine without layout runs for about an hour and a half. Its
-  default stays 2 seeds of 500 items. The smt2 random tests
+- `make soak` at 4 seeds of 2,000 items per core has not been run. Its 80
+  runs need the whole machine for over an hour (from the run times of the
+  last soak, scaled by items), and that time went to the layout runs, which
+  must not share the machine with a soak. Its default stays 2 seeds of 500
+  items. The smt2 random tests
   (`random_turns`, `random_alternate`, `random_bursts`, `random_stream`) have
   run only in `make test` at their fixed seeds.
 - The message model runs three caches with one line, because three caches
