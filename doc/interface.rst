@@ -1003,6 +1003,9 @@ and the outcome is that of the chosen order.
        transactional and ordered first, its R bit is seen by the snoop.
    * - Snoop in the commit-point or abort-point cycle
      - See `Events and snoops`_.
+   * - Access of one hart checked in the other hart's commit-point or
+       abort-point cycle
+     - No abort. See `Accesses at the other hart's commit or abort point`_.
    * - Snoop and a pending refill of the same line
      - Before any refill data: answered as absent, and the read continues.
        After refill data and before CompAck: protocol error.
@@ -1149,6 +1152,74 @@ load performed before the other hart's transactional store to its line
 therefore returns the data from before that store and does not abort the
 transaction.
 
+Accesses at the other hart's commit or abort point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let hart A reach its commit point in cycle ``C`` or its abort point in cycle
+``P``, and let an access of hart B meet a line of hart A's sets. The access
+is checked in cycle ``K``. For a load, and for a store that finds its line in
+the cache, ``K`` is the cycle of its check against the read and write sets.
+That is the cycle in which it is performed when it hits and meets no
+write-set line of hart A. For a store whose line is absent, ``K`` is the cycle
+in which its signature query is answered. `Timing of the checks between the
+harts`_ gives ``K`` from the entry cycle.
+
+Hart A's R and W bits and signature are still set in ``C`` and in ``P``, and
+they are clear from the next cycle on. Its write-set lines are still valid in
+``P`` and are invalid from ``P`` + 1. A conflict found in ``C`` or ``P`` is no
+abort request, so it never aborts hart A and never changes the cause or
+address of its abort. Instead, the outcome in those two cycles is the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Access of hart B in ``K``
+     - ``K`` = ``C``
+     - ``K`` = ``P``
+   * - Load (plain or transactional) to a write-set line of hart A
+     - Not performed in ``K``. It replays and is performed after ``C``, and
+       it returns the committed data, which includes hart A's bytes.
+     - Not performed in ``K``. It replays, misses and returns the line's data
+       from before hart A's first transactional store to it.
+   * - Store (plain or transactional) to a write-set line of hart A
+     - Not performed in ``K``. It is retried and performed after ``C``, and
+       the line then holds hart B's bytes over hart A's bytes.
+     - Not performed in ``K``. It is retried, misses and is performed after
+       the refill of a new ReadUnique, over the line's data from before hart
+       A's first transactional store to it.
+   * - Store to a line held E or M in hart A's read set and not its write
+       set
+     - Performed in ``K`` and ordered after the commit.
+     - Performed in ``K``. The line stays valid and holds the store.
+   * - Store to a line held S in hart A's read set, or store miss whose
+       signature query answers in ``K``
+     - Parked as any miss, and performed after its UpgradeGrant or refill.
+     - Parked as any miss, and performed after its UpgradeGrant or refill.
+
+Hart A commits in ``C`` and ``m_evt_commit`` comes in ``C`` + 1 in every row.
+In ``P`` no second ``m_evt_abort`` is raised. A load to a line in hart A's
+read set or signature is no conflict, and it is performed as usual in any
+cycle.
+
+A conflict found in ``C`` - 1 or earlier arrives before the commit-point
+cycle, so it cancels the commit and hart A aborts with cause conflict and the
+line of the access as address. The abort point is then ``K`` + 1. When ``K``
+is ``C`` - 1, the abort point falls in the cycle that would have been the
+commit point, and ``m_evt_abort`` comes in place of ``m_evt_commit``. The
+access then has the outcome of `Accesses of different harts`_, and in
+particular a load or store to a write-set line of hart A is performed after
+``K`` + 1 on the line's data from before hart A's transaction. A conflict
+found in ``P`` - 1 arrives in the same cycle as the request that causes the
+abort, so the lowest encoding wins as `Aborts`_ gives, and the cause reported
+is conflict.
+
+From ``C`` + 1 or ``P`` + 1 on, hart A has no R or W bits and an empty
+signature, so no access of hart B conflicts with it. After a commit, the
+former write-set lines are ordinary dirty lines that hold hart A's data.
+After an abort, they are absent.
+
 Timing of the checks between the harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1186,8 +1257,8 @@ Here ``E`` = ``C`` + 1 is the cycle of ``m_evt_commit``. An access that enters
 in ``E`` - 3 or later therefore sees the transaction committed, just as a
 snoop accepted in those cycles does (`Events and snoops`_). It is ordered
 after the commit. A load returns the committed data, and a store is performed
-in or after the commit-point cycle. A load or store that meets a write-set
-line of hart A in the commit-point cycle replays and is served after it.
+in or after the commit-point cycle (see `Accesses at the other hart's commit
+or abort point`_).
 
 The commit point comes at least one cycle after TCOMMIT is accepted. An access
 of hart B that conflicts, is checked in its first pass and enters 2 or more
