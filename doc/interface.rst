@@ -1003,6 +1003,8 @@ and the outcome is that of the chosen order.
        transactional and ordered first, its R bit is seen by the snoop.
    * - Snoop in the commit-point or abort-point cycle
      - See `Events and snoops`_.
+   * - Conflicting accesses of both harts checked in one cycle
+     - Both harts abort. See `Accesses of different harts`_.
    * - Access of one hart checked in the other hart's commit-point or
        abort-point cycle
      - No abort. See `Accesses at the other hart's commit or abort point`_.
@@ -1152,6 +1154,14 @@ load performed before the other hart's transactional store to its line
 therefore returns the data from before that store and does not abort the
 transaction.
 
+Checks of both harts can find conflicts in one cycle. Each is then an abort
+request of the other hart, so both harts abort with cause conflict, and each
+reports the line of the other hart's access. This also holds when the two
+accesses are to one line. For example, a transactional load of hart A to a
+write-set line of hart B and a store of hart B to that line, checked in one
+cycle, abort both harts. The one exception is a store checked in the cycle of
+a signature answer, which `Timing of the checks between the harts`_ gives.
+
 Accesses at the other hart's commit or abort point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1232,6 +1242,15 @@ and ``m_evt_abort`` two cycles later. A load that is replayed, and a store that
 is retried from the hold FIFO or woken from an MSHR, pass through their pipe
 again and are checked again 2 cycles after they re-enter. An access whose tag
 lookup was taken by an allocation is checked only in its next pass.
+
+A store whose check of the read and write sets finds a conflict is also
+checked only in its next pass, and is not performed in this one, when in the
+same cycle the signature query of the store that entered the store pipe one
+cycle before it is answered with a hit. This applies when the signature is
+that of an active hart that is not at its abort point. The signature hit is
+then the only abort request of the two. When it aborts the hart of the
+checked store, a transactional store is discarded with that abort, so the
+other hart keeps its transaction although the store met its sets.
 
 Like every abort request (see `Aborts`_), a conflict request cancels the
 commit when it arrives before the commit-point cycle, and it is ignored in
