@@ -258,9 +258,7 @@ the test).
 - The interface specification leaves free the outcome of a TCOMMIT whose own
   store misses beside the other hart's store to the line. Dir smt2
   `smt2_pair_commit_miss` accepts either outcome, and every run of it ended
-  in the abort, so the commit outcome has not been run. It does not state
-  what happens to an access of one hart performed in the other hart's
-  commit-point cycle.
+  in the abort, so the commit outcome has not been run.
 - A load replayed behind the other hart's store to its doubleword is ordered
   by its perform cycle, as the interface specification now says, but no
   directed test drives that case (only the parked-load case has one,
