@@ -1220,7 +1220,8 @@ is ``C`` - 1, the abort point falls in the cycle that would have been the
 commit point, and ``m_evt_abort`` comes in place of ``m_evt_commit``. The
 access then has the outcome of `Accesses of different harts`_, and in
 particular a load or store to a write-set line of hart A is performed after
-``K`` + 1 on the line's data from before hart A's transaction. A conflict
+``K`` + 1 on the line's data from before hart A's first transactional store
+to it. A conflict
 found in ``P`` - 1 arrives in the same cycle as the request that causes the
 abort, so the lowest encoding wins as `Aborts`_ gives, and the cause reported
 is conflict.
