@@ -285,6 +285,23 @@ Coherence
    * - ``proto_err_snoop_compack``
      - A snoop between refill data and CompAck.
      - ERR bit 2, no SnpResp, credit returned.
+   * - ``proto_err_dat_late_beat``
+     - A third DAT-in beat (beat 0 or beat 1, random data) right behind both
+       refill beats of a ReadShared and of a ReadUnique with parked loads and
+       stores, while CompAck is held back by withholding RSP-out credits.
+     - No CompAck before the extra beat. ERR reads bit 0, ``m_irq`` within 4
+       cycles of the beat, credits all back, one CompAck and no second read.
+       Every doubleword of the line holds the refill with the parked stores,
+       never the extra beat.
+   * - ``miss_refill_interleave``
+     - Two and four held misses, loads on alternate lines and stores on the
+       others, whose refill beats are sent back to back in interleaved
+       orders: A0 B0 A1 B1, B0 A0 A1 B1, A0 B0 B1 A1, B0 A0 B1 A1, A0 B0 A1
+       C0 B1 D0 C1 D1, D0 C0 B0 A0 D1 C1 B1 A1 and all first beats before
+       all second beats.
+     - Every parked request completes with the model's data, one CompAck and
+       one read per line, credits all back, ERR clear, and every doubleword
+       of every line and of memory after the flush matches the model.
    * - ``credit_grants``
      - Counts the cache's credit pulses after reset and while messages come
        and go, and starves the RSP-out, DAT-out and REQ credits in turn with
@@ -828,6 +845,23 @@ Each measurement prints its result and fails when the target is missed.
        orders, with full and partial byte enables (both builds).
      - One load and one store accepted every cycle, every load value as the
        reference model predicts
+   * - ``store_wake_throughput``
+     - 16 stores parked in four held ReadUnique misses, then 400 store hits
+       to modified lines, one presented per cycle (alternating harts in the
+       two-hart build), while the four refills are released 80 cycles apart.
+     - At most one closed store-port cycle per woken store and one per
+       refill. The stream's rate and the delay from the last refill beat to
+       each woken store's response are printed. No bound is set on the delay
+   * - ``store_hold_retry_throughput``
+     - Five stores fill the slots of one held miss and one or two more go to
+       the hold FIFO, followed by 400 store hits. The refill is released 150
+       cycles later. A third run sends 400 load hits with a store to the
+       doubleword of the previous cycle's load while four refills write
+       the banks.
+     - While the held stores wait, at most one closed cycle per held store
+       (the requirement of one store per cycle). After the refill, at most
+       one closed cycle per woken store, held store and refill. In the third
+       run, at most one per woken store, refill and replayed load
    * - ``measure_sig_false_conflicts``
      - A transaction reads 264 lines of one set, so that 256 of them
        overflow. dir: SnpInvalidate to random lines never read, until a

@@ -182,6 +182,7 @@ module tb_dir;
   `include "dir_tests_turns.svh"
   `include "dir_tests_pair.svh"
   `include "dir_tests_gaps.svh"
+  `include "dir_tests_stport.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -274,6 +275,10 @@ module tb_dir;
   `DIR_TEST(tx_abort_store_in_pipe)
   `DIR_TEST(turn_taking_throughput)
   `DIR_TEST(load_hit_under_miss)
+  `DIR_TEST(store_wake_throughput)
+  `DIR_TEST(store_hold_retry_throughput)
+  `DIR_TEST(proto_err_dat_late_beat)
+  `DIR_TEST(miss_refill_interleave)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
