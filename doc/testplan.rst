@@ -853,8 +853,8 @@ Each measurement prints its result and fails when the target is missed.
        refill. The stream's rate and the delay from the last refill beat to
        each woken store's response are printed. No bound is set on the delay
    * - ``store_hold_retry_throughput``
-     - Five stores fill the slots of one held miss and one or two more go to
-       the hold FIFO, followed by 400 store hits. The refill is released 150
+     - Five stores fill the slots of one held miss and one or two more find
+       no free slot, followed by 400 store hits. The refill is released 150
        cycles later. A third run sends 400 load hits with a store to the
        doubleword of the previous cycle's load while four refills write
        the banks.
