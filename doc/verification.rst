@@ -41,8 +41,9 @@ Each line gives a test and its seed.
 
 Every test ends with a line ``N passed, N failed``. A test with no such line,
 a nonzero exit or a time-out fails. A test listed in ``dv/known_failures.lst``
-with its reason is reported as ``XFAIL`` when it fails and ``XPASS`` when it
-passes, and neither fails the suite. A measurement prints a line
+with its reason is reported as ``XFAIL`` when it fails, which does not fail the
+suite. When it passes it is reported as ``XPASS`` and the suite fails, so that
+you remove its line from the list. A measurement prints a line
 ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
 

@@ -45,6 +45,7 @@ if [ "${4:-}" = "--test" ]; then
   {
     echo "top: $bench $variant $name $verdict${note:+ $note} $summary"
     [ $verdict = FAIL ] && tail -5 "$log"
+    [ $verdict = XPASS ] && echo "top: $bench $variant $name passes, remove its line from $known"
     grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
   } > "$run.report"
   cat "$run.report"
@@ -104,4 +105,7 @@ while read -r name seed; do
 done < "$obj/tests"
 
 echo "top: $bench $variant $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
-[ $fail -eq 0 ]
+
+# Fail on an unexpected pass too, so that the known-failure list stays current
+[ $xpass -eq 0 ] || echo "top: $bench $variant FAILED, $xpass listed known failures pass"
+[ $fail -eq 0 ] && [ $xpass -eq 0 ]
