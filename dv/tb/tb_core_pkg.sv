@@ -322,8 +322,7 @@ package tb_core_pkg;
 
     // Order the requests that this hart 0 and its hart 1 transferred at this edge. One request
     // of each channel enters now and the other waits one cycle in the channel's skid register.
-    // This is a method and not a package function, because Verilator 5.052 drops a call to a
-    // package function whose only effects are writes through class handles.
+    // Handle writes of a plain function called in an always block are lost in Verilator 5.052
     function void assign_entries(tb_core hart1);
       if (load_taken != null && hart1.load_taken != null) begin
         hart1.load_taken.entry = cycle + 1;
