@@ -182,6 +182,7 @@ module tb_dir;
   `include "dir_tests_turns.svh"
   `include "dir_tests_pair.svh"
   `include "dir_tests_gaps.svh"
+  `include "dir_tests_review.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -274,6 +275,8 @@ module tb_dir;
   `DIR_TEST(tx_abort_store_in_pipe)
   `DIR_TEST(turn_taking_throughput)
   `DIR_TEST(load_hit_under_miss)
+  `DIR_TEST(wb_ack_before_data)
+  `DIR_TEST(upgrade_grant_then_data)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)

@@ -1,0 +1,84 @@
+// Unexpected messages during a transfer
+
+// WriteBackAck that arrives before the WriteBack data has left
+task automatic test_wb_ack_before_data();
+  logic [37:0] x = ln(1500, 21);
+  longint e;
+  bit err;
+  int id = -1;
+  int t;
+  errors_expected = 1'b1;
+  starve_dat = 1;
+  begin_test();
+  fill_lines('{x}, 1);
+
+  // Push a clean copy that cannot send its data
+  $display("[%0d] clean copy of line %h with no DAT-out credit", cyc, x);
+  txn(0, `RBH_CMD_TBEGIN);
+  t = store(0, ad(x, 3), rnd64(), 8'hff, 1);
+  wait_core();
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 0, e);
+  wait_req(`RBH_REQ_WB_KEEP, x);
+  foreach (req_log[i]) if (req_log[i].op == `RBH_REQ_WB_KEEP && req_log[i].line == x) id = req_log[i].txn;
+  tick(4);
+  check(find_wb(`RBH_REQ_WB_KEEP, x) < 0, "WriteBack data left without a DAT-out credit");
+
+  // Acknowledge the entry while it still has both beats to send
+  $display("[%0d] WriteBackAck for ID %0d before its data", cyc, id);
+  rsp_queue.push_back('{`RBH_RSPI_WB_ACK, 5'(id), cyc + 1});
+  tick(8);
+  apb_expect(`RBH_REG_ERR, 32'h2, 0, "ERR after a WriteBackAck for an entry still sending");
+  check(have_rsp == RSP_SLOTS, "early WriteBackAck did not return its credit");
+  apb_write(`RBH_REG_ERR, 32'h7, err);
+
+  // Let the data go and the home answer as usual
+  $display("[%0d] DAT-out credits released", cyc);
+  starve_dat = 0;
+  wait_wb(`RBH_REQ_WB_KEEP, x, 200);
+  wait_quiet();
+  tick(8);
+  apb_expect(`RBH_REG_ERR, 32'h0, 0, "ERR after the home acknowledged the complete WriteBack");
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+  flush_check();
+endtask
+
+// Refill beat that arrives the cycle after an UpgradeGrant
+task automatic test_upgrade_grant_then_data();
+  logic [37:0] x = ln(1510, 22);
+  longint at;
+  bit err;
+  int id = -1;
+  int t;
+  errors_expected = 1'b1;
+  begin_test();
+  grant_shared[x] = 1;
+  fill_lines('{x});
+
+  // Hold the Upgrade of a plain store to the shared line
+  $display("[%0d] store to shared line %h waits for its Upgrade", cyc, x);
+  hold_upgrades = 1;
+  t = store(0, ad(x, 1), rnd64(), 8'hff);
+  wait_req(`RBH_REQ_UPGRADE, x);
+  foreach (req_log[i]) if (req_log[i].op == `RBH_REQ_UPGRADE && req_log[i].line == x) id = req_log[i].txn;
+
+  // Answer with a grant and then a stray beat of junk
+  mshr_ids[id].stage = 1;
+  dir[x] = DIR_OWNER;
+  grant_shared.delete(x);
+  at = cyc + 3;
+  $display("[%0d] UpgradeGrant for ID %0d in cycle %0d, beat 0 in cycle %0d", cyc, id, at, at + 1);
+  rsp_queue.push_back('{`RBH_RSPI_UPG_GRANT, 5'(id), at});
+  dat_queue.push_back('{5'(id), 1'b0, `RBH_ST_E, {4{64'hdead_beef_0bad_f00d}}, at + 1});
+  wait_done(t);
+  tick(10);
+  apb_expect(`RBH_REG_ERR, 32'h1, 0, "ERR after a refill beat that followed the UpgradeGrant");
+  check(have_dat == DAT_SLOTS, "stray beat did not return its credit");
+  apb_write(`RBH_REG_ERR, 32'h7, err);
+
+  // Read the whole line back
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+  flush_check();
+endtask
