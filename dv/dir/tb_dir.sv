@@ -183,6 +183,7 @@ module tb_dir;
   `include "dir_tests_pair.svh"
   `include "dir_tests_gaps.svh"
   `include "dir_tests_stport.svh"
+  `include "dir_tests_review.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -279,6 +280,8 @@ module tb_dir;
   `DIR_TEST(store_hold_retry_throughput)
   `DIR_TEST(proto_err_dat_late_beat)
   `DIR_TEST(miss_refill_interleave)
+  `DIR_TEST(wb_ack_before_data)
+  `DIR_TEST(upgrade_grant_then_data)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
