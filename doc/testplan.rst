@@ -478,6 +478,18 @@ Two-hart build
        store. Hart 0 commits when the load was performed no later than the
        store, and aborts with cause conflict and the line when the store was
        performed first. Both harts then read the model's data.
+   * - ``smt2_replayed_load_order``
+     - Hart 0's plain load of a held M line is made to replay by a refill
+       write or a SnpShared line read of another line, presented 3 cycles
+       before to 10 cycles after it. Hart 1's plain store to the same
+       doubleword is accepted from one cycle before the load to two cycles
+       after it.
+     - The load returns the store's bytes exactly when the store was
+       performed in an earlier cycle than the load, and the old data when
+       both were performed in one cycle. Every relative timing is reached
+       with a replayed load, and at least one store accepted with or after
+       the load is performed before it. Both harts and memory then hold the
+       store.
    * - ``smt2_same_cycle_stores``
      - Both harts store to overlapping bytes of one doubleword in one cycle,
        for every combination of plain and transactional stores, with hart 0's
@@ -573,6 +585,19 @@ Two-hart build
        commit the other store responds no earlier than the commit event.
        Memory follows the order of the event. All its runs end in the
        abort.
+   * - ``smt2_pair_commit_miss_commit``
+     - Either hart's TCOMMIT with its transactional store to an absent line,
+       and the other hart's plain store to the same doubleword accepted 8
+       cycles before to 8 cycles after it, with a refill latency of 2 and of
+       24 cycles.
+     - Either event, and an abort is a conflict on the line in which the
+       committing hart's store was performed before the other store, and the
+       other store is performed in or after the abort point. After a commit
+       the other store was performed before the committing hart's store or in
+       or after the commit point. Loads of both harts, a SnpShared (S with the
+       line's data) and memory after a flush follow that order. The test
+       prints how many runs committed, overall and with both stores waiting
+       for the line.
    * - ``smt2_pair_last_slot``
      - A held ReadShared and three parked loads of hart 0, then stores of
        both harts to the line in one cycle, hart 1's plain or transactional.
@@ -642,6 +667,19 @@ Races with commands, registers and reset
        than the commit point and its load is not answered before the commit
        event, and an abort names a conflict on the line (or explicit for a
        TABORT). Both outcomes are reached.
+   * - ``smt2_access_in_commit_cycle``
+     - Hart 1's plain load or store to a line of hart 0's write set or read
+       set, checked from 2 cycles before to 2 cycles after hart 0's commit
+       point. The commit point is taken from a run with the same commands and
+       no access of hart 1.
+     - A conflicting access checked before the commit point aborts hart 0 4
+       cycles after it enters, and an access to a write-set line is then
+       performed after the abort point on the data from before the
+       transaction. One checked in the commit point or later leaves the
+       commit in place. In the commit point a write-set access is retried
+       and performed after it (loads return the committed data, stores land
+       over it), and a store to the read-set line is performed in it. A load
+       of the read-set line never aborts hart 0.
 
 Model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~
@@ -860,7 +898,8 @@ Requirement corner cases
      - ``smt2_same_cycle_stores``, ``smt2_same_line_stores``,
        ``smt2_same_line_store_states``, ``smt2_pair_set_stores``,
        ``smt2_pair_both_read``, ``smt2_pair_commit_stores``,
-       ``smt2_pair_commit_miss``, ``smt2_pair_last_slot``
+       ``smt2_pair_commit_miss``, ``smt2_pair_commit_miss_commit``,
+       ``smt2_pair_last_slot``
 
 Cover points
 ------------

@@ -182,6 +182,7 @@ module tb_dir;
   `include "dir_tests_turns.svh"
   `include "dir_tests_pair.svh"
   `include "dir_tests_gaps.svh"
+  `include "dir_tests_open.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -297,6 +298,9 @@ module tb_dir;
   `DIR_TEST(smt2_pair_commit_miss)
   `DIR_TEST(smt2_skid_uncacheable)
   `DIR_TEST(smt2_load_passes_parked_store)
+  `DIR_TEST(smt2_replayed_load_order)
+  `DIR_TEST(smt2_pair_commit_miss_commit)
+  `DIR_TEST(smt2_access_in_commit_cycle)
 `else
   initial begin
     wait (started);
@@ -306,7 +310,8 @@ module tb_dir;
                           "smt2_skid_snoop", "smt2_skid_reset", "smt2_pair_set_stores", "smt2_pair_commit_stores",
                           "smt2_pair_commit_window", "smt2_pair_last_slot", "smt2_pair_both_read",
                           "smt2_pair_commit_miss", "smt2_skid_uncacheable",
-                          "smt2_load_passes_parked_store"}) begin
+                          "smt2_load_passes_parked_store", "smt2_replayed_load_order",
+                          "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
