@@ -596,8 +596,11 @@ Two-hart build
        the other store was performed before the committing hart's store or in
        or after the commit point. Loads of both harts, a SnpShared (S with the
        line's data) and memory after a flush follow that order. The test
-       prints how many runs committed, overall and with both stores waiting
-       for the line.
+       prints how many runs committed, overall and with the committing
+       hart's store entering first. In every run both stores wait for the
+       refill, and the hart commits exactly when the other store enters
+       first, at either refill latency (34 of 68 runs commit, measured by
+       ``make dir-smt2 ONLY=smt2_pair_commit_miss_commit``).
    * - ``smt2_pair_last_slot``
      - A held ReadShared and three parked loads of hart 0, then stores of
        both harts to the line in one cycle, hart 1's plain or transactional.

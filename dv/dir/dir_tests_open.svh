@@ -102,8 +102,8 @@ task automatic replayed_order_run(bit by_snoop, int offset, int delta);
   load_perform = rsp_cycle[tl] - 1;
   store_perform = rsp_cycle[ts] - 1;
   replayed = rsp_cycle[tl] - acc_cycle[tl] > 3;
-  $display("[%0d] %0s offset %0d: load accepted %0d performed %0d%0s, store accepted %0d performed %0d, load got %0s",
-           cyc, by_snoop ? "snoop" : "refill", offset, acc_cycle[tl], load_perform, replayed ? " after a replay" : "",
+  $display("[%0d] %0s offset %0d: load accepted %0d performed %0d%0s store accepted %0d performed %0d, load got %0s",
+           cyc, by_snoop ? "snoop" : "refill", offset, acc_cycle[tl], load_perform, replayed ? " after a replay," : ",",
            acc_cycle[ts], store_perform, rsp_data[tl] == new_data ? "the store" : "the old data");
   if (relative >= -1 && relative <= 2) begin
     replay_runs[relative + 1]++;
@@ -135,7 +135,7 @@ task automatic test_smt2_replayed_load_order();
     check(replay_seen[i] != 0, $sformatf("no replayed load with the store accepted %0d cycles after it", i - 1));
   end
   $display("store accepted with or after the load and performed before it: %0d runs", replay_passed);
-  check(replay_passed != 0, "no run had the store performed ahead of a load accepted before it");
+  check(replay_passed != 0, "no store accepted with or after the load was performed before it");
   end_checks();
 endtask
 
@@ -145,8 +145,8 @@ endtask
 // data must follow the perform order that the event implies.
 int sweep_commits = 0;
 int sweep_aborts = 0;
-int race_commits = 0;
-int race_aborts = 0;
+int first_commits = 0;
+int first_runs = 0;
 
 task automatic commit_miss_sweep_run(int hart, int latency, int offset);
   logic [37:0] x = ln(2700, 62);
@@ -161,7 +161,7 @@ task automatic commit_miss_sweep_run(int hart, int latency, int offset);
   longint tx_perform;
   longint plain_perform;
   bit committed;
-  bit raced;
+  bit own_first;
   int tc;
   int ts;
   int to;
@@ -184,7 +184,7 @@ task automatic commit_miss_sweep_run(int hart, int latency, int offset);
   check(rsp_cycle.exists(to) && !rsp_err[to], "the other hart's store got no good response");
   tx_perform = rsp_cycle.exists(ts) ? rsp_cycle[ts] - 1 : -1;
   plain_perform = rsp_cycle[to] - 1;
-  raced = acc_cycle[to] <= tx_perform && at <= plain_perform;
+  own_first = at < acc_cycle[to] || (at == acc_cycle[to] && hart == 0);
   $display("[%0d] hart %0d, refill %0d, other store %0d: accepted %0d performed %0d, own store performed %0d, %0s in %0d",
            cyc, hart, latency, offset, acc_cycle[to], plain_perform, tx_perform,
            committed ? "committed" : "aborted", e);
@@ -196,7 +196,7 @@ task automatic commit_miss_sweep_run(int hart, int latency, int offset);
                     plain_perform));
     if (plain_perform >= e - 1) arch[dw] = merge_bytes(arch_get(dw), plain_data, 8'h3c);
     sweep_commits++;
-    if (raced) race_commits++;
+    if (own_first) first_commits++;
   end else begin
     r = abort_log[hart][0];
     check(r.cause == `RBH_CAUSE_CONFLICT && r.line == x,
@@ -206,9 +206,9 @@ task automatic commit_miss_sweep_run(int hart, int latency, int offset);
                     tx_perform, plain_perform, r.cycle));
     txn(hart, `RBH_CMD_TACK);
     sweep_aborts++;
-    if (raced) race_aborts++;
   end
   abort_any_ok[hart] = 0;
+  if (own_first) first_runs++;
 
   // Read the line from both harts and from a snoop, then flush
   wait_quiet();
@@ -218,7 +218,7 @@ task automatic commit_miss_sweep_run(int hart, int latency, int offset);
   end
   wait_quiet();
   snoop_now(`RBH_SNP_SHARED, x, sr);
-  check_snoop(sr, `RBH_ST_S, 1, arch_line(x), "committed line");
+  check_snoop(sr, `RBH_ST_S, 1, arch_line(x), "line after the run");
   flush_check();
   read_lat = 3;
 endtask
@@ -227,13 +227,13 @@ task automatic test_smt2_pair_commit_miss_commit();
   int latencies[2] = '{2, 24};
   sweep_commits = 0;
   sweep_aborts = 0;
-  race_commits = 0;
-  race_aborts = 0;
+  first_commits = 0;
+  first_runs = 0;
   for (int hart = 0; hart < 2; hart++)
     foreach (latencies[i])
       for (int offset = -8; offset <= 8; offset++) commit_miss_sweep_run(hart, latencies[i], offset);
-  $display("commit-miss sweep: %0d commits, %0d aborts, with both stores waiting for the line %0d commits, %0d aborts",
-           sweep_commits, sweep_aborts, race_commits, race_aborts);
+  $display("commit-miss sweep: %0d commits, %0d aborts, %0d commits in %0d runs with the committing store entering first",
+           sweep_commits, sweep_aborts, first_commits, first_runs);
   end_checks();
 endtask
 
