@@ -293,6 +293,19 @@ Coherence
        cycles of the beat, credits all back, one CompAck and no second read.
        Every doubleword of the line holds the refill with the parked stores,
        never the extra beat.
+   * - ``upgrade_grant_then_data``
+     - A plain store to a shared line sends an Upgrade. The home sends
+       UpgradeGrant and, one cycle later, a DAT-in beat 0 of junk for the
+       same ID.
+     - ERR reads bit 0 only, the DAT-in credit comes back, and every
+       doubleword of the line and of memory after the flush matches the
+       model.
+   * - ``upgrade_grant_twice``
+     - As ``upgrade_grant_then_data`` with a second UpgradeGrant for the same
+       ID one cycle after the first, in place of the beat.
+     - ERR reads bit 1 only, the RSP-in credit comes back, and every
+       doubleword of the line and of memory after the flush matches the
+       model.
    * - ``miss_refill_interleave``
      - Two and four held misses, loads on alternate lines and stores on the
        others, whose refill beats are sent back to back in interleaved

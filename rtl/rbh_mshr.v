@@ -363,6 +363,7 @@ module rbh_mshr #(
           .beat_rcv      (rfd_valid && rfd_id == g),
           .beat_state    (rfd_state),
           .fill_done     (fill_done && fill_id == g),
+          .grant_take    (grant_valid && grant_id == g),
           .grant_done    (grant_valid_reg && grant_id_reg == g),
           .snl           (snl_valid && snl_id == g),
           .ld_issue      (ld_issue && ld_issue_id == g),

@@ -43,6 +43,7 @@ module rbh_mshr_entry #(
     input wire                 beat_rcv,
     input wire [`RBH_ST_W-1:0] beat_state,
     input wire                 fill_done,
+    input wire                 grant_take,
     input wire                 grant_done,
     input wire                 snl,
 
@@ -118,6 +119,7 @@ module rbh_mshr_entry #(
   reg rereq_next;
   reg got_resp_reg;
   reg got_resp_next;
+  reg granted_reg;
   reg tags_ok_reg;
   reg tags_ok_next;
   reg tag_busy_reg;
@@ -515,6 +517,7 @@ module rbh_mshr_entry #(
       lost_reg     <= 1'b0;
       rereq_reg    <= 1'b0;
       got_resp_reg <= 1'b0;
+      granted_reg  <= 1'b0;
       tags_ok_reg  <= 1'b0;
       tag_busy_reg <= 1'b0;
       in_alloc_reg <= 1'b0;
@@ -564,6 +567,14 @@ module rbh_mshr_entry #(
         staged_reg <= 1'b0;
       end
 
+      // Mark a grant as soon as RSP in accepts it, because the entry leaves
+      // PH_WAIT two cycles later and must refuse data or a second grant meanwhile.
+      if (req_sent) begin
+        granted_reg <= 1'b0;
+      end else if (grant_take) begin
+        granted_reg <= 1'b1;
+      end
+
       if (req_sent) begin
         beats_reg <= 2'd0;
       end else if (beat_rcv) begin
@@ -596,10 +607,10 @@ module rbh_mshr_entry #(
   assign granted_unique = unique_reg;
   assign tags_ok = tags_ok_reg;
   assign exp_grant = phase_reg == PH_WAIT && op_reg == `RBH_REQ_UPGRADE && !lost_reg &&
-        beats_reg == 2'd0;
+        beats_reg == 2'd0 && !granted_reg;
   // An Upgrade also accepts data: a snoop that raced the request can leave the
   // home without this cache as a sharer before the entry saw the loss.
-  assign exp_data = phase_reg == PH_WAIT && beats_reg != 2'd2;
+  assign exp_data = phase_reg == PH_WAIT && beats_reg != 2'd2 && !granted_reg;
   assign upg_pending = (phase_reg == PH_REQ || phase_reg == PH_WAIT) &&
         op_reg == `RBH_REQ_UPGRADE && !lost_reg;
   assign data_recv   = got_resp_reg &&

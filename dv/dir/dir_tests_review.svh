@@ -5,7 +5,7 @@ task automatic test_wb_ack_before_data();
   logic [37:0] x = ln(1500, 21);
   longint e;
   bit err;
-  int id = -1;
+  int id;
   int t;
   errors_expected = 1'b1;
   starve_dat = 1;
@@ -44,29 +44,37 @@ task automatic test_wb_ack_before_data();
   flush_check();
 endtask
 
-// Refill beat that arrives the cycle after an UpgradeGrant
-task automatic test_upgrade_grant_then_data();
-  logic [37:0] x = ln(1510, 22);
-  longint at;
-  bit err;
-  int id = -1;
-  int t;
-  errors_expected = 1'b1;
-  begin_test();
+// Store to a shared line whose Upgrade the home holds until the test answers
+task automatic hold_upgrade_store(input logic [37:0] x, input int dw, output int id, output int t);
   grant_shared[x] = 1;
   fill_lines('{x});
 
   // Hold the Upgrade of a plain store to the shared line
   $display("[%0d] store to shared line %h waits for its Upgrade", cyc, x);
   hold_upgrades = 1;
-  t = store(0, ad(x, 1), rnd64(), 8'hff);
+  t = store(0, ad(x, dw), rnd64(), 8'hff);
   wait_req(`RBH_REQ_UPGRADE, x);
+  id = -1;
   foreach (req_log[i]) if (req_log[i].op == `RBH_REQ_UPGRADE && req_log[i].line == x) id = req_log[i].txn;
 
-  // Answer with a grant and then a stray beat of junk
+  // Mark the line owned in the home model
   mshr_ids[id].stage = 1;
   dir[x] = DIR_OWNER;
   grant_shared.delete(x);
+endtask
+
+// Refill beat that arrives the cycle after an UpgradeGrant
+task automatic test_upgrade_grant_then_data();
+  logic [37:0] x = ln(1510, 22);
+  longint at;
+  bit err;
+  int id;
+  int t;
+  errors_expected = 1'b1;
+  begin_test();
+  hold_upgrade_store(x, 1, id, t);
+
+  // Answer with a grant and then a stray beat of junk
   at = cyc + 3;
   $display("[%0d] UpgradeGrant for ID %0d in cycle %0d, beat 0 in cycle %0d", cyc, id, at, at + 1);
   rsp_queue.push_back('{`RBH_RSPI_UPG_GRANT, 5'(id), at});
@@ -75,6 +83,34 @@ task automatic test_upgrade_grant_then_data();
   tick(10);
   apb_expect(`RBH_REG_ERR, 32'h1, 0, "ERR after a refill beat that followed the UpgradeGrant");
   check(have_dat == DAT_SLOTS, "stray beat did not return its credit");
+  apb_write(`RBH_REG_ERR, 32'h7, err);
+
+  // Read the whole line back
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+  flush_check();
+endtask
+
+// Second UpgradeGrant the cycle after the first
+task automatic test_upgrade_grant_twice();
+  logic [37:0] x = ln(1520, 23);
+  longint at;
+  bit err;
+  int id;
+  int t;
+  errors_expected = 1'b1;
+  begin_test();
+  hold_upgrade_store(x, 2, id, t);
+
+  // Answer with two grants in back-to-back cycles
+  at = cyc + 3;
+  $display("[%0d] UpgradeGrant for ID %0d in cycles %0d and %0d", cyc, id, at, at + 1);
+  rsp_queue.push_back('{`RBH_RSPI_UPG_GRANT, 5'(id), at});
+  rsp_queue.push_back('{`RBH_RSPI_UPG_GRANT, 5'(id), at + 1});
+  wait_done(t);
+  tick(10);
+  apb_expect(`RBH_REG_ERR, 32'h2, 0, "ERR after a second UpgradeGrant for one Upgrade");
+  check(have_rsp == RSP_SLOTS, "second UpgradeGrant did not return its credit");
   apb_write(`RBH_REG_ERR, 32'h7, err);
 
   // Read the whole line back

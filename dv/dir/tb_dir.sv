@@ -282,6 +282,7 @@ module tb_dir;
   `DIR_TEST(miss_refill_interleave)
   `DIR_TEST(wb_ack_before_data)
   `DIR_TEST(upgrade_grant_then_data)
+  `DIR_TEST(upgrade_grant_twice)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
