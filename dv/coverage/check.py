@@ -2,12 +2,14 @@
 # Coverage merge and check
 import glob
 import os
+import re
 import subprocess
 import sys
 
 TARGET = 90.0
 COVER_FILE = "rtl/sva/rbh_cover.sv"
 EXCLUDE_LIST = "dv/coverage/exclude.lst"
+COVER_EXCLUDE_LIST = "dv/coverage/cover_exclude.lst"
 TWO_HART_POINTS = {"cp_smt2_same_line_stores"}
 
 
@@ -76,20 +78,40 @@ def line_set(spec, first):
     return lines or {first}
 
 
-def read_exclusions():
-    excluded = {}
-    if not os.path.exists(EXCLUDE_LIST):
-        fail(f"{EXCLUDE_LIST} is missing")
-    with open(EXCLUDE_LIST) as handle:
+# Read a list of a key, maybe a line number, and a reason per line
+def read_list(path, fields, usage):
+    rows = []
+    if not os.path.exists(path):
+        fail(f"{path} is missing")
+    with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            words = text.split(None, 2)
-            if len(words) < 3 or not words[1].isdigit():
-                fail(f"{EXCLUDE_LIST}:{number} needs a file, a line and a reason")
-            excluded[(words[0], int(words[1]))] = words[2]
-    return excluded
+            words = text.split(None, fields - 1)
+            if len(words) < fields or (fields == 3 and not words[1].isdigit()):
+                fail(f"{path}:{number} needs {usage}")
+            rows.append(words)
+    return rows
+
+
+def read_exclusions():
+    rows = read_list(EXCLUDE_LIST, 3, "a file, a line and a reason")
+    return {(name, int(line)): reason for name, line, reason in rows}
+
+
+# Read the cover point names that the checker declares
+def declared_points():
+    with open(COVER_FILE) as handle:
+        names = re.findall(r"^\s*(cp_\w+)\s*:\s*$", handle.read(), re.MULTILINE)
+    if not names:
+        fail(f"no cover points declared in {COVER_FILE}")
+    return names
+
+
+def read_cover_exclusions():
+    rows = read_list(COVER_EXCLUDE_LIST, 2, "a cover point and a reason")
+    return {name: reason for name, reason in rows}
 
 
 def main():
@@ -183,16 +205,32 @@ def main():
                 per_top[comment][top] += hits
     if not per_top:
         fail(f"no cover points of {COVER_FILE} in the data")
-    # A point missing from the data counts as missed
-    for point in TWO_HART_POINTS:
-        per_top.setdefault(point, {})
-    for point in sorted(per_top):
+
+    # Every declared point is checked, and one missing from the data counts as missed
+    declared = declared_points()
+    unknown = sorted(set(per_top) - set(declared))
+    if unknown:
+        fail(f"cover points in the data but not in {COVER_FILE}: {' '.join(unknown)}")
+    unreachable = read_cover_exclusions()
+    stale = sorted(set(unreachable) - set(declared))
+    if stale:
+        fail(f"{COVER_EXCLUDE_LIST} names undeclared points: {' '.join(stale)}")
+    missed = 0
+    for point in declared:
         top = "rbh_top_smt2" if point in TWO_HART_POINTS else "rbh_top_st"
-        hits = per_top[point].get(top, 0)
-        other = per_top[point].get("rbh_top_smt2", 0)
-        verdict = "hit" if hits else "MISSED"
-        ok = ok and hits > 0
-        print(f"coverage: cover {point:40} {verdict:6} {hits} in {top}, {other} in rbh_top_smt2")
+        hits = per_top.get(point, {}).get(top, 0)
+        other = per_top.get(point, {}).get("rbh_top_smt2", 0)
+        if point in unreachable:
+            verdict = "EXCLUDED-BUT-HIT" if hits else "excluded"
+            ok = ok and not hits
+        else:
+            verdict = "hit" if hits else "MISSED"
+            ok = ok and hits > 0
+            missed += 0 if hits else 1
+        print(f"coverage: cover {point:40} {verdict:8} {hits} in {top}, {other} in rbh_top_smt2")
+        if point in unreachable:
+            print(f"coverage:   excluded because {unreachable[point]}")
+    print(f"coverage: {len(declared)} cover points, {missed} missed, {len(unreachable)} excluded")
 
     print("coverage: PASS" if ok else "coverage: FAILED")
     sys.exit(0 if ok else 1)
