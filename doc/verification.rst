@@ -153,10 +153,13 @@ Coverage
 ``make coverage`` depends on ``make test`` and reads the coverage data of its
 runs. ``dv/coverage/check.py`` merges the data of every unit and top-level
 run with ``verilator_coverage`` and fails when lines or branches of the
-shipped RTL fall below 90 %, or when a cover point of ``rtl/sva/rbh_cover.sv``
-is not hit. Every exclusion in ``dv/coverage/exclude.lst`` must carry its
-reason. The cover points of ``rbh_cover.sv`` are listed in the Test plan,
-section Cover points.
+shipped RTL fall below 90 %, or when a cover point declared in
+``rtl/sva/rbh_cover.sv`` is not hit. Every exclusion in
+``dv/coverage/exclude.lst`` must carry its reason. A cover point that cannot
+be hit is named in ``dv/coverage/cover_exclude.lst`` with the reason, and the
+check then fails if that point is hit after all. A point missing from the
+coverage data counts as missed. The cover points of ``rbh_cover.sv`` are
+listed in the Test plan, section Cover points.
 
 Mutants
 -------
