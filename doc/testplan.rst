@@ -865,8 +865,11 @@ Requirement corner cases
 Cover points
 ------------
 
-The bound checker ``rbh_cover`` holds 25 cover points, and ``make coverage``
-fails unless every one is hit:
+The bound checker ``rbh_cover`` holds 98 cover points. ``make coverage`` fails
+unless every one of them is hit in the ``rbh_top_st`` runs, except the
+two-hart point, which must be hit in the ``rbh_top_smt2`` runs, and the points
+that ``dv/coverage/cover_exclude.lst`` names as unreachable. The points are
+these:
 
 - The four requirement corner cases above, in the cycle the cache sees them
   (a snoop in P2 in the commit cycle, a refill for a miss of an aborted
@@ -876,25 +879,60 @@ fails unless every one is hit:
 - Each of the six request kinds (ReadShared, ReadUnique, Upgrade,
   WriteBackRelease, WriteBackKeep, Evict).
 - SnpShared and SnpInvalidate each against a line in I, S, E and M.
+- A load, a store and a command accepted in the first cycle after reset.
+- Every MSHR busy, an MSHR with five parked requests, and an Upgrade that
+  loses its copy to a SnpInvalidate.
+- Each of the three protocol errors.
+- The REQ, RSP and DAT credit counters each at zero with a message waiting.
+- An eviction cancelled by a load, a store and a snoop that hold its line.
+- A clean-copy push with the write-back buffer empty, and one while other
+  entries are reserved.
+- A plain and a transactional store merge buffer entry for one doubleword.
+- Nesting depth 15, and the sixteenth TBEGIN.
+- TBEGIN, TCOMMIT, TABORT and TACK of hart 0 presented in each of five
+  states: idle, active below depth 15, active at depth 15, the port hold of a
+  commit, and aborted (20 points).
+- Each pair of the six abort requests arriving in one cycle (15 points).
+- A snoop accepted at every offset from ``E`` - 6 to ``E`` + 2 of a commit
+  event and of an abort event (18 points).
 - In the two-hart build, stores of both harts to one line accepted in one
   cycle.
 
+Two directed tests exist for these points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``cover_event_snoop_late``
+     - As ``snoop_event_cycle_sets``, with the snoop accepted at ``E`` + 2.
+     - Exactly one event in its placed cycle, answers as the snoop table
+       gives.
+   * - ``cover_abort_pairs``
+     - A transactional uncacheable load, or a transactional miss to a set
+       whose eight ways are in the write set, presented from 8 cycles before
+       to 1 cycle after a second abort request. The second request is a
+       conflicting snoop, an interrupt, TABORT, the sixteenth TBEGIN, or a
+       transactional uncacheable store. Each offset is a run of its own.
+     - Exactly one abort event, whose cause is one of the two and whose line
+       and code are those of that cause. The interface specification leaves
+       the arrival cycle of capacity and uncacheable requests to internal
+       arbitration, so the test does not predict the winner.
+
+The following point cannot be hit and is excluded with its reason:
+
+- A nesting overflow together with an explicit abort, because each needs an
+  accepted command, and the command channel of a hart transfers one command
+  per cycle.
+
 These points of the plan are not collected yet:
 
-- Every command in every transaction state, including during the port hold.
-- Every pair of abort causes arriving in one cycle.
-- Nesting depth 15 reached, and the sixteenth TBEGIN.
-- Snoops accepted at every offset from ``E`` - 6 to ``E`` + 2 of commit and
-  abort events.
-- An eviction cancelled by a load, a store and a snoop hit.
-- Clean-copy push with the write-back buffer free, reserved and full.
-- Store merge buffer holding a plain and a transactional entry for one
-  doubleword.
-- An MSHR with five parked requests, and every MSHR busy.
-- An Upgrade that loses its copy.
-- Each protocol error.
-- Each credit counter at zero with a message waiting.
-- A request accepted in the first cycle after reset.
+- A clean-copy push with the write-back buffer full. The store pipe reserves
+  an entry before a clean copy is pushed, so a full buffer holds the
+  transactional store at the port. A point on the write-back reservation
+  signal was not hit by ``tx_wbuf_reservation`` and was removed.
 - In the two-hart build, each cross-hart abort rule and a woken request
   finding its line invalid.
 
