@@ -4,9 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 build=${BUILD:-build}/soak
-seeds=${SOAK_SEEDS:-2}
+seeds=${SOAK_SEEDS:-4}
 first=${SOAK_FIRST:-101}
-items=${SOAK_ITEMS:-500}
+items=${SOAK_ITEMS:-2000}
 limit=${SOAK_TIMEOUT:-7200}
 tests="random_mixed random_backpressure random_credit_starvation random_proto_errors random_reset random_first_cycle random_races random_races_reset"
 smt2_tests="random_alternate random_bursts random_stream random_turns"
