@@ -232,9 +232,13 @@ the test).
   netlists after that, and the load average went from 1.5 to about 11 and
   back to 1.2. The longest step was the build of the tb smt2 testbench,
   2,110 s. The CI run of the previous landing took 1,766 s.
-- The test plan's cover points are collected only in part. `make coverage`
-  checks the 25 points of `rtl/sva/rbh_cover.sv`, and the other points listed
-  in the test plan (Cover points) are not collected.
+- `make coverage` checks 98 cover points of `rtl/sva/rbh_cover.sv`. Three
+  points of the test plan are not collected: a clean-copy push with the
+  write-back buffer full, and the two-hart points for each cross-hart abort
+  rule and for a woken request that finds its line invalid. The pair of a
+  nesting abort and an explicit abort in one cycle is excluded in
+  `dv/coverage/cover_exclude.lst`, because both need a command and a hart
+  transfers one command per cycle.
 - In rbh_top_smt2 a load that waits one cycle in the load skid register,
   because both harts were accepted in that cycle, responds 4 cycles after
   acceptance instead of the 3 of the load-to-use target. The interface
@@ -252,25 +256,53 @@ the test).
   write of one single-port macro each. They run at 0.726 stores per cycle on
   rbh_top_st and 0.718 on rbh_top_smt2 (dir `store_byte_burst`), and at 500
   per 1,000 cycles on both tops (tb `store_byte_burst`).
-- A store wake-up refused because a port store entered goes in one cycle
-  later, and a due hold retry closes the store port for one cycle even when
-  it goes. No test measures either.
+- A store that finds the parked-request slots of its line's MSHR full waits
+  in the hold FIFO, and the hold FIFO retries only its head, every 8 cycles.
+  Each retry closes the store port for a cycle, the held store takes a place
+  of the 4-entry FIFO's room for the whole refill, and a store hit that lost
+  its tag read to an allocation goes into the FIFO behind it, with every
+  later store to that line. The port then accepts 36 of 150 store hits with
+  one such store and 79 of 150 with two, and stays closed until 27 and 16
+  cycles after the refill (dir `store_hold_retry_throughput`). The cause
+  was found by reading the RTL, and no fix has been built.
+- Woken stores close the store port one cycle each. With 16 stores woken by
+  four refills under a stream of store hits, the port was closed 16 cycles
+  and took 0.9615 stores per cycle (dir `store_wake_throughput`).
 - The interface specification leaves free the outcome of a TCOMMIT whose own
-  store misses beside the other hart's store to the line. Dir smt2
-  `smt2_pair_commit_miss` accepts either outcome, and every run of it ended
-  in the abort, so the commit outcome has not been run.
-- A load replayed behind the other hart's store to its doubleword is ordered
-  by its perform cycle, as the interface specification now says, but no
-  directed test drives that case (only the parked-load case has one,
-  `smt2_load_passes_parked_store`).
-- Verilator 5.052 drops a call to a package function whose only effects are
-  writes through class handles. The system testbench's entry-order model was
-  such a function and never ran, so it is now a method of the core model.
-  Other package functions of the testbenches have not been checked for this.
-- `proto_err_dat_in` has no case of a data beat after both refill beats and
-  before CompAck, and `miss_refill_basic` does not interleave the refill
-  beats of different misses, because the system testbench's home spaces them
-  at random.
+  store misses beside the other hart's store to the line. The design
+  commits exactly when the other hart's store enters the store pipe first
+  (34 of 68 runs of dir smt2 `smt2_pair_commit_miss_commit`).
+- The rule for an access checked in the other hart's commit-point or
+  abort-point cycle is tested in its commit column only (dir smt2
+  `smt2_access_in_commit_cycle`). The abort column, conflicts of both harts
+  in one cycle and a store check in the cycle of a signature hit have no
+  directed test.
+- Dir smt2 `smt2_replayed_load_order` replays a load behind the other hart's
+  store to its doubleword, but only 8 of its 112 runs replay, each for 3
+  cycles, so longer replays are not driven.
+- Verilator 5.052 loses the writes through a class handle made by a function
+  that is no class method and is called from an `always` block without a
+  timing control. The system testbench's entry-order model was such a
+  function and is now a method of the core model. A count of the writes in
+  the C++ that Verilator generated for every testbench, with and without its
+  gate optimization, found no other lost write. Line coverage counts such a
+  function as run, so it cannot show the loss.
+- A WriteBackAck that arrives after the WriteBack request and before its data
+  beats is taken as the acknowledgment instead of being dropped as an
+  unexpected message with ERR bit 1 (dir `wb_ack_before_data`). The
+  write-back buffer entry is still freed only after its beats leave, so no
+  data is lost, but the home's own acknowledgment then sets ERR bit 1. The
+  fix is in rbh_wbuf, whose layout it would void, and it has not been made.
+- A DAT-in beat and an UpgradeGrant for one MSHR accepted in the same cycle
+  are both taken. A beat or a second grant from the next cycle on is
+  dropped with ERR set (dir `upgrade_grant_then_data` and
+  `upgrade_grant_twice`). The interface specification gives no order for the
+  same-cycle case.
+- These directed tests have run on rbh_top_st only and are not in the
+  rbh_top_smt2 list: `store_wake_throughput`, `store_hold_retry_throughput`,
+  `proto_err_dat_late_beat`, `miss_refill_interleave`, `wb_ack_before_data`,
+  `upgrade_grant_then_data`, `cover_event_snoop_late` and
+  `cover_abort_pairs`.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 10 to 13 minutes each, and
   the invariants that k-induction would need are not written. The isolation
