@@ -257,7 +257,7 @@ tasks run at once unless ``FORMAL_JOBS`` gives another count, and
 in ``dv/formal/rbh_cache.sby``, and the work folders and logs are placed under
 ``build/formal``.
 
-A task fails the target if it runs past its time limit (1,800 seconds in the
+A task fails the target if it runs past its time limit (3,600 seconds in the
 CI set, 14,400 seconds for a deep task and 3,600 seconds for a cover task),
 stops with an error, finds a counterexample, leaves a proof undecided, keeps
 no assertion or cover point, or leaves a cover point unreached. A task listed
@@ -265,6 +265,12 @@ in ``dv/known_failures.lst`` with its reason does not fail the target. The
 runner prints the cycle of every counterexample, the reach cycle of every
 cover point and, for a bounded task that stopped without a counterexample,
 the depth that it completed.
+
+The time limit of a task runs from the start of sby, also while the task
+waits for one of the ``FORMAL_JOBS`` job slots, so the CI tasks are started
+longest first. With the tasks listed in their file order and a limit of 1,800
+seconds, the snoop task once spent 22 minutes waiting on a loaded machine and
+timed out at depth 32.
 
 .. list-table::
    :header-rows: 1

@@ -30,7 +30,7 @@ isolation_data_deep: depth 32
 swmr_deep: depth 34
 snoop_deep: depth 40
 cover: depth 34
-ci: timeout 1800
+ci: timeout 3600
 deep: timeout 14400
 cover: timeout 3600
 ~cover: aigsmt none

@@ -3,8 +3,10 @@
 # usage: run.sh <build dir> [ci|deep]
 build=${1:-build/formal}
 run=${2:-ci}
+# List the longest tasks first, because the time limit of a task also runs
+# while it waits for a job slot
 case $run in
-  ci) tasks="isolation_read isolation_data commit abort swmr snoop flash" ;;
+  ci) tasks="snoop isolation_data abort swmr isolation_read commit flash" ;;
   deep) tasks="isolation_read_deep isolation_data_deep swmr_deep snoop_deep cover_events cover_eviction cover_snoop" ;;
   *) echo "formal: unknown run '$run', use ci or deep"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
