@@ -22,12 +22,12 @@ unit on its own with port budgets that do not add up across units. Each full
 top must therefore keep at least 10 % of the period (260 ps) of setup slack
 before placement, as room for wire delay.
 
-The Yosys time of rbh_top_st was 10.4 CPU minutes at b8cf9db. When the ABC
+The Yosys time of rbh_top_st was 11.8 CPU minutes at 4a796e2. When the ABC
 area script was adopted at 008dbeb, it took 14 CPU minutes against 27 with
 the speed script, on the RTL of that commit. That older pair is the one given
 in the comment of ``syn/config.mk``.
 
-Both tops meet the clock before placement at b8cf9db with no failing endpoint
+Both tops meet the clock before placement at 4a796e2 with no failing endpoint
 and keep the 260 ps margin. These are the worst paths between units:
 
 .. list-table::
@@ -38,29 +38,29 @@ and keep the 260 ps margin. These are the worst paths between units:
      - End
      - Setup slack
    * - rbh_top_st
-     - hart 0 abort point (``u_txctl.abort_point``)
-     - MSHR entry (``spent_reg``)
-     - +452.1 ps
-   * - rbh_top_st
      - ``rst_n``
      - store merge buffer age (``u_stpipe/u_smb/age_reg``)
-     - +463.9 ps
+     - +451.8 ps
+   * - rbh_top_st
+     - hart 0 abort point (``u_txctl.abort_point``)
+     - MSHR entry (``spent_reg``)
+     - +489.5 ps
    * - rbh_top_st
      - store pipe (``u_stpipe/stblk_dwa``)
-     - MSHR entry (``lost_reg``)
-     - +574.5 ps
+     - MSHR entry (``op``)
+     - +605.7 ps
    * - rbh_top_smt2
      - ``rst_n``
      - MSHR entry (``spent_reg``)
-     - +398.7 ps
+     - +408.4 ps
    * - rbh_top_smt2
      - store pipe (``u_stpipe/stblk_dwa``)
      - MSHR entry (``way_held``)
-     - +442.4 ps
+     - +454.9 ps
    * - rbh_top_smt2
-     - ``rst_n``
-     - store merge buffer age (``u_stpipe/u_smb/age_reg``)
-     - +476.7 ps
+     - store pipe (``u_stpipe/stblk_dwa``)
+     - arrays (``rbits_reg``)
+     - +505.2 ps
 
 The store port's open register set the worst path of both tops at fc9e81e,
 from ``rst_n`` and from the load pipe's check address through the S2 outcome
@@ -78,14 +78,14 @@ and ``rbh_arrays`` reads the state in P2 through a registered one-hot select.
 The PLRU touches are written a cycle late, and the victim choice reads them
 through the pending touches. The MSHR gates its load decisions with the
 load's valid at the last gate. No snoop path is among the worst paths of
-either top at b8cf9db.
+either top at 4a796e2.
 
 Layout
 ------
 
 ``make pnr`` places and routes the design unit by unit. One layout run can
-take 40,000 cells. rbh_top_st is about 373,000 cells and rbh_top_smt2 about
-506,000 at full size (see Synthesis). A whole top is still about 105,000
+take 40,000 cells. rbh_top_st is about 382,000 cells and rbh_top_smt2 about
+514,000 at full size (see Synthesis). A whole top is still about 105,000
 cells at the smallest size that works (2 sets, 2 ways, 2 MSHRs and 4
 write-back entries), because the snoop, the store merge buffer, the
 write-back buffer and the refill buffers hold whole lines at any size. Each
@@ -203,18 +203,20 @@ logic and can fail setup at WC by construction.
 Layout results
 ~~~~~~~~~~~~~~
 
-The results of the finished runs are in the README under Layout. Two or
-three units were laid out at a time with 2 cores each, on a machine whose
-load average stayed between 2 and 16 because test builds shared it.
+The results of the finished runs are in the README under Layout. Up to four
+units were laid out at a time with 1 to 3 cores each, and test builds shared
+the machine at low priority.
 
-rbh_wbuf of rbh_top_st took 145 minutes, 100 of them in detailed routing,
-whose first pass left 8,003 violations and whose fifth left none. Its detailed
-route peaked at 11.1 GB, and that of rbh_arrays had reached 10.0 GB when it
-was stopped, so with both running less than 1 GB of the 23 GB stayed free. The rbh_arrays run was then stopped
-in the router's first pass, after global routing. Its work folder keeps the
-globally routed design, so ``make pnr`` for it starts again at detailed
-routing. rbh_sig of rbh_top_st was laid out on the RTL of 835e45b in an
-earlier run of 154 minutes.
+Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
+145 minutes, 100 of them in detailed routing, whose first pass left 8,003
+violations and whose fifth left none, and its router peaked at 11.1 GB.
+rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
+reached 14.0 GB, and after 110 minutes its first three passes had left
+10,218, 2,724 and 2,324 violations, when it was stopped. rbh_snoop took about 6
+GB and 51 to 54 minutes, and rbh_ldpipe about 2 GB and half an hour.
+Beside one router of the arrays or of a 35,000-cell unit, only one router of
+a unit of about 20,000 cells fits in the 23 GB of the machine. rbh_sig of
+rbh_top_st was laid out on the RTL of 835e45b in a run of 154 minutes.
 
 The first run of rbh_csr of rbh_top_st ended at -0.5 ps of hold slack at BC
 after detailed routing, on a path from ``err_reg[2]`` back to its own input,
@@ -225,12 +227,11 @@ through little logic, and stopped at the resizer's buffer limit. rbh_coh has
 1,659 ports, which do not fit on the perimeter of a die sized for 35 %, so it
 is floorplanned at 25 %.
 
+rbh_stpipe of rbh_top_st reached global routing on the shipped RTL with
++0.5 ps of setup slack at WC, and rbh_sig of rbh_top_smt2 with +333.6 ps.
 rbh_mshr of rbh_top_st reached global routing on the RTL of 835e45b, with
-+67.4 ps of setup slack at WC, and its load decisions have been restructured
-since, so that result no longer applies. The runs of rbh_snoop and rbh_stpipe
-made before the change of the port budgets reached global routing on RTL that
-has changed since (the snoop state select and the store pipe's skid register
-and open decision).
++67.4 ps of setup slack at WC, and its load decisions and its entries have
+changed since, so that result no longer applies.
 
 Gate-level simulation
 ---------------------

@@ -175,20 +175,24 @@ Soak
 
 ``make soak`` runs the eight random tests of the system testbench on both
 tops, and four more on rbh_top_smt2, seed by seed, so that a soak stopped
-early has still run every test. Its default size is 2 seeds (101 and 102) of
-500 items per core, 40 runs in all. ``SOAK_SEEDS``, ``SOAK_FIRST`` and
+early has still run every test. Its default size is 4 seeds (101 to 104) of
+2,000 items per core, 80 runs in all. ``SOAK_SEEDS``, ``SOAK_FIRST`` and
 ``SOAK_ITEMS`` change the size, and ``SOAK_TIMEOUT`` (7,200 s) limits one
 run. It builds its two testbenches without coverage, with one compile job per
-generated file like the test suites. The last full soak ran the 32 runs of
-the eight tests on both tops before the four two-hart tests were added. Its
-result is given in the README under Soak. A single run took 34 to 136 s on rbh_top_st and 63 to 232 s on
-rbh_top_smt2.
+generated file like the test suites, and ``JOBS`` sets both the compile jobs
+and the runs at a time.
+
+The last soak ran at the default size on 4a796e2 with ``JOBS=7``, and all 80
+runs passed. It took 2,258 s, of which the two builds took 518 s. A run took
+52 to 150 s on rbh_top_st and 31 to 324 s on rbh_top_smt2. A ``make formal``
+run and the two syntheses of ``make synth`` shared the machine with it. Its
+result is also given in the README under Soak.
 
 Hand runs
 ~~~~~~~~~
 
-Longer runs were started by hand on the binaries of that soak, with a larger
-``+items`` than ``make soak`` passes by default, and recorded at b7fb841 and
+Longer runs were started by hand on the binaries of the soak of 85f2853, with a larger
+``+items`` than ``make soak`` then passed by default, and recorded at b7fb841 and
 af5b07a. No make target ran them as listed. All of them passed.
 
 .. list-table::

@@ -96,8 +96,8 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. Every
-figure below comes from one `.ci/run` of 690e42d on a clean clone with an
-empty HOME, whose RTL is that of the shipped tree.
+figure below comes from one `.ci/run` of 4a796e2 on a clean clone with an
+empty HOME, whose RTL and tests are those of the shipped tree.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -119,11 +119,14 @@ empty HOME, whose RTL is that of the shipped tree.
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,790 of 1,798), 99.7 % of branches (702 of 704), 25 of 25 cover points | `make coverage` |
+| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,795 of 1,803), 99.7 % of branches (704 of 706), 97 of 98 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 
-`make coverage` merged the 11 unit runs, 125 rbh_top_st runs and 110
-rbh_top_smt2 runs of that CI run, with no exclusion. The two mutants that
+That CI run stopped before its coverage step, because a formal task timed
+out (see Known issues), so `python3 dv/coverage/check.py build`, the
+checker of `make coverage`, was run by hand on its data. It merged the 10
+unit runs, 132 rbh_top_st runs and 114 rbh_top_smt2 runs, with no line or
+branch exclusion. The two mutants that
 survived are waived with their reasons in Mutation testing, section Waivers.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
@@ -134,18 +137,18 @@ bounded depth checks an event only if it exceeds the cycle in which the event
 is first reached plus the time the property allows it. The deep depths are
 run by `make formal FORMAL_RUN=deep` outside CI, and none of its four deep
 tasks has been run to the end (see Formal proofs). The engine times below are
-those of the CI run of 690e42d, three tasks at a time, and add up to
-1,756 seconds.
+those of a `make formal` run of 3bc73a2, three tasks at a time beside the
+soak, and add up to 1,779 seconds.
 
-| Property | Proved or bounded | CI depth | Deep depth | Engine time in CI (s) | Events (first cycle) |
+| Property | Proved or bounded | CI depth | Deep depth | Engine time (s) | Events (first cycle) |
 |---|---|---|---|---|---|
-| Strong isolation, line reads | Bounded | 23 | 32 | 189 | SnpInvalidate of a unique line 21, eviction beat 31 |
-| Strong isolation, data | Bounded | 23 | 32 | 331 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
-| Atomic commit | Bounded | 24 | not needed | 174 | commit with W lines 21 |
-| Abort cleanliness | Bounded | 23 | not needed | 314 | abort with W lines 20 |
-| Single writer or multiple readers | Bounded | 20 | 34 | 274 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
-| Bounded snoop response | Bounded | 33 | 40 | 412 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
-| Commit and abort clears | Proved for every depth | unbounded | unbounded | 62 | |
+| Strong isolation, line reads | Bounded | 23 | 32 | 152 | SnpInvalidate of a unique line 21, eviction beat 31 |
+| Strong isolation, data | Bounded | 23 | 32 | 264 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
+| Atomic commit | Bounded | 24 | not needed | 166 | commit with W lines 21 |
+| Abort cleanliness | Bounded | 23 | not needed | 275 | abort with W lines 20 |
+| Single writer or multiple readers | Bounded | 20 | 34 | 241 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
+| Bounded snoop response | Bounded | 33 | 40 | 611 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
+| Commit and abort clears | Proved for every depth | unbounded | unbounded | 70 | |
 
 The deep tasks and the reach covers that give the event cycles were run one
 task at a time with `sby` on `dv/formal/rbh_cache.sby`, and `make formal
@@ -166,11 +169,15 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | b8cf9db | 373,277 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 74,648 um2 | +452.1 ps | 14 minutes (10.4 CPU minutes) |
-| rbh_top_smt2 | b8cf9db | 503,011 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,406 um2 | +398.7 ps | 24 minutes (17.3 CPU minutes) |
+| rbh_top_st | 4a796e2 | 382,343 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,523 um2 | +451.8 ps | 12 minutes (11.8 CPU minutes) |
+| rbh_top_smt2 | 4a796e2 | 513,907 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,504 um2 | +408.4 ps | 18 minutes (18.1 CPU minutes) |
 
 Both tops keep the 260 ps margin. The two syntheses ran side by side while
-`.ci/run` shared the machine. The RTL of b8cf9db is that of the shipped tree.
+the soak and a `make formal` run shared the machine. The RTL of 4a796e2 is
+that of the shipped tree. Against b8cf9db, whose only RTL difference is the
+grant flag of the MSHR entries (16 flops and their gating), rbh_top_st grew
+by 9,066 cells and 875 um2 and rbh_top_smt2 by 10,896 cells and 1,098 um2.
+The cause of that growth has not been looked into.
 
 ## Soak
 
@@ -180,6 +187,7 @@ given in Verification flow, section Soak.
 
 | Commit | Size | Runs passed | Runs failed | Wall time of the runs |
 |---|---|---|---|---|
+| 4a796e2 | 4 seeds of 2,000 items per core, both tops (the default) | 80 | 0 | 2,258 s with 7 jobs, builds included |
 | 85f2853 | 2 seeds of 500 items per core, both tops | 32 | 0 | 1,100 s with 3 jobs |
 
 ## Layout
@@ -191,19 +199,21 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Nine unit runs pass `make pnr` (every net routed, no router DRC violation,
-no negative setup or hold slack at WC and BC): rbh_sig, rbh_wbuf, rbh_coh,
-rbh_csr, rbh_txctl and rbh_victim of rbh_top_st, and rbh_coh, rbh_csr,
-rbh_txctl and rbh_victim of rbh_top_smt2. The RTL of each unit is unchanged
-in the shipped tree since its run. The rbh_arrays run of rbh_top_st was
-stopped in its first detailed-routing pass, when the two detailed routes of
-rbh_wbuf and rbh_arrays together left less than 1 GB of the machine's 23 GB
-free. The other units have not been laid out on the current RTL (see Known
-issues).
+Fourteen unit runs pass `make pnr` (every net routed, no router DRC
+violation, no negative setup or hold slack at WC and BC): rbh_sig, rbh_wbuf,
+rbh_snoop, rbh_ldpipe, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of
+rbh_top_st, and rbh_snoop, rbh_ldpipe, rbh_coh, rbh_csr, rbh_txctl and
+rbh_victim of rbh_top_smt2. The RTL of each of these units is unchanged in
+the shipped tree since its run. The runs that did not finish are listed
+under Known issues.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | rbh_wbuf | rbh_top_st | e85f9eb | 33,008 | 4,486 um2 | 36.3 % | +86.2 ps | +586.7 ps | +11.9 ps | +0.7 ps | 33,145 | 0 | 145 min |
+| rbh_snoop | rbh_top_st | ab3272a | 20,740 | 2,560 um2 | 40.0 % | +286.2 ps | +667.4 ps | +17.3 ps | +3.7 ps | 21,875 | 0 | 54 min |
+| rbh_snoop | rbh_top_smt2 | ab3272a | 20,395 | 2,656 um2 | 39.3 % | +232.5 ps | +646.6 ps | +19.5 ps | +1.8 ps | 21,535 | 0 | 51 min |
+| rbh_ldpipe | rbh_top_st | ab3272a | 5,804 | 690 um2 | 40.7 % | +478.9 ps | +751.0 ps | +6.7 ps | +1.8 ps | 6,795 | 0 | 31 min |
+| rbh_ldpipe | rbh_top_smt2 | ab3272a | 6,587 | 786 um2 | 41.5 % | +460.4 ps | +738.0 ps | +23.5 ps | +3.1 ps | 7,628 | 0 | 36 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
 | rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
 | rbh_coh | rbh_top_smt2 | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 24 min |
@@ -214,24 +224,30 @@ issues).
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
 
-The runs of rbh_coh and rbh_csr used the final `syn/config.mk`. The others
-ran before its hold-repair margin of 5 ps was added, rbh_txctl of rbh_top_smt2
+The runs of rbh_coh, rbh_csr, rbh_snoop and rbh_ldpipe used the final
+`syn/config.mk`. The others ran before its hold-repair margin of 5 ps was added, rbh_txctl of rbh_top_smt2
 with a margin of 20 ps and the rest with none, and they pass without it. The
 reason for the margin and for the larger die of rbh_coh are given in
 Synthesis and layout, section Layout results.
 
 `make gatesim` passes on the netlists of both tops from `make synth` at
-b8cf9db (23 checks each, every control output known after reset and through
+4a796e2 (23 checks each, every control output known after reset and through
 the test).
 
 ## Known issues
 
-- `.ci/run` of 690e42d on a clean clone with an empty HOME passed in 2,436 s
-  (41 minutes) on eight cores, past the half-hour aim. `make synth` of both
-  tops ran beside it for its first 25 minutes and `make gatesim` of both
-  netlists after that, and the load average went from 1.5 to about 11 and
-  back to 1.2. The longest step was the build of the tb smt2 testbench,
-  2,110 s. The CI run of the previous landing took 1,766 s.
+- `.ci/run` of 4a796e2 on a clean clone with an empty HOME took 2,369 s
+  (39 minutes) on eight cores, past the half-hour aim, and failed because
+  the formal snoop task timed out at depth 32. sby counts the time limit of
+  a task from its own start, also while it waits for one of the three job
+  slots, and the snoop task had waited 22 minutes. The CI tasks now start
+  longest first with a limit of 3,600 s, and `make formal` of 3bc73a2 then
+  passed all seven tasks. The tests, the mutants and the coverage check
+  passed in that run. Its load average was 3.8 at the start and 7.5 to 9.6
+  during the run, from the run itself and, in its last 4 minutes, from the
+  soak's testbench builds. The longest steps were the builds of the tb smt2
+  and dir smt2 testbenches, 2,075 s and 1,744 s, beside the mutant builds.
+  The fastest CI run of an earlier tree took 1,766 s.
 - `make coverage` checks 98 cover points of `rtl/sva/rbh_cover.sv`. Three
   points of the test plan are not collected: a clean-copy push with the
   write-back buffer full, and the two-hart points for each cross-hart abort
@@ -318,18 +334,23 @@ the test).
   per cycle, `snoop_deep` needs about two hours on one loaded core,
   `isolation_read_deep` and `isolation_data_deep` several hours and
   `swmr_deep` several days.
-- `make pnr` does not pass. The units not yet laid out on the current RTL
-  are rbh_stpipe, rbh_ldpipe, rbh_mshr, rbh_arrays and rbh_snoop of both
-  tops, and rbh_sig and rbh_wbuf of rbh_top_smt2. rbh_arrays of rbh_top_st
-  reached detailed routing and keeps its globally routed design (see
-  Layout).
-- `make soak` at 4 seeds of 2,000 items per core has not been run. Its 80
-  runs need the whole machine for over an hour (from the run times of the
-  last soak, scaled by items), and that time went to the layout runs, which
-  must not share the machine with a soak. Its default stays 2 seeds of 500
-  items. The smt2 random tests
-  (`random_turns`, `random_alternate`, `random_bursts`, `random_stream`) have
-  run only in `make test` at their fixed seeds.
+- `make pnr` does not pass for every unit, after three attempts. The runs
+  that did not finish, with the stage each reached on the shipped RTL of its
+  unit:
+  - rbh_arrays of rbh_top_st (29,864 cells and 22 macros after synthesis)
+    was stopped in the third pass of detailed routing. The first pass left
+    10,218 violations, the second 2,724 and the third 2,324, with the router
+    at 14.0 GB.
+  - rbh_stpipe of rbh_top_st (38,026 cells after synthesis) finished global
+    routing with +0.5 ps of setup slack at WC, so its detailed route may well
+    end in a setup violation. Its detailed route was not run, because it
+    needs about 11 GB beside that of rbh_arrays.
+  - rbh_sig of rbh_top_smt2 (25,223 cells) finished global routing with
+    +333.6 ps of setup slack at WC and was stopped in the first pass of
+    detailed routing.
+  - rbh_mshr of both tops, and rbh_stpipe, rbh_arrays and rbh_wbuf of
+    rbh_top_smt2, have not been laid out on the shipped RTL. The MSHR entry
+    changed in the shipped tree after the last synthesis.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
