@@ -211,7 +211,7 @@ Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
 145 minutes, 100 of them in detailed routing, whose first pass left 8,003
 violations and whose fifth left none, and its router peaked at 11.1 GB.
 rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
-reached 14.0 GB, and after 110 minutes its first three passes had left
+reached 14.0 GB, and after 108 minutes its first three passes had left
 10,218, 2,724 and 2,324 violations, when it was stopped. rbh_snoop took about 6
 GB and 51 to 54 minutes, and rbh_ldpipe about 2 GB and half an hour.
 Beside one router of the arrays or of a 35,000-cell unit, only one router of

@@ -191,9 +191,9 @@ result is also given in the README under Soak.
 Hand runs
 ~~~~~~~~~
 
-Longer runs were started by hand on the binaries of the soak of 85f2853, with a larger
-``+items`` than ``make soak`` then passed by default, and recorded at b7fb841 and
-af5b07a. No make target ran them as listed. All of them passed.
+Longer runs were started by hand on the binaries of the soak of 85f2853,
+with a larger ``+items`` than ``make soak`` then passed by default, and
+recorded at b7fb841 and af5b07a. No make target ran them as listed. All of them passed.
 
 .. list-table::
    :header-rows: 1

@@ -80,7 +80,7 @@ run outside CI.
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see Mutation testing) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys proofs and bounded checks of the cache body at proof size, with `FORMAL_RUN=deep` the deep depths and the reach covers (see Formal proofs) |
-| `make soak` | the random tests of both tops for 2 seeds of 500 items per core |
+| `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
 | `make model` | Rumur protocol models (installs rumur) |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state |
@@ -97,7 +97,8 @@ in Verification flow, section Build time.
 
 Each latency and rate is a `MEASURE` line printed by the named test. Every
 figure below comes from one `.ci/run` of 4a796e2 on a clean clone with an
-empty HOME, whose RTL and tests are those of the shipped tree.
+empty HOME, whose RTL and tests are those of the shipped tree. The run of
+4718e17 gave the same figures.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -236,18 +237,16 @@ the test).
 
 ## Known issues
 
-- `.ci/run` of 4a796e2 on a clean clone with an empty HOME took 2,369 s
-  (39 minutes) on eight cores, past the half-hour aim, and failed because
-  the formal snoop task timed out at depth 32. sby counts the time limit of
-  a task from its own start, also while it waits for one of the three job
-  slots, and the snoop task had waited 22 minutes. The CI tasks now start
-  longest first with a limit of 3,600 s, and `make formal` of 3bc73a2 then
-  passed all seven tasks. The tests, the mutants and the coverage check
-  passed in that run. Its load average was 3.8 at the start and 7.5 to 9.6
-  during the run, from the run itself and, in its last 4 minutes, from the
-  soak's testbench builds. The longest steps were the builds of the tb smt2
-  and dir smt2 testbenches, 2,075 s and 1,744 s, beside the mutant builds.
-  The fastest CI run of an earlier tree took 1,766 s.
+- `.ci/run` of 4718e17 on a clean clone with an empty HOME passed in
+  2,253 s (37 minutes) on eight cores, past the half-hour aim, with
+  no other job on the machine (load average 0.15 at the start and
+  1.24 at the end). The longest steps were the builds of the tb smt2
+  and dir smt2 testbenches, 1943 s and 1730 s, beside the mutant
+  builds. An earlier run of 4a796e2 failed because the formal snoop task
+  timed out at depth 32: sby counts the time limit of a task from its own
+  start, also while it waits for one of the three job slots, and the snoop
+  task had waited 22 minutes. The CI tasks now start longest first with a
+  limit of 3,600 s.
 - `make coverage` checks 98 cover points of `rtl/sva/rbh_cover.sv`. Three
   points of the test plan are not collected: a clean-copy push with the
   write-back buffer full, and the two-hart points for each cross-hart abort
@@ -338,7 +337,7 @@ the test).
   that did not finish, with the stage each reached on the shipped RTL of its
   unit:
   - rbh_arrays of rbh_top_st (29,864 cells and 22 macros after synthesis)
-    was stopped in the third pass of detailed routing. The first pass left
+    was stopped in the fourth pass of detailed routing. The first pass left
     10,218 violations, the second 2,724 and the third 2,324, with the router
     at 14.0 GB.
   - rbh_stpipe of rbh_top_st (38,026 cells after synthesis) finished global
@@ -349,8 +348,9 @@ the test).
     +333.6 ps of setup slack at WC and was stopped in the first pass of
     detailed routing.
   - rbh_mshr of both tops, and rbh_stpipe, rbh_arrays and rbh_wbuf of
-    rbh_top_smt2, have not been laid out on the shipped RTL. The MSHR entry
-    changed in the shipped tree after the last synthesis.
+    rbh_top_smt2, have not been laid out on the shipped RTL.
+
+  No release is tagged, because a release needs every unit to pass.
 - The message model runs three caches with one line, because three caches
   with two lines do not finish within five minutes (2.05 million states
   explored and 241,000 still queued at the limit). The pipeline model runs
