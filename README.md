@@ -241,7 +241,7 @@ the test).
   2,253 s (37 minutes) on eight cores, past the half-hour aim, with
   no other job on the machine (load average 0.15 at the start and
   1.24 at the end). The longest steps were the builds of the tb smt2
-  and dir smt2 testbenches, 1943 s and 1730 s, beside the mutant
+  and dir smt2 testbenches, 1,943 s and 1,730 s, beside the mutant
   builds. An earlier run of 4a796e2 failed because the formal snoop task
   timed out at depth 32: sby counts the time limit of a task from its own
   start, also while it waits for one of the three job slots, and the snoop
