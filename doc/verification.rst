@@ -40,10 +40,10 @@ Each line gives a test and its seed.
      - Builds with coverage instrumentation when not empty
 
 Every test ends with a line ``N passed, N failed``. A test with no such line,
-a nonzero exit or a time-out fails. A test listed in ``dv/known_failures.lst``
-with its reason is reported as ``XFAIL`` when it fails, which does not fail the
-suite. When it passes it is reported as ``XPASS`` and the suite fails, so that
-you remove its line from the list. A measurement prints a line
+a nonzero exit or a time-out fails. A test, unit run or formal task listed in
+``dv/known_failures.lst`` with its reason is reported as ``XFAIL`` when it
+fails, which does not fail the run. When it passes it is reported as
+``XPASS`` and the run fails, so that you remove its line from the list. A measurement prints a line
 ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
 

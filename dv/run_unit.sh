@@ -46,6 +46,8 @@ grep '^MEASURE ' "$obj/run.log" | sed "s/^/unit: $unit /"
 if grep -q "^unit $unit " dv/known_failures.lst 2>/dev/null; then
   if [ $status -eq 0 ]; then
     echo "unit: $unit XPASS (listed as known failure) $summary"
+    echo "unit: $unit FAILED, passes but is listed in dv/known_failures.lst, remove its line"
+    exit 1
   else
     echo "unit: $unit XFAIL (known failure) $summary"
   fi

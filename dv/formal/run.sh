@@ -115,4 +115,7 @@ for task in $tasks; do
 done
 
 echo "formal: $pass passed, $fail failed, $xfail known failures, $xpass unexpected passes"
-[ "$fail" -eq 0 ]
+
+# Fail on an unexpected pass too, so that the known-failure list stays current
+[ "$xpass" -eq 0 ] || echo "formal: FAILED, $xpass listed known failures pass, remove their lines from $known"
+[ "$fail" -eq 0 ] && [ "$xpass" -eq 0 ]
