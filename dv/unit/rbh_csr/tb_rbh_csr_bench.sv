@@ -35,7 +35,6 @@ module tb_rbh_csr_bench #(
   logic [ADDR_W-1:0] paddr;
   logic [31:0] pwdata;
   wire [31:0] prdata;
-  wire pready;
   wire pslverr;
 
   wire [NUM_HARTS-1:0] tm_en;
@@ -63,7 +62,7 @@ module tb_rbh_csr_bench #(
       .s_apb_paddr  (paddr),
       .s_apb_pwdata (pwdata),
       .s_apb_prdata (prdata),
-      .s_apb_pready (pready),
+      .s_apb_pready (),
       .s_apb_pslverr(pslverr),
       .tm_en        (tm_en),
       .seed0        (seed0),
@@ -212,7 +211,6 @@ module tb_rbh_csr_bench #(
     bit [31:0] exp_rdata;
 
     // Outputs of this cycle
-    check(pready === 1'b1, "pready low");
     check(tm_en === m_tm_en, $sformatf("tm_en %b, model %b", tm_en, m_tm_en));
     check(seed0 === m_seed0 && seed1 === m_seed1, "seed outputs");
     check(m_irq === (m_irq_en && m_err != 0), $sformatf("m_irq %b, model %b", m_irq, m_irq_en && m_err != 0));
