@@ -51,6 +51,11 @@ To follow a directed test cycle by cycle, run its binary with ``+trace``.
 With ``+trace_ready`` it also prints every cycle in which a presented load or
 store sees ready low, and why each port closes for the next cycle.
 
+A binary that you run without ``+verilator+coverage+file+`` writes its
+coverage data beside itself (``coverage.dat``). The runners name a file in
+the ``coverage`` folder of the build instead, which is the data that
+``make coverage`` reads.
+
 Build time
 ----------
 

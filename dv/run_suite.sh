@@ -68,11 +68,12 @@ fi
 # loaded machine.
 echo "top: build $bench $variant testbench"
 start=$(date +%s)
-if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
+if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument \
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
+    dv/sim_main.cpp -CFLAGS "-DRBH_MODEL=V$top" \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -30 "$obj/build.log"
   echo "top: $bench $variant build FAILED"

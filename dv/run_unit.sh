@@ -24,11 +24,12 @@ fi
 # spin on a loaded machine.
 echo "unit: build $unit"
 start=$(date +%s)
-if ! verilator --binary --timing --assert -Wall -Wno-fatal $instrument \
+if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups "${JOBS:-2}" --verilate-jobs 1 \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
+    dv/sim_main.cpp -CFLAGS "-DRBH_MODEL=Vtb_$unit" \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -20 "$obj/build.log"
   echo "unit: $unit build FAILED"
