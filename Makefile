@@ -11,6 +11,20 @@ COVERAGE   ?= 1
 FORMAL_RUN ?= ci
 
 VFLAGS     := -Wall -Irtl/include
+
+# Cache the compiled C++ of the Verilator builds in the build folder
+# A mutant copy differs from the test build of its testbench in a few
+# generated files. CCACHE_BASEDIR makes the paths inside the tree relative,
+# so copies at other depths still hit.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_PCH_EXTSUM := 1
+export CCACHE_MAXSIZE    ?= 20G
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
@@ -56,7 +70,9 @@ elab:
 	@echo "elab: clean"
 
 # Run the planted test bugs of the enabled units against their unit tests
-mutants:
+# The unit builds go first, so that every mutant copy takes the objects of
+# its unchanged files from the compiler cache.
+mutants: unit
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 # Merge the coverage of the test runs and check lines, branches and cover points

@@ -72,8 +72,32 @@ model at ``-Os``. Its test programs are the exception. Verilator turns each
 into a coroutine, and gcc takes many minutes to optimize one with a few
 hundred suspension points, although it does little work per cycle. A file
 with more than 128 ``co_await`` points is therefore compiled at ``-O0``
-(``dv/compile.mk``). Unit testbenches and mutant copies are compiled at
-``-O0``, pasted into one file per job.
+(``dv/compile.mk``). Unit testbenches are compiled at ``-O0``, one
+generated file per job.
+
+Compiler cache
+~~~~~~~~~~~~~~
+
+When ``ccache`` is on the path, the Makefile compiles every Verilator build
+through it, with the cache in ``build/ccache``. ``.ci/run`` installs it. A
+mutant copy of a unit testbench differs from the test build of that
+testbench in one RTL line, so only the few generated files that the fault
+changes are compiled again. For this to work, three settings are needed:
+
+- Unit builds run with ``-fno-dfg``. The DFG optimization numbers its
+  temporaries across the whole model, so one changed line renames them in
+  nearly every file. With DFG on, 97 of the 113 generated files of the
+  rbh_mshr testbench differed after a one-line fault in ``rbh_wbuf``, and
+  with DFG off, 2 of them.
+- gcc writes a different precompiled header in every build. ``dv/compile.mk``
+  writes a checksum of the preprocessed header beside it, and ccache hashes
+  that file instead (``CCACHE_PCH_EXTSUM``).
+- Mutant rows are built with coverage, like the unit test builds, and
+  ``make mutants`` runs the unit tests first, so that the mutant copies find
+  the objects in the cache.
+
+The top-level builds go through the cache too, but no two of them share
+their generated files, so the cache saves them nothing within one run.
 
 Coverage instrumentation adds about half to the generated C++ (128 MB against
 83 MB for the rbh_top_st system testbench). The test builds keep it, because

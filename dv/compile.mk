@@ -18,3 +18,16 @@ PROCESS_OBJS := $(if $(PROCESS_SOURCES),$(addsuffix .o,$(shell awk -v limit=$(PR
 $(PROCESS_OBJS): private OPT_FAST = $(OPT_SLOW)
 $(PROCESS_OBJS): private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(PROCESS_OBJS): $(VK_PCH_H).slow.gch
+
+# Checksum the precompiled headers for ccache
+# gcc writes a different header file in every build, so every object that
+# includes it would miss the cache. With CCACHE_PCH_EXTSUM set, ccache
+# hashes the .sum file beside the header instead, which holds the sum of the
+# preprocessed header and its options.
+ifneq ($(OBJCACHE),)
+%.gch.sum: %.gch
+	{ echo "$@ $(OPT_FAST) $(OPT_SLOW)"; $(CXX) $(CXXFLAGS) $(filter-out -MMD,$(CPPFLAGS)) -E -x c++-header $(VK_PCH_H) -o -; } | md5sum > $@
+
+$(VK_OBJS_FAST): $(VK_PCH_H).fast.gch.sum
+$(VK_OBJS_SLOW) $(PROCESS_OBJS): $(VK_PCH_H).slow.gch.sum
+endif

@@ -18,16 +18,18 @@ if [ -n "${COVERAGE:-}" ]; then
 fi
 
 # Build the unit testbench with its checkers
-# Unit runs are short, so the C++ is compiled without optimization to save
-# build time. The generated files are pasted into one file per compile job.
-# The passes of Verilator itself run on one thread, because in parallel they
-# spin on a loaded machine.
+# Unit runs are short, so the C++ is compiled without optimization. Each
+# generated file is compiled on its own, and the DFG optimization is off,
+# because it renumbers its temporaries in every file when one RTL line
+# changes. A mutant copy then recompiles only the files that its fault
+# changes. The passes of Verilator itself run on one thread, because in
+# parallel they spin on a loaded machine.
 echo "unit: build $unit"
 start=$(date +%s)
-if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument -fno-dfg \
+    -MAKEFLAGS "-f $(pwd)/dv/compile.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-initial unique --x-assign unique \
-    --build-jobs "${JOBS:-2}" --output-groups "${JOBS:-2}" --verilate-jobs 1 \
+    --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
     dv/sim_main.cpp -CFLAGS "-DRBH_MODEL=Vtb_$unit" \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then

@@ -85,7 +85,7 @@ run_row() {
         built="top: ${suite%-*} ${suite#*-} build FAILED"
         ;;
       *)
-        (cd "$dir/tree" && env JOBS=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
         label="unit: $test"
         built="unit: $test build FAILED"
