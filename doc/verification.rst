@@ -177,6 +177,80 @@ the system test program, so it takes at least as long as that file alone at
 for 16 minutes, nearly all of it in system time, against 34 s on one thread
 at a lower load.
 
+Cache and compile levels
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the shared eight-core machine at a load
+average of 18 to 27, the earlier flow at beabc1c and the others at 9d08063. CPU time is user plus system time. A single
+file was timed by compiling it alone, without the precompiled header, in a
+Verilator output folder of the directed rbh_top_st testbench with coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Flow
+     - Wall time
+     - CPU time
+   * - rbh_mshr unit testbench, no coverage, 1 job
+     - earlier flow (DFG on, pasted into one file)
+     - 303 s
+     - 213 s
+   * - rbh_mshr unit testbench, no coverage, 2 jobs, empty cache
+     - DFG off, one file per job
+     - 352 s
+     - 309 s
+   * - rbh_mshr unit testbench, ``make unit-rbh_mshr JOBS=1``, empty cache
+     - DFG off, one file per job, coverage
+     - 405 s
+     - 320 s
+   * - Mutant row m20 (``rbh_wbuf``) against rbh_mshr, after that build
+     - the same, 112 of 115 compiles taken from the cache
+     - 44 s
+     - not measured alone
+
+The rbh_mshr unit run itself takes 3.7 s of CPU time at ``-O0``, so the unit
+builds stay at ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File of the directed testbench
+     - ``co_await`` points
+     - Size
+     - CPU time at ``-Os``
+     - CPU time at ``-O1``
+   * - ``Vtb_dir_tb_dir__75.cpp`` (RTL model)
+     - 0
+     - 10.1 MB
+     - 18.5 s
+     - 21.2 s
+   * - ``Vtb_dir_tb_dir__28.cpp``
+     - 32
+     - 1.2 MB
+     - 6.3 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__24.cpp``
+     - 88
+     - 1.1 MB
+     - 12.2 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__55.cpp``
+     - 61
+     - 2.3 MB
+     - 18.9 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__31.cpp``
+     - 102
+     - 4.3 MB
+     - 50.4 s
+     - not measured
+
+``-O1`` is no faster to compile than ``-Os`` on the RTL model, and test
+program files below the limit of 128 ``co_await`` points compile at about
+the rate of ``-O0`` files (16 s for 1.4 MB, measured at b78bd8c). The
+top-level builds therefore keep their levels.
+
 Coverage
 --------
 
