@@ -209,7 +209,13 @@ Verilator output folder of the directed rbh_top_st testbench with coverage.
      - 44 s
      - not measured alone
 
-The rbh_mshr unit run itself takes 3.7 s of CPU time at ``-O0``, so the unit
+Verilator's own passes took 31 s of CPU time for the rbh_mshr testbench and
+49 s for the directed rbh_top_st testbench, so g++ takes nearly all of a
+build. Of the 73 MB of C++ of the rbh_mshr testbench, about 60 MB is its test
+program. The 122 MB of the directed rbh_top_st testbench split into 39 MB of
+RTL model, 47 MB of test program files with 1 to 128 ``co_await`` points,
+16 MB of files with more, and 24 MB of slow (initialization) code. The
+rbh_mshr unit run itself takes 3.7 s of CPU time at ``-O0``, so the unit
 builds stay at ``-O0``.
 
 .. list-table::
