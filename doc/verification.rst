@@ -59,9 +59,10 @@ the ``coverage`` folder of the build instead, which is the data that
 Build time
 ----------
 
-The test command names ``mutants`` and ``formal`` first, so that make starts
-the two longest chains of work before the testbench builds take every job
-slot. Each Verilator build runs ``JOBS`` compile jobs. The runners pass
+The test command names ``mutants`` and ``formal`` first. ``make mutants``
+depends on the unit runs, so make starts the unit builds first, and the
+formal tasks and top-level builds follow as job slots free up. Each
+Verilator build runs ``JOBS`` compile jobs. The runners pass
 ``--build-jobs``, ``--output-groups`` and ``--verilate-jobs 1`` to Verilator
 instead of ``-j``, because ``-j`` also pastes the generated C++ into that many
 files and runs the passes of Verilator itself on that many threads, which
@@ -211,7 +212,7 @@ Verilator output folder of the directed rbh_top_st testbench with coverage.
 
 Verilator's own passes took 31 s of CPU time for the rbh_mshr testbench and
 49 s for the directed rbh_top_st testbench, so g++ takes nearly all of a
-build. Of the 73 MB of C++ of the rbh_mshr testbench, about 60 MB is its test
+build. Of the 73 MB of C++ of the rbh_mshr testbench with DFG on, about 60 MB is its test
 program. The 122 MB of the directed rbh_top_st testbench split into 39 MB of
 RTL model, 47 MB of test program files with 1 to 128 ``co_await`` points,
 16 MB of files with more, and 24 MB of slow (initialization) code. The
