@@ -40,10 +40,10 @@ Each line gives a test and its seed.
      - Builds with coverage instrumentation when not empty
 
 Every test ends with a line ``N passed, N failed``. A test with no such line,
-a nonzero exit or a time-out fails. A test listed in ``dv/known_failures.lst``
-with its reason is reported as ``XFAIL`` when it fails, which does not fail the
-suite. When it passes it is reported as ``XPASS`` and the suite fails, so that
-you remove its line from the list. A measurement prints a line
+a nonzero exit or a time-out fails. A test, unit run or formal task listed in
+``dv/known_failures.lst`` with its reason is reported as ``XFAIL`` when it
+fails, which does not fail the run. When it passes it is reported as
+``XPASS`` and the run fails, so that you remove its line from the list. A measurement prints a line
 ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
 
@@ -51,12 +51,18 @@ To follow a directed test cycle by cycle, run its binary with ``+trace``.
 With ``+trace_ready`` it also prints every cycle in which a presented load or
 store sees ready low, and why each port closes for the next cycle.
 
+A binary that you run without ``+verilator+coverage+file+`` writes its
+coverage data beside itself (``coverage.dat``). The runners name a file in
+the ``coverage`` folder of the build instead, which is the data that
+``make coverage`` reads.
+
 Build time
 ----------
 
-The test command names ``mutants`` and ``formal`` first, so that make starts
-the two longest chains of work before the testbench builds take every job
-slot. Each Verilator build runs ``JOBS`` compile jobs. The runners pass
+The test command names ``mutants`` and ``formal`` first. ``make mutants``
+depends on the unit runs, so make starts the unit builds first, and the
+formal tasks and top-level builds follow as job slots free up. Each
+Verilator build runs ``JOBS`` compile jobs. The runners pass
 ``--build-jobs``, ``--output-groups`` and ``--verilate-jobs 1`` to Verilator
 instead of ``-j``, because ``-j`` also pastes the generated C++ into that many
 files and runs the passes of Verilator itself on that many threads, which
@@ -67,8 +73,32 @@ model at ``-Os``. Its test programs are the exception. Verilator turns each
 into a coroutine, and gcc takes many minutes to optimize one with a few
 hundred suspension points, although it does little work per cycle. A file
 with more than 128 ``co_await`` points is therefore compiled at ``-O0``
-(``dv/compile.mk``). Unit testbenches and mutant copies are compiled at
-``-O0``, pasted into one file per job.
+(``dv/compile.mk``). Unit testbenches are compiled at ``-O0``, one
+generated file per job.
+
+Compiler cache
+~~~~~~~~~~~~~~
+
+When ``ccache`` is on the path, the Makefile compiles every Verilator build
+through it, with the cache in ``build/ccache``. ``.ci/run`` installs it. A
+mutant copy of a unit testbench differs from the test build of that
+testbench in one RTL line, so only the few generated files that the fault
+changes are compiled again. For this to work, three settings are needed:
+
+- Unit builds run with ``-fno-dfg``. The DFG optimization numbers its
+  temporaries across the whole model, so one changed line renames them in
+  nearly every file. With DFG on, 97 of the 113 generated files of the
+  rbh_mshr testbench differed after a one-line fault in ``rbh_wbuf``, and
+  with DFG off, 2 of them.
+- gcc writes a different precompiled header in every build. ``dv/compile.mk``
+  writes a checksum of the preprocessed header beside it, and ccache hashes
+  that file instead (``CCACHE_PCH_EXTSUM``).
+- Mutant rows are built with coverage, like the unit test builds, and
+  ``make mutants`` runs the unit tests first, so that the mutant copies find
+  the objects in the cache.
+
+The top-level builds go through the cache too, but no two of them share
+their generated files, so the cache saves them nothing within one run.
 
 Coverage instrumentation adds about half to the generated C++ (128 MB against
 83 MB for the rbh_top_st system testbench). The test builds keep it, because
@@ -147,6 +177,86 @@ the system test program, so it takes at least as long as that file alone at
 ``-Os``. Verilator's conversion of the directed testbench with ``-j 2`` ran
 for 16 minutes, nearly all of it in system time, against 34 s on one thread
 at a lower load.
+
+Cache and compile levels
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the shared eight-core machine at a load
+average of 18 to 27, the earlier flow at beabc1c and the others at 9d08063. CPU time is user plus system time. A single
+file was timed by compiling it alone, without the precompiled header, in a
+Verilator output folder of the directed rbh_top_st testbench with coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Flow
+     - Wall time
+     - CPU time
+   * - rbh_mshr unit testbench, no coverage, 1 job
+     - earlier flow (DFG on, pasted into one file)
+     - 303 s
+     - 213 s
+   * - rbh_mshr unit testbench, no coverage, 2 jobs, empty cache
+     - DFG off, one file per job
+     - 352 s
+     - 309 s
+   * - rbh_mshr unit testbench, ``make unit-rbh_mshr JOBS=1``, empty cache
+     - DFG off, one file per job, coverage
+     - 405 s
+     - 320 s
+   * - Mutant row m20 (``rbh_wbuf``) against rbh_mshr, after that build
+     - the same, 112 of 115 compiles taken from the cache
+     - 44 s
+     - not measured alone
+
+Verilator's own passes took 31 s of CPU time for the rbh_mshr testbench and
+49 s for the directed rbh_top_st testbench, so g++ takes nearly all of a
+build. Of the 73 MB of C++ of the rbh_mshr testbench with DFG on, about 60 MB is its test
+program. The 122 MB of the directed rbh_top_st testbench split into 39 MB of
+RTL model, 47 MB of test program files with 1 to 128 ``co_await`` points,
+16 MB of files with more, and 24 MB of slow (initialization) code. The
+rbh_mshr unit run itself takes 3.7 s of CPU time at ``-O0``, so the unit
+builds stay at ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File of the directed testbench
+     - ``co_await`` points
+     - Size
+     - CPU time at ``-Os``
+     - CPU time at ``-O1``
+   * - ``Vtb_dir_tb_dir__75.cpp`` (RTL model)
+     - 0
+     - 10.1 MB
+     - 18.5 s
+     - 21.2 s
+   * - ``Vtb_dir_tb_dir__28.cpp``
+     - 32
+     - 1.2 MB
+     - 6.3 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__24.cpp``
+     - 88
+     - 1.1 MB
+     - 12.2 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__55.cpp``
+     - 61
+     - 2.3 MB
+     - 18.9 s
+     - not measured
+   * - ``Vtb_dir_tb_dir__31.cpp``
+     - 102
+     - 4.3 MB
+     - 50.4 s
+     - not measured
+
+``-O1`` is no faster to compile than ``-Os`` on the RTL model, and test
+program files below the limit of 128 ``co_await`` points compile at about
+the rate of ``-O0`` files (16 s for 1.4 MB, measured at b78bd8c). The
+top-level builds therefore keep their levels.
 
 Coverage
 --------
