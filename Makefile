@@ -15,7 +15,7 @@ UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-.PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants coverage formal unit top model model-full soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -70,6 +70,10 @@ formal:
 # Protocol models (outside CI)
 model:
 	$(MAKE) -C model
+
+# Two-line message model, which runs for hours
+model-full:
+	$(MAKE) -C model full
 
 # Long random regression of both tops (outside CI)
 soak:

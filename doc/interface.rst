@@ -1607,6 +1607,7 @@ Protocol models
 ---------------
 
 The protocol is checked by two Rumur models, run by ``make model`` outside CI.
+``make model-full`` runs the message model at two lines, which takes hours.
 The message model (``model/rbh_msg.m``) covers the coherence messages between
 caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
 pipes of one cache cycle by cycle. You can use them as an executable summary of
@@ -1651,41 +1652,59 @@ other copy old. The model checks:
   buffer entry busy (deadlock freedom, a Rumur liveness property). Livelock is
   not checked.
 
+``make model-full`` sets the constant ``TWO_LINES``, which gives the model the
+required two lines and starts each transaction in the step that commits or
+aborts the previous one. A cache between transactions takes snoops, refills
+and write-backs exactly as a cache whose transaction has touched nothing yet,
+so this removes the idle copies of those states and no order of events. At one
+line it cuts the states from 1,035,659 to 314,584. The properties are the same
+in both runs.
+
 .. list-table::
    :header-rows: 1
 
    * - Configuration
      - States
+     - Rules fired
      - Run time
      - Result
    * - 3 caches, 1 line (``make model``)
      - 1,035,659
-     - 275 s
+     - 7,857,165
+     - 115 s
      - no error
-   * - 3 caches, 2 lines
-     - 2,050,000 explored, 241,000 still queued
-     - stopped at 300 s
-     - no error found before the stop
-   * - 2 caches, 2 lines
-     - 2,580,000 explored, 133,000 still queued
-     - stopped at 300 s
+   * - 3 caches, 2 lines (``make model-full``)
+     - 13,110,000 explored, 5,860,000 still queued
+     - about 85,900,000
+     - stopped at 1,475 s
      - no error found before the stop
 
-The run times were measured with four threads on a shared machine under full
-load. About half of a complete run is the liveness check, which Rumur runs on
-one thread. Exhaustive symmetry reduction finds the
-same number of states for one line and takes twice as long, so the model uses
-Rumur's default heuristic.
+Both runs used three threads on a shared machine under full load. The
+two-line run has not finished. When it was stopped, its queue was still
+growing, with about 1.7 new states found for each state expanded, so a
+complete run is expected to take well over three hours and more memory than
+the shared machine can spare. A trial that also cut the write-back buffer to
+one entry and removed the explicit abort grew the same way (7,020,000 states
+explored and 2,710,000 still queued after 692 s). The two-line run therefore
+checks the invariants only in the states that it reached, and it does not
+check deadlock freedom, because Rumur checks a liveness property only after
+the whole state space has been explored.
+
+Exhaustive symmetry reduction finds the same number of states for one line
+and takes twice as long. At two lines it finds a fifth fewer states to a depth
+of 12 steps but runs five times slower, so the model uses Rumur's default
+heuristic.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-To stay within five minutes the model is cut down as follows.
+The model is cut down as follows.
 
-- One line. The required size of three caches and two lines did not finish
-  (see the table), so serializability across two lines and false signature
-  hits are not checked by the model. Simulation covers them instead, through
-  the serial-order check of the system testbench and the signature tests.
+- One line in ``make model``, to stay within five minutes. Serializability
+  across two lines and false signature hits are checked only by ``make
+  model-full`` at the required size of three caches and two lines, which has
+  not finished (see the table). Simulation covers them, through the
+  serial-order check of the system testbench and the signature tests.
 - Every access is transactional. Plain data reaches the caches only through
   committed transactions, and uncacheable accesses are not modeled.
 - One hart per cache, no nesting, and no capacity abort (evictions are

@@ -1028,5 +1028,6 @@ These points of the plan are not collected yet:
 Protocol models
 ---------------
 
-``make model`` runs the two Rumur models. It is not part of CI. Its results
-are given in the Protocol models section of the interface specification.
+``make model`` runs the two Rumur models, and ``make model-full`` runs the
+message model at two lines. Neither is part of CI. Their results are given in
+the Protocol models section of the interface specification.

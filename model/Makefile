@@ -4,13 +4,19 @@ BUILD   ?= ../build/model
 MODELS  := rbh_msg rbh_pipe rbh_pipe2 rbh_pipe3
 THREADS ?= 4
 LIMIT   := 300
+FULL_LIMIT ?= 10800
 
 RUMUR_FLAGS := --threads $(THREADS)
 CFLAGS      := -std=c11 -O2 -mcx16
 
-.PHONY: all install clean FORCE
+.PHONY: all full install clean FORCE
 
 all: $(MODELS:%=$(BUILD)/%.pass)
+
+# Two-line message model, far past the limit of all
+full: $(BUILD)/rbh_msg_full.pass
+
+$(BUILD)/rbh_msg_full.pass: LIMIT := $(FULL_LIMIT)
 
 # Install rumur when it is missing
 install:
@@ -32,6 +38,13 @@ $(BUILD)/rbh_pipe%.m: rbh_pipe.m
 	sed 's/^  CONFIG: 1;/  CONFIG: $*;/' $< > $@
 	@grep -q '^  CONFIG: $*;' $@ || { echo "model: CONFIG not set in $@"; rm -f $@; exit 1; }
 
+# Derive the two-line message model
+$(BUILD)/rbh_msg_full.m: rbh_msg.m
+	@mkdir -p $(BUILD)
+	@echo "model: deriving $@ (TWO_LINES true)"
+	sed 's/^  TWO_LINES: false;/  TWO_LINES: true;/' $< > $@
+	@grep -q '^  TWO_LINES: true;' $@ || { echo "model: TWO_LINES not set in $@"; rm -f $@; exit 1; }
+
 $(BUILD)/%.c: $(BUILD)/%.m | install
 	@echo "model: generating $@"
 	rumur $(RUMUR_FLAGS) --output $@ $<
@@ -42,7 +55,7 @@ $(BUILD)/%: $(BUILD)/%.c
 
 # Run each checker under the time limit and keep its log
 $(BUILD)/%.pass: $(BUILD)/% FORCE
-	@echo "model: checking $* (limit $(LIMIT) s)"
+	@echo "model: checking $* (limit $(LIMIT) s, log $(BUILD)/$*.log)"
 	@start=$$(date +%s); \
 	timeout $(LIMIT) stdbuf -oL $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
 	end=$$(date +%s); \

@@ -1,12 +1,19 @@
 -- Ribadeo-HTM coherence message model
 
 -- Two lines run past the five-minute limit of make model, so LINES is cut to
--- one. With LINES = 2 the model also checks serializability across lines and
--- false signature hits.
+-- one. TWO_LINES selects the run of make model-full, which also checks
+-- serializability across lines and false signature hits.
+--
+-- BACK_TO_BACK starts the next transaction in the step that commits or aborts
+-- the last one. A cache between transactions takes every message exactly as
+-- one whose transaction has touched nothing yet, so this drops the idle copies
+-- of those states and no order of events.
 const
+  TWO_LINES: false;
   CACHES: 3;
-  LINES: 1;
+  LINES: TWO_LINES ? 2 : 1;
   WB_SLOTS: 2;
+  BACK_TO_BACK: TWO_LINES;
 
 type
   Cache: scalarset(CACHES);
@@ -304,7 +311,7 @@ begin
     sig[c][l] := false;
   end;
   doomed[c] := false;
-  tx[c] := IDLE;
+  tx[c] := BACK_TO_BACK ? ACTIVE : IDLE;
 end;
 
 procedure retag_clean_copies(c: Cache; kind: WbKind);
@@ -429,7 +436,7 @@ begin
       undefine datch[c][l].unique;
       undefine datch[c][l].data;
     end;
-    tx[c] := IDLE;
+    tx[c] := BACK_TO_BACK ? ACTIVE : IDLE;
     doomed[c] := false;
   end;
   for l: Line do
