@@ -478,3 +478,8 @@ Protocol errors
 RSP-in messages whose ID expects no such response. ``rbh_snoop`` flags a snoop
 to a line whose MSHR has received data but not yet sent CompAck. Each flag is
 a one-cycle pulse to ``rbh_csr``, and the offending message is dropped.
+
+The expectations come from the entries as flags (``exp_grant``, ``exp_data``,
+``exp_ack`` and ``exp_evict_ack``). A write-back-buffer entry raises
+``exp_ack`` only after both of its beats have left, and it is freed in the
+cycle in which the acknowledgment is taken.

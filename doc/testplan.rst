@@ -306,6 +306,14 @@ Coherence
      - ERR reads bit 1 only, the RSP-in credit comes back, and every
        doubleword of the line and of memory after the flush matches the
        model.
+   * - ``wb_ack_before_data``
+     - A committed transactional store to a dirty line pushes a clean copy
+       while DAT-out credits are withheld. The home sends WriteBackAck after
+       the WriteBack request and before its data, then releases the credits
+       and acknowledges the complete WriteBack as usual.
+     - ERR reads bit 1 after the early WriteBackAck and its RSP-in credit
+       comes back. Both beats then leave, ERR stays clear after the home's
+       own WriteBackAck, and every doubleword of the line matches the model.
    * - ``miss_refill_interleave``
      - Two and four held misses, loads on alternate lines and stores on the
        others, whose refill beats are sent back to back in interleaved

@@ -84,7 +84,6 @@ module rbh_wbuf #(
   reg     [          WBUF-1:0] data_valid_reg;
   reg     [          WBUF-1:0] sent_reg;
   reg     [        WBUF*2-1:0] beats_reg;
-  reg     [          WBUF-1:0] acked_reg;
   reg     [     WBUF*WBUF-1:0] older_reg;
   reg     [     WBUF*BITS-1:0] data_reg;
   reg     [         CNT_W-1:0] rsv_reg;
@@ -96,6 +95,7 @@ module rbh_wbuf #(
   reg     [          WBUF-1:0] is_wb;
   reg     [          WBUF-1:0] can_send;
   reg     [          WBUF-1:0] need_data;
+  reg     [          WBUF-1:0] data_done;
   reg     [          WBUF-1:0] youngest;
   reg     [          WBUF-1:0] release_vec;
   reg     [        WBUF_W-1:0] free_low;
@@ -122,6 +122,7 @@ module rbh_wbuf #(
     for (i = 0; i < WBUF; i = i + 1) begin
       can_send[i]  = valid_reg[i] && data_valid_reg[i] && !sent_reg[i];
       need_data[i] = valid_reg[i] && sent_reg[i] && is_wb[i] && beats_reg[i*2+:2] != 2'd2;
+      data_done[i] = beats_reg[i*2+:2] == 2'd2;
       youngest[i]  = snoop_hit[i];
       for (j = 0; j < WBUF; j = j + 1) begin
         if (older_reg[i*WBUF+j] && valid_reg[j] && !sent_reg[j]) begin
@@ -173,12 +174,12 @@ module rbh_wbuf #(
   wire [WBUF-1:0]  cc_same = (cc_take && cc_alloc_line == wbe_line) ?
         ({{(WBUF - 1) {1'b0}}, 1'b1} << free_low) : {WBUF{1'b0}};
 
-  // Free an entry once acknowledged and its data has left
+  // Free an entry on its acknowledgment
+  // A WriteBack is acknowledged only after both beats have left, because an
+  // earlier WriteBackAck is refused as unexpected.
   always @* begin
     for (i = 0; i < WBUF; i = i + 1) begin
-      release_vec[i] = valid_reg[i] && (acked_reg[i] || (wack_valid && wack_id == i[WBUF_W-1:0])) &&
-                (!is_wb[i] || beats_reg[i*2+:2] == 2'd2 ||
-                 (data_fire && data_pick == i[WBUF_W-1:0] && beats_reg[i*2+:2] == 2'd1));
+      release_vec[i] = valid_reg[i] && wack_valid && wack_id == i[WBUF_W-1:0];
     end
   end
 
@@ -209,7 +210,6 @@ module rbh_wbuf #(
       data_valid_reg <= {WBUF{1'b0}};
       sent_reg       <= {WBUF{1'b0}};
       beats_reg      <= {(WBUF * 2) {1'b0}};
-      acked_reg      <= {WBUF{1'b0}};
       older_reg      <= {(WBUF * WBUF) {1'b0}};
     end else begin
       for (i = 0; i < WBUF; i = i + 1) begin
@@ -218,9 +218,6 @@ module rbh_wbuf #(
         end
         if (data_fire && data_pick == i[WBUF_W-1:0]) begin
           beats_reg[i*2+:2] <= beats_reg[i*2+:2] + 2'd1;
-        end
-        if (wack_valid && wack_id == i[WBUF_W-1:0]) begin
-          acked_reg[i] <= 1'b1;
         end
         if ((cc_cap_valid && cc_cap_id == i[WBUF_W-1:0]) ||
                     (wbe_cap_valid && wbe_cap_id == i[WBUF_W-1:0])) begin
@@ -252,7 +249,6 @@ module rbh_wbuf #(
           data_valid_reg[i]       <= 1'b0;
           sent_reg[i]             <= 1'b0;
           beats_reg[i*2+:2]       <= 2'd0;
-          acked_reg[i]            <= 1'b0;
           older_reg[i*WBUF+:WBUF] <= cc_match & ~release_vec;
         end
         if (ev_take && free_high == i[WBUF_W-1:0]) begin
@@ -261,7 +257,6 @@ module rbh_wbuf #(
           data_valid_reg[i]       <= wbe_kind == `RBH_VK_EVICT;
           sent_reg[i]             <= 1'b0;
           beats_reg[i*2+:2]       <= 2'd0;
-          acked_reg[i]            <= 1'b0;
           older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec) | cc_same;
         end
       end
@@ -329,7 +324,7 @@ module rbh_wbuf #(
   assign wdat_data      = beats_reg[data_pick*2] ? data_reg[data_pick*BITS+BEAT_W+:BEAT_W] :
         data_reg[data_pick*BITS+:BEAT_W];
 
-  assign exp_ack = valid_reg & sent_reg & is_wb & ~acked_reg;
-  assign exp_evict_ack = valid_reg & sent_reg & ~is_wb & ~acked_reg;
+  assign exp_ack = valid_reg & sent_reg & is_wb & data_done;
+  assign exp_evict_ack = valid_reg & sent_reg & ~is_wb;
 
 endmodule

@@ -25,6 +25,7 @@ module rbh_wbuf_sva #(
     input wire              wreq_valid,
     input wire [WBUF_W-1:0] wreq_id,
     input wire              wdat_valid,
+    input wire [WBUF_W-1:0] wdat_id,
     input wire              wack_valid,
     input wire [WBUF_W-1:0] wack_id,
     input wire              wack_evict,
@@ -75,6 +76,9 @@ module rbh_wbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         wack_valid |-> (wack_evict ? exp_evict_ack[wack_id] : exp_ack[wack_id]));
 
+  a_ack_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) wack_valid |-> !(wdat_valid && wdat_id == wack_id));
+
   a_expect_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) (exp_ack & exp_evict_ack) == {WBUF{1'b0}});
 
@@ -102,6 +106,7 @@ bind rbh_wbuf rbh_wbuf_sva #(
     .wreq_valid    (wreq_valid),
     .wreq_id       (wreq_id),
     .wdat_valid    (wdat_valid),
+    .wdat_id       (wdat_id),
     .wack_valid    (wack_valid),
     .wack_id       (wack_id),
     .wack_evict    (wack_evict),
