@@ -952,6 +952,11 @@ free, has not sent its request, has already received its grant or data, or
 kind or for an entry still sending, any DAT-in or UpgradeGrant for IDs 16 to
 23, any acknowledgment for IDs 0 to 15, and any ID above 23.
 
+An UpgradeGrant and a DAT-in beat for one MSHR can arrive in the same cycle,
+both expected. The MSHR then keeps the grant, and the beat is dropped as an
+unexpected DAT-in beat. A later beat or grant for that Upgrade is also
+unexpected.
+
 Protocol errors
 ~~~~~~~~~~~~~~~
 

@@ -482,4 +482,7 @@ a one-cycle pulse to ``rbh_csr``, and the offending message is dropped.
 The expectations come from the entries as flags (``exp_grant``, ``exp_data``,
 ``exp_ack`` and ``exp_evict_ack``). A write-back-buffer entry raises
 ``exp_ack`` only after both of its beats have left, and it is freed in the
-cycle in which the acknowledgment is taken.
+cycle in which the acknowledgment is taken. An MSHR entry that takes its
+UpgradeGrant lowers ``exp_data`` in that same cycle and keeps it low through
+a flag (``granted_reg``) until its next request, so a beat that arrives
+beside or after the grant is dropped.

@@ -306,6 +306,12 @@ Coherence
      - ERR reads bit 1 only, the RSP-in credit comes back, and every
        doubleword of the line and of memory after the flush matches the
        model.
+   * - ``upgrade_grant_with_data``
+     - As ``upgrade_grant_then_data`` with the junk beat 0 sent in the same
+       cycle as the UpgradeGrant.
+     - The store completes on the grant. ERR reads bit 0 only, both credits
+       come back, and every doubleword of the line and of memory after the
+       flush matches the model.
    * - ``wb_ack_before_data``
      - A committed transactional store to a dirty line pushes a clean copy
        while DAT-out credits are withheld. The home sends WriteBackAck after

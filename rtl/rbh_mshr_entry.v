@@ -609,8 +609,9 @@ module rbh_mshr_entry #(
   assign exp_grant = phase_reg == PH_WAIT && op_reg == `RBH_REQ_UPGRADE && !lost_reg &&
         beats_reg == 2'd0 && !granted_reg;
   // An Upgrade also accepts data: a snoop that raced the request can leave the
-  // home without this cache as a sharer before the entry saw the loss.
-  assign exp_data = phase_reg == PH_WAIT && beats_reg != 2'd2 && !granted_reg;
+  // home without this cache as a sharer before the entry saw the loss. A beat
+  // that arrives with the UpgradeGrant is refused, because the grant is kept.
+  assign exp_data = phase_reg == PH_WAIT && beats_reg != 2'd2 && !granted_reg && !grant_take;
   assign upg_pending = (phase_reg == PH_REQ || phase_reg == PH_WAIT) &&
         op_reg == `RBH_REQ_UPGRADE && !lost_reg;
   assign data_recv   = got_resp_reg &&

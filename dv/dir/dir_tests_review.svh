@@ -118,3 +118,40 @@ task automatic test_upgrade_grant_twice();
   wait_quiet();
   flush_check();
 endtask
+
+// Refill beat that arrives in the same cycle as the UpgradeGrant
+task automatic test_upgrade_grant_with_data();
+  logic [37:0] x = ln(1530, 24);
+  longint at;
+  bit together = 1'b0;
+  bit err;
+  int id;
+  int t;
+  errors_expected = 1'b1;
+  begin_test();
+  hold_upgrade_store(x, 3, id, t);
+
+  // Send the grant and a beat of junk in one cycle
+  at = cyc + 3;
+  $display("[%0d] UpgradeGrant and beat 0 for ID %0d in cycle %0d", cyc, id, at);
+  rsp_queue.push_back('{`RBH_RSPI_UPG_GRANT, 5'(id), at});
+  dat_queue.push_back('{5'(id), 1'b0, `RBH_ST_E, {4{64'hdead_beef_0bad_f00d}}, at});
+  while (cyc <= at + 1) begin
+    tick();
+    if (s_rsp_valid && s_dat_valid && s_rsp_txn == 5'(id) && s_dat_txn == 5'(id)) together = 1'b1;
+  end
+  check(together, "grant and beat did not reach the port in one cycle");
+
+  // The grant is kept and the beat is refused
+  wait_done(t);
+  tick(10);
+  apb_expect(`RBH_REG_ERR, 32'h1, 0, "ERR after a refill beat beside the UpgradeGrant");
+  check(have_dat == DAT_SLOTS, "refused beat did not return its credit");
+  check(have_rsp == RSP_SLOTS, "UpgradeGrant credit not returned");
+  apb_write(`RBH_REG_ERR, 32'h7, err);
+
+  // Read the whole line back
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+  flush_check();
+endtask

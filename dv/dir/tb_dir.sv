@@ -285,6 +285,7 @@ module tb_dir;
   `DIR_TEST(wb_ack_before_data)
   `DIR_TEST(upgrade_grant_then_data)
   `DIR_TEST(upgrade_grant_twice)
+  `DIR_TEST(upgrade_grant_with_data)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)

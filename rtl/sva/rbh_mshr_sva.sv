@@ -167,9 +167,15 @@ module rbh_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> exp_grant[grant_id]);
 
   // An Upgrade may be answered by a grant or, when the home no longer lists
-  // this cache, by data, so only non-Upgrade entries expect one kind.
+  // this cache, by data, so only non-Upgrade entries expect one kind. The
+  // entry whose grant is taken refuses data in that cycle.
+  wire [MSHRS-1:0] grant_oh = grant_valid ? ({{(MSHRS - 1) {1'b0}}, 1'b1} << grant_id) : {MSHRS{1'b0}};
+
   a_grant_only_for_upgrade :
-  assert property (@(posedge clk) disable iff (!rst_n) (exp_grant & ~exp_data) == {MSHRS{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n) (exp_grant & ~exp_data & ~grant_oh) == {MSHRS{1'b0}});
+
+  a_grant_refuses_data :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !exp_data[grant_id]);
 
   a_refill_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
