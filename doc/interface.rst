@@ -66,7 +66,7 @@ While ``rst_n`` is low, in every such cycle including the first:
 
 Reset returns all control state to its reset value: line valid, unique, dirty,
 R and W bits, PLRU bits, MSHRs, refill buffer, write-back buffer, store merge
-buffer, hold FIFO, replay queue, snoop response slots, every credit counter
+buffer, held-store buffer, replay queue, snoop response slots, every credit counter
 (the cache then holds no credit on any channel), transaction state, nesting
 depth, signatures and every register. RAM contents (tags and data) are not
 reset and are never used before they are written.
@@ -245,18 +245,18 @@ plain one.
    * - ``s_st_ready``
      - The store pipe's port-open register, its store skid register
        (two-hart build), the hart's port-hold register and ``rst_n``. The
-       port is open when the merge buffer and the hold FIFO have room for
-       every store in flight plus the next ones, counted as if no store in
-       flight had left, and no wake-up or hold-FIFO retry waits while the
-       port could take a store.
+       port is open when the merge buffer and the held-store buffer have
+       room for every store in flight plus the next ones, counted as if no
+       store in flight had left, and no wake-up or held store waits to enter
+       the pipe while the port could take a store (see `Held stores`_).
    * - ``s_cmd_ready``
      - The hart's port-hold register, its transaction state and ``rst_n``.
 
 A load or store whose ready was high is taken ahead of wake-ups, replays and
-hold-FIFO retries. A load wake-up or replay that has to wait closes the load
+held-store retries. A load wake-up or replay that has to wait closes the load
 port for the next cycle. A store wake-up that has to wait closes the store
-port one cycle later, and a hold-FIFO retry that is due closes it for the next
-cycle. In the two-hart build both harts can see ready high in the same cycle
+port one cycle later, and a held store that is ready to retry closes it for
+the next cycle. In the two-hart build both harts can see ready high in the same cycle
 and both can be accepted. A request that cannot enter its pipe at once then
 waits one cycle in the skid register of its channel (see `Two-hart build`_).
 The store port also stays closed while fewer than three write-back-buffer
@@ -311,6 +311,70 @@ is performed only after the replayed load has read its data, so its response
 can come later than 3 cycles after entry. Partial stores to one bank of
 different lines need a read and a write of that bank each, so a stream of
 them is accepted at one store every two cycles.
+
+Held stores
+~~~~~~~~~~~
+
+A store that can neither be performed nor parked in an MSHR when it looks up
+its line is held in the cache's held-store buffer of 8 entries and retried
+later. It stays accepted, and you see nothing of it until its response. A
+store is held when one of the following applies in its lookup:
+
+- its line has a miss in progress and that MSHR has no free parked-request
+  slot,
+- it misses or finds its line shared and every MSHR is in use,
+- an older held store of either hart to the same line is still held,
+- an older load of its hart to overlapping bytes waits to replay,
+- an allocation took its tag lookup, or a snoop, a pending clean copy or a
+  conflict with the other hart stops it in that cycle.
+
+A held store is retried only when the event it waits for has occurred. The
+events are, in the order of the list: a slot of that MSHR frees or the MSHR
+completes, any MSHR becomes free, the older held stores of the line have
+entered the pipe, a load of its hart responds or passes its store check, and
+for the last item none, so the store is retried at once. A transactional held
+store is also retried only while a write-back-buffer entry can be reserved
+for it. An abort point of the store's hart also starts a retry of a store
+that waits for a load. Each retry enters the store pipe like a new store and
+is checked again. A store that fails again is held again, in its own place.
+
+The following table gives how a held store is ordered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Order against the held store
+   * - Later store of either hart to the same line
+     - Performed after it. Stores of one line leave the buffer in their
+       order of entry.
+   * - Later store to another line
+     - Not delayed. It may be performed first.
+   * - Later load of its hart to overlapping bytes
+     - Returns the held store's bytes. The load replays until the held
+       store has been performed.
+   * - Any other load
+     - Not delayed. The order follows the cycles in which the two are
+       performed (see `Accesses of different harts`_).
+   * - Snoop to its line
+     - As for any accepted store (see `Requests that meet`_). A snoop
+       accepted before the held store is performed may be ordered first.
+   * - Abort point of its hart
+     - A transactional held store is discarded without a response. A plain
+       one is kept.
+   * - Commit point of its hart
+     - Not reached while a transactional store of the hart is held. The
+       store is performed and responds no later than the commit point.
+
+The store port stays open while stores are held, as long as the buffer keeps
+room. The port is closed in a cycle when, at the end of the previous cycle,
+the held stores plus the port stores that entered in the two cycles before,
+plus one, came to at least 8 (7 in the two-hart build). Apart from that and from
+the other stalls of `Handshakes`_, each retry of a held store closes the port
+for one cycle. With one store hit per cycle to other lines, the port is
+therefore closed only for the retries and the wake-ups of stores while stores
+wait for a miss, and once per woken and per held store after the refill.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~
@@ -505,8 +569,8 @@ By the abort point:
   the write-back buffer or in memory.
 - the hart's R and W bits and its signature are clear.
 - every transactional access of the hart that has not responded is discarded
-  without a response, whether it is in a pipe, in the replay queue or hold
-  FIFO, parked in an MSHR, or in the store merge buffer. No transactional
+  without a response, whether it is in a pipe, in the replay queue or the
+  held-store buffer, parked in an MSHR, or in the store merge buffer. No transactional
   response of the hart is driven in the abort-point cycle or later until the
   hart is idle again.
 - plain accesses of the hart are unaffected and get their responses.
@@ -1240,7 +1304,7 @@ MSHR, also queries the other hart's signature, and the answer comes 3 cycles
 after the store enters. A conflict found by either check is an abort request
 of the other hart in that cycle, so the abort point follows one cycle later
 and ``m_evt_abort`` two cycles later. A load that is replayed, and a store that
-is retried from the hold FIFO or woken from an MSHR, pass through their pipe
+is retried from the held-store buffer or woken from an MSHR, pass through their pipe
 again and are checked again 2 cycles after they re-enter. An access whose tag
 lookup was taken by an allocation is checked only in its next pass.
 
@@ -1303,8 +1367,8 @@ is held E or M. "Miss" means that it is absent or held S, or that an MSHR
 already has a miss of the line in progress. In every miss case X and Y wait
 for the line in entry order behind any earlier requests of the line, and they
 are performed in that order after the refill or UpgradeGrant. Each waits in
-the line's MSHR, or in the hold FIFO when the MSHR has no free slot left, so
-the order holds also when X takes the last slot.
+the line's MSHR, or in the held-store buffer when the MSHR has no free slot
+left, so the order holds also when X takes the last slot.
 
 .. list-table::
    :header-rows: 1
@@ -1901,8 +1965,8 @@ counterexamples are kept as directed tests.
   hart to overlapping bytes. The model found a load that replayed and was then
   passed by a younger store to its line, so it returned the younger store's
   value (test ``model_store_passes_replayed_load``). The model holds such a
-  store at the port. The RTL instead sends it from S2 to the hold FIFO until
-  the load has read its data, so the port does not stall.
+  store at the port. The RTL instead sends it from S2 to the held-store
+  buffer until the load has read its data, so the port does not stall.
 - An MSHR wakes a slot only when no older slot of the entry is in flight,
   except that a load can follow older loads in flight. The model found a woken
   store performed ahead of an older woken load that had lost its bank and gone
@@ -1927,5 +1991,5 @@ counterexamples are kept as directed tests.
   invalidated in P2, and the response carries the clean copy's data when the
   write-back buffer holds it and no data otherwise.
 - A transactional store that needs a clean copy but holds no reservation (a
-  woken store, or one from the hold FIFO) takes a free unreserved write-back
-  entry. Without one it goes back to its slot or to the hold FIFO.
+  woken store, or a held one) takes a free unreserved write-back entry.
+  Without one it goes back to its slot or to the held-store buffer.

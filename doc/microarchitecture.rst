@@ -46,7 +46,7 @@ Pipelines and their cycles
      - L0: accepted at the port, or injected from a wake-up or the replay
        queue, and registered
      - S0: accepted with a merge-buffer entry reserved, or injected from a
-       wake-up or the hold FIFO
+       wake-up or the held-store buffer
      - P0: accepted from the SNP channel
    * - 1
      - L1: tag copy A and one bank of all ways read
@@ -136,7 +136,8 @@ cycle, and every unit removes its transactional requests of hart ``h``:
 - The load pipe drops transactional loads of the hart in L0 to L3 and in the
   replay queue. A woken load that is dropped still reports ``wkf_ok``.
 - The store pipe drops transactional stores of the hart in S0 to S3, in the
-  hold FIFO and in the merge buffer. It releases their wbuf reservations.
+  held-store buffer and in the merge buffer. It releases their wbuf
+  reservations.
 - The MSHRs drop parked transactional requests of the hart that are not in
   flight in a pipe. An entry left without requests still completes its
   coherence transaction and installs its line without R or W bits.
@@ -145,7 +146,7 @@ The commit point of hart ``h`` is decided at the end of the previous cycle from
 ``commit_pending``, ``st_tx_busy``, ``mshr_tx_busy`` and the absence of any
 detection or registered abort request. ``st_tx_busy[h]`` is high while a
 transactional store of the hart is being accepted, is in S1 or S2 and does not
-perform in this cycle, or waits in the hold FIFO. ``mshr_tx_busy[h]`` is high
+perform in this cycle, or waits in the held-store buffer. ``mshr_tx_busy[h]`` is high
 while any MSHR holds a transactional request of the hart. In the commit point
 ``rbh_arrays`` clears the hart's R and W bits and its signature clears.
 
@@ -240,12 +241,12 @@ rule as follows:
 - A plain store that performs on a write-set line of its own hart has an
   undefined outcome. Its entry is marked and is discarded at the hart's abort
   point like a transactional one, and such a store does not perform in the
-  abort-point cycle itself but goes to the hold FIFO.
+  abort-point cycle itself but is held.
 - A line with a merge-buffer entry is dirty, so a snoop that invalidates it
   takes data and drains first, unless the line is in a write set. Then the
   snoop aborts the hart and the abort point applies.
 
-The hold FIFO holds addresses, not ways, and a store in S2 takes its way from
+The held-store buffer keeps addresses, not ways, and a store in S2 takes its way from
 the lookup of that cycle, with the snoop of the same cycle applied first.
 
 A clean-copy entry records its hart. From the commit point of that hart the
@@ -286,13 +287,13 @@ allocated entry for a miss). A load that is presented, hit, and not matched is
 answered by the pipe. A load that is matched or missed but not parked goes to
 the replay queue. Stores do the same at S2 through ``stm_*``, where
 ``stm_shared`` marks a hit on a shared line (an Upgrade) with its way in
-``stm_way``. A store that is not parked goes to the hold FIFO. A load and a
+``stm_way``. A store that is not parked is held (see `Held-store buffer`_). A load and a
 store that both miss on one line in one cycle share one new entry.
 
 Loads and stores of one hart are ordered without holding either port. Every
 store that a fresh load (one in its first pass from the port) must see is, when
-the load is in L2, either in S2, in the merge buffer, in the hold FIFO or
-parked in an MSHR. Every store in the hold FIFO is older than a fresh load. The
+the load is in L2, either in S2, in the merge buffer, in the held-store buffer
+or parked in an MSHR. Every held store is older than a fresh load. The
 load pipe therefore presents each fresh or replayed load in L2 to the store
 pipe (``ldchk``):
 
@@ -300,7 +301,7 @@ pipe (``ldchk``):
   accepted in the same cycle as a fresh load and is older. When it performs in
   this cycle its bytes are forwarded over the merge buffer's bytes, and
   otherwise the load replays.
-- A store in the hold FIFO to overlapping bytes makes the load replay when it
+- A held store to overlapping bytes makes the load replay when it
   is older. A fresh load treats every held store as older, and the hold slots
   occupied at that point, plus the slot written in the same cycle, become the
   load's hold mask (``ldchk_hold``). The mask travels with the load through the
@@ -312,15 +313,15 @@ is younger than every load in the replay queue and every replayed load in L1
 or L2, and a store retried from hold slot ``k`` is younger than those loads
 whose mask lacks bit ``k``. The store pipe probes the load pipe with its S2
 store (``stblk``), and a store that overlaps such a load neither performs nor
-parks but goes to, or stays in, the hold FIFO. No younger overlapping store
+parks but is held, or held again. No younger overlapping store
 reaches the merge buffer or the array while an older load of its hart waits
 to replay, so a replayed load may forward from every merge-buffer entry. The
-hold FIFO keeps acceptance order and a store only waits for older loads, which
-only wait for older stores, so the wait always ends.
+held-store buffer keeps the order of each line and a store only waits for
+older loads, which only wait for older stores, so the wait always ends.
 
 Both core ports drive ready from flops only. Each pipe keeps a port-open
 register. A request promised a slot goes ahead of wake-ups, replays and
-hold-FIFO retries. The load pipe opens its port only when its wake-up skid
+held-store retries. The load pipe opens its port only when its wake-up skid
 register and its replay queue end the cycle empty, and a load wake-up or
 replay that has to wait closes the port for the next cycle.
 
@@ -328,18 +329,75 @@ The store pipe decides from its own flops and ``wb_rsv_room`` only, because
 the S2 outcome, the store valids and the wake-up valid arrive late in the
 cycle. It counts every store in S1 and S2, and one in S0, as a merge-buffer
 fill. Every port store among them counts as a hold push, and S0 holds one
-whenever the port is open or the skid register is full. Only a dead
-hold-FIFO head counts as a pop. The port opens when, after all of these, the
-merge buffer and the hold FIFO keep room for the next store, and for one more
-in the two-hart build. It also stays closed for one cycle when a hold-FIFO
-retry was due, or a store wake-up was refused in the previous cycle, while
-the port could take a store. A refused wake-up therefore enters one cycle
-later than it would with an exact count.
+whenever the port is open or the skid register is full. No held store is
+counted as leaving. The port opens when, after all of these, the merge
+buffer and the held-store buffer keep room for the next store, and for one
+more in the two-hart build. It also stays closed for one cycle when a held
+store was eligible to retry, or a store wake-up was refused in the previous
+cycle, while the port could take a store. A refused wake-up therefore enters
+one cycle later than it would with an exact count.
 
 A store that performs in S2 is counted as a hold push all the same, so the
-hold FIFO needs one entry more than an exact count would. It has four
-entries in the one-hart build and five in the two-hart build, which lets a
-store enter in every cycle at 100 % hits.
+held-store buffer needs more entries than an exact count would. With 8
+entries the port stays open with up to four held stores (three in the
+two-hart build).
+
+Held-store buffer
+-----------------
+
+``rbh_st_hold`` keeps up to 8 held stores in free slots, so a held store
+never blocks the stores behind it. Each entry records its store, what it
+waits for (``RBH_HOLD_WAIT_*``), a ready flag, an in-flight flag, a row of an
+age matrix (the entries that are older) and a row of a same-line matrix (the
+older entries of its line). A column clears when its slot frees, so a new
+entry takes any free slot. A store in S2 from the port that matches the line
+of a held entry is held behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Wait
+     - Held when, in S2
+     - Ready when
+   * - ``NONE``
+     - The line has older held stores, the tag read was lost, or a snoop,
+       clean copy or cross-hart check stopped it
+     - At once. The same-line row still holds it back.
+   * - ``SLOT``
+     - ``stm_match`` without ``stm_park``. The entry records
+       ``stm_match_oh``.
+     - ``st_room`` is high for the recorded MSHR (``room_one`` or the entry
+       is free).
+   * - ``MSHR``
+     - A miss or upgrade with no MSHR match and no free MSHR
+     - ``st_free`` is high.
+   * - ``LOAD``
+     - ``stblk_hit``
+     - A load response of the hart, a load of the hart in L2 that
+       ``ldchk_hit`` does not stop, or the hart's abort point.
+
+The MSHR outputs are levels taken from the entry flops, and every waiting
+entry samples them in every cycle, so no freed slot is missed. A store that
+fails its retry samples the level of its S2 cycle again, so an event seen
+while it was in flight is not lost either.
+
+An entry is eligible to retry when it is ready, not in flight, not being
+discarded, every older entry of its line is in flight, and (for a
+transactional store) ``wb_rsv_ok`` is high. The oldest eligible entry enters
+S0 when neither the port nor a wake-up takes S0, and it carries its one-hot
+slot through S1 and S2 (``s1_slot_reg``, ``s2_slot_reg``). In S2 a retried
+store with an older entry of its line still held is held again, so a younger
+same-line store that entered right behind an older one never passes it. The
+S2 outcome then frees the slot (performed, parked or discarded) or returns
+the store to it with a new wait.
+
+At an abort point every transactional entry of the hart that is not in
+flight frees its slot at once. An entry in flight is marked dead and frees
+its slot when it leaves S2, because the pipe still carries the slot number.
+Freed slots are reported to the load pipe on ``hold_pop_slot``, so a load's
+hold mask (``ldchk_hold``) keeps naming the held stores that are older than
+the load.
 
 A woken load skips the store check, because every older store to its line
 is older in its entry, which wakes requests in age order, or has performed.
@@ -387,7 +445,7 @@ reason (``RBH_WKF_RETRY`` for a lost port, a cross-hart or ordering conflict,
 or a clean copy that cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line
 was not found, ``RBH_WKF_SHARED`` when a store found it shared) and the
 request goes back to its slot and is woken again later. A woken request never
-enters the replay queue or the hold FIFO. When a woken request comes back with
+enters the replay queue or the held-store buffer. When a woken request comes back with
 ``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``, its entry wakes nothing more. Once
 every request in flight has come back, the entry sends CompAck and then a new
 request for the line with the same ID, a ReadUnique when a store remains and
@@ -448,7 +506,7 @@ A held store takes its write-back-buffer reservation in the cycle it enters
 S0, one cycle after the ``wb_rsv_room`` promise covered, and a victim may
 have taken the last unreserved entry in between. It then enters without a
 reservation (``skid_rsv`` low), and in S2 a clean copy that it would need
-blocks it (``rsv_missing``). The store goes to the hold FIFO and retries with
+blocks it (``rsv_missing``). The store is held and retries with
 a reservation like any held store.
 
 Refill and fill

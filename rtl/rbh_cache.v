@@ -105,7 +105,7 @@ module rbh_cache #(
   localparam TAG_W = `RBH_LINE_W - SET_W;
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
-  localparam HOLD_ENTRIES = (NUM_HARTS > 1) ? 5 : 4;
+  localparam HOLD_ENTRIES = 8;
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;
@@ -353,6 +353,9 @@ module rbh_cache #(
   wire [            `RBH_ACC_W-1:0] stm_acc;
   wire                              stm_match;
   wire                              stm_park;
+  wire [                 MSHRS-1:0] stm_match_oh;
+  wire [                 MSHRS-1:0] st_room;
+  wire                              st_free;
   wire                              wkl_valid;
   wire [           `RBH_LINE_W-1:0] wkl_line;
   wire [            `RBH_ACC_W-1:0] wkl_acc;
@@ -690,6 +693,7 @@ module rbh_cache #(
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_accept         (ld_accept),
+      .ld_resp           (m_ldr_valid),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
       .s_st_addr         (s_st_addr),
@@ -803,6 +807,9 @@ module rbh_cache #(
       .stm_acc           (stm_acc),
       .stm_match         (stm_match),
       .stm_park          (stm_park),
+      .stm_match_oh      (stm_match_oh),
+      .mshr_room         (st_room),
+      .mshr_free         (st_free),
       .wk_valid          (wks_valid),
       .wk_ready          (wks_ready),
       .wk_line           (wks_line),
@@ -844,6 +851,9 @@ module rbh_cache #(
       .stm_acc           (stm_acc),
       .stm_match         (stm_match),
       .stm_park          (stm_park),
+      .stm_match_oh      (stm_match_oh),
+      .st_room           (st_room),
+      .st_free           (st_free),
       .ld_l1_valid       (ld_tag_req),
       .st_s2_valid       (stblk_valid),
       .snp_p1_valid      (ssq_valid),

@@ -34,6 +34,11 @@ module rbh_mshr #(
     input  wire [ `RBH_ACC_W-1:0] stm_acc,
     output wire                   stm_match,
     output wire                   stm_park,
+    output wire [      MSHRS-1:0] stm_match_oh,
+
+    // entries that can take a parked store, and any free entry
+    output wire [MSHRS-1:0] st_room,
+    output wire             st_free,
 
     // pipe stages whose line an eviction yields to
     input wire                   ld_l1_valid,
@@ -322,6 +327,11 @@ module rbh_mshr #(
   assign stm_match = |st_hit_vec;
   assign ldm_park  = ldm_valid && |park_ld_any;
   assign stm_park  = st_match_park || st_new;
+
+  // Report room for held stores
+  assign stm_match_oh = st_hit_vec;
+  assign st_room = room_one | ~entry_valid;
+  assign st_free = any_free;
 
   // Entries
   genvar g;

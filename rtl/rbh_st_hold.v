@@ -1,15 +1,16 @@
-// Store hold FIFO
+// Held store buffer
 `include "rbh_defs.vh"
 
 module rbh_st_hold #(
     parameter NUM_HARTS = 1,
-    parameter DEPTH     = 4,
-    parameter PTR_W     = $clog2(DEPTH),
+    parameter DEPTH     = 8,
+    parameter MSHRS     = `RBH_MSHRS_DEF,
     parameter CNT_W     = $clog2(DEPTH + 1)
 ) (
     input wire clk,
     input wire rst_n,
 
+    // new held store from S2
     input wire                   push_valid,
     input wire [`RBH_HART_W-1:0] push_hart,
     input wire                   push_tx,
@@ -18,28 +19,43 @@ module rbh_st_hold #(
     input wire [  `RBH_BE_W-1:0] push_be,
     input wire [`RBH_DATA_W-1:0] push_data,
 
-    input  wire                   pop,
-    output wire                   head_valid,
-    output wire                   head_dead,
-    output wire [`RBH_HART_W-1:0] head_hart,
-    output wire                   head_tx,
-    output wire [`RBH_CTAG_W-1:0] head_tag,
-    output wire [ `RBH_DWA_W-1:0] head_dwa,
-    output wire [  `RBH_BE_W-1:0] head_be,
-    output wire [`RBH_DATA_W-1:0] head_data,
-    output wire [      CNT_W-1:0] count,
+    // retried store back from S2, either freed or waiting again
+    input wire [DEPTH-1:0] done_slot,
+    input wire [DEPTH-1:0] again_slot,
 
-    // occupied slots, the head slot, and slots written and freed this cycle
+    // what a pushed or returning store waits for
+    input wire [`RBH_HOLD_WAIT_W-1:0] wait_kind,
+    input wire [           MSHRS-1:0] wait_mshr,
+
+    // wake-up events
+    input wire [    MSHRS-1:0] mshr_room,
+    input wire                 mshr_free,
+    input wire [NUM_HARTS-1:0] load_passed,
+    input wire                 rsv_ok,
+    input wire [NUM_HARTS-1:0] abort_point,
+
+    // oldest store ready to retry
+    input  wire                   launch,
+    output wire                   pick_valid,
+    output wire [      DEPTH-1:0] pick_slot,
+    output wire [`RBH_HART_W-1:0] pick_hart,
+    output wire                   pick_tx,
+    output wire [`RBH_CTAG_W-1:0] pick_tag,
+    output wire [ `RBH_DWA_W-1:0] pick_dwa,
+    output wire [  `RBH_BE_W-1:0] pick_be,
+    output wire [`RBH_DATA_W-1:0] pick_data,
+
+    output wire [CNT_W-1:0] count,
+
+    // occupied slots, and slots written and freed this cycle
     output wire [DEPTH-1:0] slot_live,
-    output wire [DEPTH-1:0] slot_head,
     output wire [DEPTH-1:0] slot_push,
     output wire [DEPTH-1:0] slot_pop,
 
-    input wire [NUM_HARTS-1:0] abort_point,
-
-    // same-line lookup from S2
+    // same-line lookup from S2 and older same-line stores per slot
     input  wire [`RBH_LINE_W-1:0] line_q,
     output wire                   line_hit,
+    output wire [      DEPTH-1:0] slot_behind,
 
     // same-hart overlap check from the load pipe
     input  wire                   chk_valid,
@@ -52,38 +68,69 @@ module rbh_st_hold #(
 );
 
   localparam LINE_LSB = `RBH_LINE_OFF_W - `RBH_DW_IDX_W;
-  localparam integer LAST_INDEX = DEPTH - 1;
-  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
 
   reg  [          DEPTH-1:0] live_reg;
   reg  [          DEPTH-1:0] dead_reg;
+  reg  [          DEPTH-1:0] flight_reg;
+  reg  [          DEPTH-1:0] ready_reg;
+  reg  [`RBH_HOLD_WAIT_W-1:0] wait_reg  [0:DEPTH-1];
+  reg  [          MSHRS-1:0] mshr_reg   [0:DEPTH-1];
+  reg  [          DEPTH-1:0] older_reg  [0:DEPTH-1];
+  reg  [          DEPTH-1:0] behind_reg [0:DEPTH-1];
   reg  [    `RBH_HART_W-1:0] hart_reg   [0:DEPTH-1];
   reg  [          DEPTH-1:0] tx_reg;
   reg  [    `RBH_CTAG_W-1:0] tag_reg    [0:DEPTH-1];
   reg  [     `RBH_DWA_W-1:0] dwa_reg    [0:DEPTH-1];
   reg  [      `RBH_BE_W-1:0] be_reg     [0:DEPTH-1];
   reg  [    `RBH_DATA_W-1:0] data_reg   [0:DEPTH-1];
-  reg  [          PTR_W-1:0] rd_ptr_reg;
-  reg  [          PTR_W-1:0] wr_ptr_reg;
-  reg  [          CNT_W-1:0] count_reg;
 
+  wire [          DEPTH-1:0] present = live_reg & ~dead_reg;
   wire [          DEPTH-1:0] line_match;
   wire [          DEPTH-1:0] chk_match;
   wire [          DEPTH-1:0] kill;
+  wire [          DEPTH-1:0] event_seen;
+  wire [          DEPTH-1:0] eligible;
+  wire [          DEPTH-1:0] first;
+  wire [          DEPTH-1:0] free_now;
   wire [DEPTH*NUM_HARTS-1:0] busy_bits;
 
-  genvar i, h;
+  genvar i, j, h;
 
-  // Per-entry compares
+  // Match the event a store waits for
+  function waited;
+    input [`RBH_HOLD_WAIT_W-1:0] kind;
+    input [MSHRS-1:0] mshr;
+    input [`RBH_HART_W-1:0] hart;
+    integer n;
+    reg load_seen;
+    begin
+      load_seen = 1'b0;
+      for (n = 0; n < NUM_HARTS; n = n + 1) begin
+        if (hart == n[`RBH_HART_W-1:0]) load_seen = load_passed[n] || abort_point[n];
+      end
+      case (kind)
+        `RBH_HOLD_WAIT_SLOT: waited = |(mshr & mshr_room);
+        `RBH_HOLD_WAIT_MSHR: waited = mshr_free;
+        `RBH_HOLD_WAIT_LOAD: waited = load_seen;
+        default: waited = 1'b1;
+      endcase
+    end
+  endfunction
+
+  // Per-entry compares and wake-up
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_cmp
-      wire present = live_reg[i] && !dead_reg[i];
-      assign line_match[i] = present && (dwa_reg[i][`RBH_DWA_W-1:LINE_LSB] == line_q);
-      assign chk_match[i] = present && chk_valid && (hart_reg[i] == chk_hart) &&
+      assign line_match[i] = present[i] && (dwa_reg[i][`RBH_DWA_W-1:LINE_LSB] == line_q);
+      assign chk_match[i] = present[i] && chk_valid && (hart_reg[i] == chk_hart) &&
           (dwa_reg[i] == chk_dwa) && |(be_reg[i] & chk_be);
-      assign kill[i] = present && tx_reg[i] && abort_point[hart_reg[i]];
+      assign kill[i] = present[i] && tx_reg[i] && abort_point[hart_reg[i]];
+      assign event_seen[i] = waited(wait_reg[i], mshr_reg[i], hart_reg[i]);
+      assign slot_behind[i] = |(behind_reg[i] & live_reg);
+      assign eligible[i] = present[i] && !flight_reg[i] && ready_reg[i] && !kill[i] &&
+          !(|(behind_reg[i] & live_reg & ~flight_reg)) && (!tx_reg[i] || rsv_ok);
+      assign first[i] = eligible[i] && !(|(older_reg[i] & eligible));
       for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
-        assign busy_bits[i*NUM_HARTS+h] = present && tx_reg[i] && (hart_reg[i] == h);
+        assign busy_bits[i*NUM_HARTS+h] = present[i] && tx_reg[i] && (hart_reg[i] == h);
       end
     end
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_hart
@@ -95,76 +142,136 @@ module rbh_st_hold #(
     end
   endgenerate
 
-  // Pointers and count
-  wire do_push = push_valid;
-  wire do_pop = pop && (count_reg != {CNT_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= {CNT_W{1'b0}};
-    end else begin
-      if (do_push) wr_ptr_reg <= (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
-      if (do_pop) rd_ptr_reg <= (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
-      count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, do_push} - {{(CNT_W - 1) {1'b0}}, do_pop};
+  // Pick the lowest free slot
+  reg [DEPTH-1:0] push_oh;
+  integer k;
+  always @(*) begin
+    push_oh = {DEPTH{1'b0}};
+    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
+      if (!live_reg[k]) push_oh = {{(DEPTH - 1) {1'b0}}, 1'b1} << k;
     end
   end
 
-  // Entry flags and payload
+  wire [DEPTH-1:0] push_slot = push_valid ? push_oh : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] launch_slot = launch ? first : {DEPTH{1'b0}};
+
+  // A killed store in flight is freed when it leaves S2, so that its slot is
+  // never reused while the pipe still carries its number.
+  assign free_now = done_slot | (live_reg & (kill | dead_reg) & ~flight_reg);
+
+  // Entry flags and wait state
+  wire in_seen = waited(wait_kind, wait_mshr, push_hart);
+
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
-      wire wr_here = do_push && (wr_ptr_reg == i);
-      wire rd_here = do_pop && (rd_ptr_reg == i);
-
       always @(posedge clk) begin
         if (!rst_n) begin
-          live_reg[i] <= 1'b0;
-          dead_reg[i] <= 1'b0;
-          tx_reg[i]   <= 1'b0;
-        end else if (wr_here) begin
-          live_reg[i] <= 1'b1;
-          dead_reg[i] <= 1'b0;
-          tx_reg[i]   <= push_tx;
+          live_reg[i]   <= 1'b0;
+          dead_reg[i]   <= 1'b0;
+          flight_reg[i] <= 1'b0;
+          ready_reg[i]  <= 1'b0;
+          tx_reg[i]     <= 1'b0;
+          wait_reg[i]   <= `RBH_HOLD_WAIT_NONE;
+        end else if (push_slot[i]) begin
+          live_reg[i]   <= 1'b1;
+          dead_reg[i]   <= 1'b0;
+          flight_reg[i] <= 1'b0;
+          ready_reg[i]  <= in_seen;
+          tx_reg[i]     <= push_tx;
+          wait_reg[i]   <= wait_kind;
+        end else if (free_now[i]) begin
+          live_reg[i]   <= 1'b0;
+          dead_reg[i]   <= 1'b0;
+          flight_reg[i] <= 1'b0;
+          ready_reg[i]  <= 1'b0;
+        end else if (again_slot[i]) begin
+          flight_reg[i] <= 1'b0;
+          ready_reg[i]  <= in_seen;
+          wait_reg[i]   <= wait_kind;
+          if (kill[i]) dead_reg[i] <= 1'b1;
         end else begin
-          if (rd_here) live_reg[i] <= 1'b0;
+          if (launch_slot[i]) flight_reg[i] <= 1'b1;
+          if (!ready_reg[i] && event_seen[i]) ready_reg[i] <= 1'b1;
           if (kill[i]) dead_reg[i] <= 1'b1;
         end
       end
 
       always @(posedge clk) begin
-        if (wr_here) begin
+        if (push_slot[i]) begin
           hart_reg[i] <= push_hart;
           tag_reg[i]  <= push_tag;
           dwa_reg[i]  <= push_dwa;
           be_reg[i]   <= push_be;
           data_reg[i] <= push_data;
         end
+        if (push_slot[i] || again_slot[i]) mshr_reg[i] <= wait_mshr;
+      end
+
+      // Record older entries, and older ones of the same line
+      for (j = 0; j < DEPTH; j = j + 1) begin : g_age
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            older_reg[i][j]  <= 1'b0;
+            behind_reg[i][j] <= 1'b0;
+          end else if (push_slot[i]) begin
+            older_reg[i][j]  <= live_reg[j] && !free_now[j];
+            behind_reg[i][j] <= line_match[j] && !free_now[j];
+          end else if (free_now[j]) begin
+            older_reg[i][j]  <= 1'b0;
+            behind_reg[i][j] <= 1'b0;
+          end
+        end
       end
     end
   endgenerate
 
-  assign head_valid = live_reg[rd_ptr_reg];
-  assign head_dead = dead_reg[rd_ptr_reg];
-  assign head_hart = hart_reg[rd_ptr_reg];
-  assign head_tx = tx_reg[rd_ptr_reg];
-  assign head_tag = tag_reg[rd_ptr_reg];
-  assign head_dwa = dwa_reg[rd_ptr_reg];
-  assign head_be = be_reg[rd_ptr_reg];
-  assign head_data = data_reg[rd_ptr_reg];
-  assign count = count_reg;
+  // Select the oldest eligible store
+  reg [`RBH_HART_W-1:0] sel_hart;
+  reg                   sel_tx;
+  reg [`RBH_CTAG_W-1:0] sel_tag;
+  reg [ `RBH_DWA_W-1:0] sel_dwa;
+  reg [  `RBH_BE_W-1:0] sel_be;
+  reg [`RBH_DATA_W-1:0] sel_data;
+
+  always @(*) begin
+    sel_hart = {`RBH_HART_W{1'b0}};
+    sel_tx   = 1'b0;
+    sel_tag  = {`RBH_CTAG_W{1'b0}};
+    sel_dwa  = {`RBH_DWA_W{1'b0}};
+    sel_be   = {`RBH_BE_W{1'b0}};
+    sel_data = {`RBH_DATA_W{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      sel_hart = sel_hart | ({`RBH_HART_W{first[k]}} & hart_reg[k]);
+      sel_tx   = sel_tx | (first[k] && tx_reg[k]);
+      sel_tag  = sel_tag | ({`RBH_CTAG_W{first[k]}} & tag_reg[k]);
+      sel_dwa  = sel_dwa | ({`RBH_DWA_W{first[k]}} & dwa_reg[k]);
+      sel_be   = sel_be | ({`RBH_BE_W{first[k]}} & be_reg[k]);
+      sel_data = sel_data | ({`RBH_DATA_W{first[k]}} & data_reg[k]);
+    end
+  end
+
+  // Count occupied slots
+  reg [CNT_W-1:0] live_count;
+  always @(*) begin
+    live_count = {CNT_W{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      live_count = live_count + {{(CNT_W - 1) {1'b0}}, live_reg[k]};
+    end
+  end
+
+  assign pick_valid = |eligible;
+  assign pick_slot = first;
+  assign pick_hart = sel_hart;
+  assign pick_tx = sel_tx;
+  assign pick_tag = sel_tag;
+  assign pick_dwa = sel_dwa;
+  assign pick_be = sel_be;
+  assign pick_data = sel_data;
+  assign count = live_count;
   assign line_hit = |line_match;
   assign chk_hit = chk_match;
-
-  // Decode slot vectors
-  generate
-    for (i = 0; i < DEPTH; i = i + 1) begin : g_slot
-      assign slot_head[i] = (rd_ptr_reg == i);
-      assign slot_push[i] = do_push && (wr_ptr_reg == i);
-      assign slot_pop[i]  = do_pop && (rd_ptr_reg == i);
-    end
-  endgenerate
-
   assign slot_live = live_reg;
+  assign slot_push = push_slot;
+  assign slot_pop = free_now;
 
 endmodule

@@ -8,7 +8,7 @@ module rbh_stpipe #(
     parameter MSHRS        = `RBH_MSHRS_DEF,
     parameter WBUF         = `RBH_WBUF_DEF,
     parameter SMB_ENTRIES  = `RBH_SMB_DEF,
-    parameter HOLD_ENTRIES = 4,
+    parameter HOLD_ENTRIES = 8,
     parameter SET_W        = $clog2(SETS),
     parameter WAY_W        = $clog2(WAYS),
     parameter TAG_W        = `RBH_LINE_W - SET_W,
@@ -30,6 +30,9 @@ module rbh_stpipe #(
 
     // loads accepted this cycle, for the order of two stores
     input wire [NUM_HARTS-1:0] ld_accept,
+
+    // load responses, which end the wait of stores held behind loads
+    input wire [NUM_HARTS-1:0] ld_resp,
 
     // core store response, per hart
     output wire [            NUM_HARTS-1:0] m_str_valid,
@@ -161,6 +164,11 @@ module rbh_stpipe #(
     output wire [ `RBH_ACC_W-1:0] stm_acc,
     input  wire                   stm_match,
     input  wire                   stm_park,
+    input  wire [      MSHRS-1:0] stm_match_oh,
+
+    // MSHRs that can take a parked store, and any free MSHR
+    input wire [MSHRS-1:0] mshr_room,
+    input wire             mshr_free,
 
     // MSHR wake-up
     input  wire                   wk_valid,
@@ -195,8 +203,6 @@ module rbh_stpipe #(
   localparam TAG_LSB = LINE_LSB + SET_W;
   localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
   localparam HOLD_CNT_W = $clog2(HOLD_ENTRIES + 1);
-  localparam RETRY_GAP = 4;
-  localparam GAP_W = 3;
   localparam CC_ENTRIES = 4;
   localparam CC_PTR_W = $clog2(CC_ENTRIES);
   localparam CC_CNT_W = $clog2(CC_ENTRIES + 1);
@@ -253,6 +259,7 @@ module rbh_stpipe #(
   // Stage registers
   reg                       s1_valid_reg;
   reg                       s1_retry_reg;
+  reg  [  HOLD_ENTRIES-1:0] s1_slot_reg;
   reg                       s1_wake_reg;
   reg                       s1_tx_reg;
   reg                       s1_uc_reg;
@@ -269,6 +276,7 @@ module rbh_stpipe #(
 
   reg                       s2_valid_reg;
   reg                       s2_retry_reg;
+  reg  [  HOLD_ENTRIES-1:0] s2_slot_reg;
   reg                       s2_wake_reg;
   reg                       s2_tx_reg;
   reg                       s2_uc_reg;
@@ -298,8 +306,6 @@ module rbh_stpipe #(
   reg  [               2:0] s3_wk_slot_reg;
 
   reg                       open_reg;
-  reg                       inflight_reg;
-  reg  [         GAP_W-1:0] backoff_reg;
 
   // Clean-copy queue
   reg  [    CC_ENTRIES-1:0] cc_valid_reg;
@@ -317,18 +323,18 @@ module rbh_stpipe #(
   // Submodule outputs
   wire [     SMB_CNT_W-1:0] smb_used;
   wire                      smb_cc_busy;
-  wire                      hold_head_valid;
-  wire                      hold_head_dead;
-  wire [        HART_W-1:0] hold_head_hart;
-  wire                      hold_head_tx;
-  wire [        CTAG_W-1:0] hold_head_ctag;
-  wire [         DWA_W-1:0] hold_head_dwa;
-  wire [          BE_W-1:0] hold_head_be;
-  wire [        DATA_W-1:0] hold_head_data;
+  wire                      hold_pick_valid;
+  wire [  HOLD_ENTRIES-1:0] hold_pick_slot;
+  wire [        HART_W-1:0] hold_pick_hart;
+  wire                      hold_pick_tx;
+  wire [        CTAG_W-1:0] hold_pick_ctag;
+  wire [         DWA_W-1:0] hold_pick_dwa;
+  wire [          BE_W-1:0] hold_pick_be;
+  wire [        DATA_W-1:0] hold_pick_data;
   wire [    HOLD_CNT_W-1:0] hold_count;
   wire                      hold_line_hit;
+  wire [  HOLD_ENTRIES-1:0] hold_behind;
   wire [  HOLD_ENTRIES-1:0] hold_chk_hit;
-  wire [  HOLD_ENTRIES-1:0] hold_head_slot;
   wire [     `RBH_BE_W-1:0] smb_fwd_mask;
   wire [   `RBH_DATA_W-1:0] smb_fwd_data;
   wire [     NUM_HARTS-1:0] hold_tx_busy;
@@ -442,12 +448,9 @@ module rbh_stpipe #(
   wire unused_wk_store = wk_acc[`RBH_ACC_STORE];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Hold FIFO head retry
-  wire head_live = hold_head_valid && !hold_head_dead;
-  wire retry_want = head_live && !inflight_reg && (backoff_reg == {GAP_W{1'b0}});
-  wire retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room &&
-      (!hold_head_tx || wb_rsv_ok);
-  wire pop_dead = hold_head_valid && hold_head_dead && !inflight_reg;
+  // Held store retry
+  wire retry_want = hold_pick_valid;
+  wire retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room;
 
   // Select the port store, held or direct
   reg     [HART_W-1:0] port_hart;
@@ -523,15 +526,15 @@ module rbh_stpipe #(
       s0_be   = wk_acc[`RBH_ACC_BE];
       s0_data = wk_acc[`RBH_ACC_DATA];
     end else begin
-      s0_hart = hold_head_hart;
-      s0_tx   = hold_head_tx;
+      s0_hart = hold_pick_hart;
+      s0_tx   = hold_pick_tx;
       s0_drop = 1'b0;
       s0_uc   = 1'b0;
-      s0_rsv  = hold_head_tx;
-      s0_ctag = hold_head_ctag;
-      s0_dwa  = hold_head_dwa;
-      s0_be   = hold_head_be;
-      s0_data = hold_head_data;
+      s0_rsv  = hold_pick_tx;
+      s0_ctag = hold_pick_ctag;
+      s0_dwa  = hold_pick_dwa;
+      s0_be   = hold_pick_be;
+      s0_data = hold_pick_data;
     end
   end
 
@@ -633,7 +636,7 @@ module rbh_stpipe #(
   wire s2_kill_now = s2_kill_reg || (s2_tx_reg && sel_hart(abort_point, s2_hart_reg));
   wire s2_live = s2_valid_reg && !s2_kill_now && !s2_uc_reg;
   wire s2_eval = s2_live && s2_tag_ok_reg;
-  wire fifo_block = !s2_retry_reg && !s2_wake_reg && hold_line_hit;
+  wire fifo_block = s2_retry_reg ? |(s2_slot_reg & hold_behind) : (!s2_wake_reg && hold_line_hit);
   wire order_block = stblk_hit;
   wire collide = s2_xdet && stq_det;
   wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
@@ -651,6 +654,14 @@ module rbh_stpipe #(
   wire park = present && stm_park;
   wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
   wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
+
+  // Name the event a held store waits for
+  // A store behind older held stores of its line waits for them alone, and a
+  // store that lost its tag read or met a passing hazard may go again at once.
+  wire need_line = !s2_hit || !s2_unique;
+  wire [`RBH_HOLD_WAIT_W-1:0] hold_wait = fifo_block ? `RBH_HOLD_WAIT_NONE :
+      order_block ? `RBH_HOLD_WAIT_LOAD : (present && stm_match) ? `RBH_HOLD_WAIT_SLOT :
+      (present && need_line) ? `RBH_HOLD_WAIT_MSHR : `RBH_HOLD_WAIT_NONE;
 
   // Name why a woken store failed
   wire [`RBH_WKF_WHY_W-1:0] wake_why = !s2_eval ? `RBH_WKF_RETRY :
@@ -689,7 +700,11 @@ module rbh_stpipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
+      s1_retry_reg <= 1'b0;
+      s1_slot_reg  <= {HOLD_ENTRIES{1'b0}};
       s2_valid_reg <= 1'b0;
+      s2_retry_reg <= 1'b0;
+      s2_slot_reg  <= {HOLD_ENTRIES{1'b0}};
       s3_resp_reg  <= 1'b0;
       s3_wake_reg  <= 1'b0;
       s3_stq_reg   <= 1'b0;
@@ -701,6 +716,10 @@ module rbh_stpipe #(
       s2_late_reg  <= 1'b0;
     end else begin
       s1_valid_reg <= s0_valid;
+      s1_retry_reg <= s0_retry;
+      s1_slot_reg  <= s0_retry ? hold_pick_slot : {HOLD_ENTRIES{1'b0}};
+      s2_retry_reg <= s1_valid_reg && s1_retry_reg;
+      s2_slot_reg  <= s1_valid_reg ? s1_slot_reg : {HOLD_ENTRIES{1'b0}};
       s1_kill_reg  <= s0_kill;
       s1_rsv_reg   <= s0_valid && s0_rsv;
       s2_valid_reg <= s1_valid_reg;
@@ -715,7 +734,6 @@ module rbh_stpipe #(
   end
 
   always @(posedge clk) begin
-    s1_retry_reg   <= s0_retry;
     s1_wake_reg    <= s0_wake;
     s1_tx_reg      <= s0_tx;
     s1_uc_reg      <= s0_uc;
@@ -727,7 +745,6 @@ module rbh_stpipe #(
     s1_wk_id_reg   <= wk_id;
     s1_wk_slot_reg <= wk_slot;
 
-    s2_retry_reg   <= s1_retry_reg;
     s2_wake_reg    <= s1_wake_reg;
     s2_tx_reg      <= s1_tx_reg;
     s2_uc_reg      <= s1_uc_reg && !s1_tx_reg;
@@ -768,17 +785,18 @@ module rbh_stpipe #(
   assign wkf_ok = s3_wk_ok_reg || s3_cut;
   assign wkf_why = s3_wk_why_reg;
 
-  // Round robin, retry slot and backoff
+  // Return a retried store to its slot or free it
   wire retry_done = s2_valid_reg && s2_retry_reg;
-  wire hold_pop = pop_dead || (retry_done && !hold_out);
   wire hold_push = hold_out && !s2_retry_reg;
+  wire [HOLD_ENTRIES-1:0] hold_done = (retry_done && !hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
+  wire [HOLD_ENTRIES-1:0] hold_again = (retry_done && hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
 
   // Decide whether the port opens next cycle
   // Only flops of this pipe and wb_rsv_room feed the decision, because the S2
   // outcome and the port and wake-up inputs settle late in the cycle. Every
   // store in S1 and S2 and the one that S0 may take now is counted as a
-  // merge-buffer fill and, if it came from the port, as a hold push. Only a
-  // dead head is counted as a pop.
+  // merge-buffer fill and, if it came from the port, as a hold push. No
+  // store is counted as leaving the hold buffer.
   wire port_may = open_reg || port_skid_valid;
   wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg && !s1_kill_reg && !s1_uc_reg;
   wire s2_port = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
@@ -786,14 +804,14 @@ module rbh_stpipe #(
       {{SMB_CNT_W{1'b0}}, s1_valid_reg} + {{SMB_CNT_W{1'b0}}, 1'b1};
   wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
       {{(HOLD_CNT_W + 1) {1'b0}}, s2_port} + {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} +
-      {{(HOLD_CNT_W + 1) {1'b0}}, port_may} - {{(HOLD_CNT_W + 1) {1'b0}}, pop_dead};
+      {{(HOLD_CNT_W + 1) {1'b0}}, port_may};
 
   // Two harts can both be accepted, so they keep room for one more store.
   localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
 
-  // A wake-up refused in the previous cycle and a retry that may be refused
-  // now close the port only while it may still take a store, so that a
-  // closed port is not kept closed for a request that has already entered.
+  // A wake-up refused in the previous cycle and a held store ready to retry
+  // close the port only while it may still take a store, so that a closed
+  // port is not kept closed for a request that has already entered.
   reg  wake_wait_reg;
   wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
       (hold_claim_next < HOLD_ENTRIES - EXTRA) && wb_rsv_room &&
@@ -811,14 +829,8 @@ module rbh_stpipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg <= 1'b1;
-      inflight_reg <= 1'b0;
-      backoff_reg <= {GAP_W{1'b0}};
     end else begin
       open_reg <= open_next;
-      if (retry_go) inflight_reg <= 1'b1;
-      else if (retry_done) inflight_reg <= 1'b0;
-      if (retry_done && hold_out) backoff_reg <= RETRY_GAP[GAP_W-1:0];
-      else if (backoff_reg != {GAP_W{1'b0}}) backoff_reg <= backoff_reg - 1'b1;
     end
   end
 
@@ -841,7 +853,7 @@ module rbh_stpipe #(
   assign stblk_hart = s2_hart_reg;
   assign stblk_dwa = s2_dwa_reg;
   assign stblk_be = s2_be_reg;
-  assign stblk_slot = s2_retry_reg ? hold_head_slot : {HOLD_ENTRIES{1'b0}};
+  assign stblk_slot = s2_slot_reg;
   assign stblk_direct = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_late_reg;
 
   // Check the load in L2 against older stores of its hart
@@ -984,10 +996,19 @@ module rbh_stpipe #(
       .abort_point    (abort_point)
   );
 
-  // Hold FIFO
+  // Find loads that stopped waiting to replay
+  // A load that passes L2 unblocked may still park or replay for another
+  // reason, and an uncacheable load never passes the check, so every load
+  // response of the hart counts as well.
+  wire [NUM_HARTS-1:0] load_passed = ld_resp | ((ldchk_valid && !ldchk_hit) ? hart_oh(
+      ldchk_hart
+  ) : {NUM_HARTS{1'b0}});
+
+  // Held store buffer
   rbh_st_hold #(
       .NUM_HARTS(NUM_HARTS),
-      .DEPTH    (HOLD_ENTRIES)
+      .DEPTH    (HOLD_ENTRIES),
+      .MSHRS    (MSHRS)
   ) u_hold (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -998,23 +1019,31 @@ module rbh_stpipe #(
       .push_dwa   (s2_dwa_reg),
       .push_be    (s2_be_reg),
       .push_data  (s2_data_reg),
-      .pop        (hold_pop),
-      .head_valid (hold_head_valid),
-      .head_dead  (hold_head_dead),
-      .head_hart  (hold_head_hart),
-      .head_tx    (hold_head_tx),
-      .head_tag   (hold_head_ctag),
-      .head_dwa   (hold_head_dwa),
-      .head_be    (hold_head_be),
-      .head_data  (hold_head_data),
+      .done_slot  (hold_done),
+      .again_slot (hold_again),
+      .wait_kind  (hold_wait),
+      .wait_mshr  (stm_match_oh),
+      .mshr_room  (mshr_room),
+      .mshr_free  (mshr_free),
+      .load_passed(load_passed),
+      .rsv_ok     (wb_rsv_ok),
+      .abort_point(abort_point),
+      .launch     (retry_go),
+      .pick_valid (hold_pick_valid),
+      .pick_slot  (hold_pick_slot),
+      .pick_hart  (hold_pick_hart),
+      .pick_tx    (hold_pick_tx),
+      .pick_tag   (hold_pick_ctag),
+      .pick_dwa   (hold_pick_dwa),
+      .pick_be    (hold_pick_be),
+      .pick_data  (hold_pick_data),
       .count      (hold_count),
       .slot_live  (hold_live),
-      .slot_head  (hold_head_slot),
       .slot_push  (hold_push_slot),
       .slot_pop   (hold_pop_slot),
-      .abort_point(abort_point),
       .line_q     (s2_line),
       .line_hit   (hold_line_hit),
+      .slot_behind(hold_behind),
       .chk_valid  (ldchk_valid),
       .chk_hart   (ldchk_hart),
       .chk_dwa    (ldchk_dwa),

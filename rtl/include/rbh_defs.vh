@@ -109,6 +109,13 @@
 `define RBH_WKF_ABSENT      2'd1
 `define RBH_WKF_SHARED      2'd2
 
+// What a held store waits for
+`define RBH_HOLD_WAIT_W     2
+`define RBH_HOLD_WAIT_NONE  2'd0
+`define RBH_HOLD_WAIT_SLOT  2'd1
+`define RBH_HOLD_WAIT_MSHR  2'd2
+`define RBH_HOLD_WAIT_LOAD  2'd3
+
 // APB register offsets
 `define RBH_APB_ADDR_W      12
 `define RBH_REG_ID          12'h000

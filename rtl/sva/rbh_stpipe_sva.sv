@@ -4,7 +4,7 @@
 module rbh_stpipe_sva #(
     parameter NUM_HARTS    = 1,
     parameter SMB_ENTRIES  = 8,
-    parameter HOLD_ENTRIES = 4,
+    parameter HOLD_ENTRIES = 8,
     parameter SMB_CNT_W    = 4,
     parameter HOLD_CNT_W   = 3,
     parameter WAYS         = 8,
@@ -26,7 +26,17 @@ module rbh_stpipe_sva #(
     input wire [   SMB_CNT_W:0] smb_claimed,
     input wire [HOLD_CNT_W-1:0] hold_count,
     input wire                  hold_push,
-    input wire                  hold_pop,
+    input wire [HOLD_ENTRIES-1:0] hold_done,
+    input wire [HOLD_ENTRIES-1:0] hold_again,
+    input wire [HOLD_ENTRIES-1:0] hold_live,
+    input wire [HOLD_ENTRIES-1:0] hold_behind,
+    input wire [HOLD_ENTRIES-1:0] hold_pick_slot,
+    input wire [HOLD_ENTRIES-1:0] hold_flight,
+    input wire                  hold_line_hit,
+    input wire                  retry_done,
+    input wire [HOLD_ENTRIES-1:0] s2_slot_reg,
+    input wire                  s2_retry_reg,
+    input wire                  s2_wake_reg,
     input wire                  perform,
     input wire                  park,
     input wire                  err_resp,
@@ -99,13 +109,32 @@ module rbh_stpipe_sva #(
   a_smb_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) smb_claimed <= SMB_ENTRIES);
 
-  // Hold FIFO bounds
+  // Held store buffer bounds
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hold_count <= HOLD_ENTRIES);
   a_hold_push :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> (hold_count < HOLD_ENTRIES));
-  a_hold_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_pop |-> (hold_count != 0));
+
+  // A retried store comes back to its own slot exactly once
+  a_hold_slot_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s2_slot_reg));
+  a_hold_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_done |-> $onehot(hold_done | hold_again) && (s2_slot_reg & ~hold_live) == '0);
+  a_hold_return_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_done |-> (s2_slot_reg & ~hold_flight) == '0);
+  a_hold_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_go |-> $onehot(hold_pick_slot) && (hold_pick_slot & (hold_flight | ~hold_live)) == '0);
+
+  // Stores of one line leave the buffer in their order
+  a_hold_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (perform || park) && s2_retry_reg |-> (s2_slot_reg & hold_behind) == '0);
+  a_hold_line_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (perform || park) && !s2_retry_reg && !s2_wake_reg |-> !hold_line_hit);
 
   // Exactly one response per performed store
   a_resp_after_perform :
@@ -223,7 +252,17 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .smb_claimed   (smb_claimed),
     .hold_count    (hold_count),
     .hold_push     (hold_push),
-    .hold_pop      (hold_pop),
+    .hold_done     (hold_done),
+    .hold_again    (hold_again),
+    .hold_live     (hold_live),
+    .hold_behind   (hold_behind),
+    .hold_pick_slot(hold_pick_slot),
+    .hold_flight   (u_hold.flight_reg),
+    .hold_line_hit (hold_line_hit),
+    .retry_done    (retry_done),
+    .s2_slot_reg   (s2_slot_reg),
+    .s2_retry_reg  (s2_retry_reg),
+    .s2_wake_reg   (s2_wake_reg),
     .perform       (perform),
     .park          (park),
     .err_resp      (err_resp),

@@ -17,7 +17,7 @@ module tb_rbh_stpipe;
   localparam MSHRS = `RBH_MSHRS_DEF;
   localparam WBUF = `RBH_WBUF_DEF;
   localparam SMB_ENTRIES = `RBH_SMB_DEF;
-  localparam HOLD_ENTRIES = (NUM_HARTS > 1) ? 5 : 4;
+  localparam HOLD_ENTRIES = 8;
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam TAG_W = `RBH_LINE_W - SET_W;
@@ -93,6 +93,8 @@ module tb_rbh_stpipe;
   line_t cc_alloc_line;
   logic [WBUF_W-1:0] cc_alloc_id, cc_cap_id;
   logic stm_valid, stm_miss, stm_shared, stm_match, stm_park;
+  logic [MSHRS-1:0] stm_match_oh, mshr_room;
+  logic mshr_free;
   logic [WAY_W-1:0] stm_way;
   line_t stm_line;
   logic [`RBH_ACC_W-1:0] stm_acc, wk_acc;
@@ -116,6 +118,7 @@ module tb_rbh_stpipe;
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_accept         (ld_accept),
+      .ld_resp           ('0),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
       .s_st_addr         (s_st_addr),
@@ -229,6 +232,9 @@ module tb_rbh_stpipe;
       .stm_acc           (stm_acc),
       .stm_match         (stm_match),
       .stm_park          (stm_park),
+      .stm_match_oh      (stm_match_oh),
+      .mshr_room         (mshr_room),
+      .mshr_free         (mshr_free),
       .wk_valid          (wk_valid),
       .wk_ready          (wk_ready),
       .wk_line           (wk_line),
@@ -456,6 +462,7 @@ module tb_rbh_stpipe;
   always_comb begin
     stm_match = 1'b0;
     stm_park  = 1'b0;
+    stm_match_oh = '0;
     if (stm_valid) begin
       int hit_e;
       bit free_e;
@@ -467,10 +474,21 @@ module tb_rbh_stpipe;
       end
       if (hit_e >= 0) begin
         stm_match = 1'b1;
+        stm_match_oh[hit_e] = 1'b1;
         stm_park  = park_rand && (mq[hit_e].size() < TB_SLOTS);
       end else if (stm_miss || stm_shared) begin
         stm_park = park_rand && free_e;
       end
+    end
+  end
+
+  // Entries with a free slot, and any free entry
+  always_comb begin
+    mshr_room = '1;
+    mshr_free = 1'b0;
+    for (int e = 0; e < TB_MSHRS; e++) begin
+      mshr_room[e] = !m_v[e] || mq[e].size() < TB_SLOTS;
+      if (!m_v[e]) mshr_free = 1'b1;
     end
   end
 
