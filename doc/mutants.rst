@@ -245,7 +245,7 @@ the wait phase, where the row was drawn.
      - rbh_csr
      - killed
    * - m15
-     - ``rtl/rbh_stpipe.v:409``
+     - ``rtl/rbh_st_port.v:278``
      - control
      - negate-rhs
      - rbh_stpipe

@@ -204,23 +204,10 @@ module rbh_stpipe #(
   localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
   localparam HOLD_CNT_W = $clog2(HOLD_ENTRIES + 1);
   localparam CC_ENTRIES = 4;
-  localparam CC_PTR_W = $clog2(CC_ENTRIES);
-  localparam CC_CNT_W = $clog2(CC_ENTRIES + 1);
   localparam SMB_AGE_LIMIT = 14;
   localparam SMB_AGE_W = 4;
 
-  // Pick one hart's bit of a per-hart vector
-  function sel_hart;
-    input [NUM_HARTS-1:0] vec;
-    input [HART_W-1:0] hart;
-    integer n;
-    begin
-      sel_hart = 1'b0;
-      for (n = 0; n < NUM_HARTS; n = n + 1) begin
-        if (hart == n[HART_W-1:0]) sel_hart = vec[n];
-      end
-    end
-  endfunction
+  `include "rbh_sel_hart.vh"
 
   function [NUM_HARTS-1:0] hart_oh;
     input [HART_W-1:0] hart;
@@ -305,21 +292,6 @@ module rbh_stpipe #(
   reg  [        MSHR_W-1:0] s3_wk_id_reg;
   reg  [               2:0] s3_wk_slot_reg;
 
-  reg                       open_reg;
-
-  // Clean-copy queue
-  reg  [    CC_ENTRIES-1:0] cc_valid_reg;
-  reg  [         SET_W-1:0] cc_set_reg      [0:CC_ENTRIES-1];
-  reg  [         WAY_W-1:0] cc_way_reg      [0:CC_ENTRIES-1];
-  reg  [        WBUF_W-1:0] cc_id_reg       [0:CC_ENTRIES-1];
-  reg  [      CC_PTR_W-1:0] cc_rd_ptr_reg;
-  reg  [      CC_PTR_W-1:0] cc_wr_ptr_reg;
-  reg  [      CC_CNT_W-1:0] cc_count_reg;
-  reg                       cap_valid_reg;
-  reg  [        WBUF_W-1:0] cap_id_reg;
-  reg  [         SET_W-1:0] cap_set_reg;
-  reg  [         WAY_W-1:0] cap_way_reg;
-
   // Submodule outputs
   wire [     SMB_CNT_W-1:0] smb_used;
   wire                      smb_cc_busy;
@@ -338,209 +310,29 @@ module rbh_stpipe #(
   wire [     `RBH_BE_W-1:0] smb_fwd_mask;
   wire [   `RBH_DATA_W-1:0] smb_fwd_data;
   wire [     NUM_HARTS-1:0] hold_tx_busy;
+  wire                      port_skid_valid;
+  wire                      retry_go;
+  wire [     NUM_HARTS-1:0] accept_tx;
+  wire                      s0_valid;
+  wire                      s0_retry;
+  wire                      s0_wake;
+  wire                      s0_tx;
+  wire                      s0_kill;
+  wire                      s0_uc;
+  wire                      s0_rsv;
+  wire [        HART_W-1:0] s0_hart;
+  wire [        CTAG_W-1:0] s0_ctag;
+  wire [         DWA_W-1:0] s0_dwa;
+  wire [          BE_W-1:0] s0_be;
+  wire [        DATA_W-1:0] s0_data;
+  wire                      cc_line_pend;
+  wire                      cc_full;
+  wire [         SET_W-1:0] cc_head_set;
+  wire [         WAY_W-1:0] cc_head_way;
+  wire                      cc_pop;
 
   genvar h;
 
-  // Reservation room
-  wire [SMB_CNT_W:0] smb_claimed = {1'b0, smb_used} + {{SMB_CNT_W{1'b0}}, s1_valid_reg} +
-      {{SMB_CNT_W{1'b0}}, s2_valid_reg};
-  wire smb_room = smb_claimed < SMB_ENTRIES;
-
-  // Port acceptance
-  // Ready comes from flops only. A store promised a slot in the previous cycle
-  // goes ahead of wake-ups and hold retries, which close the port later when
-  // they have to wait.
-  wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
-  wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
-  wire [NUM_HARTS-1:0] port_direct;
-  wire                 port_skid_valid;
-  wire [   HART_W-1:0] skid_hart;
-  wire                 skid_tx;
-  wire                 skid_drop;
-  wire                 skid_uc;
-  wire                 skid_rsv;
-  wire [   CTAG_W-1:0] skid_ctag;
-  wire [    DWA_W-1:0] skid_dwa;
-  wire [     BE_W-1:0] skid_be;
-  wire [   DATA_W-1:0] skid_data;
-  wire                 port_take = (|port_direct) || port_skid_valid;
-
-  generate
-    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_port
-      assign s_st_ready[h] = rst_n && open_reg && !port_skid_valid && !port_hold[h];
-    end
-  endgenerate
-
-  // Hold one of two stores accepted together
-  // Hart 0 goes first unless only hart 1 has a load accepted now, so that a
-  // store never enters after a load of its hart accepted in the same cycle.
-  // The held store enters S0 in the next cycle, ahead of everything else.
-  // Its transaction state is taken now, and its reservation is made when it
-  // enters, so it may find none left (see the S2 clean-copy check).
-  generate
-    if (NUM_HARTS > 1) begin : g_port_skid
-      localparam SKID_W = HART_W + 4 + CTAG_W + DWA_W + BE_W + DATA_W;
-
-      wire both = port_take_vec[0] && port_take_vec[1];
-      wire hart1_first = ld_accept[1] && !ld_accept[0];
-      wire [HART_W-1:0] wait_hart = hart1_first ? {HART_W{1'b0}} : {{(HART_W - 1) {1'b0}}, 1'b1};
-      wire wait_tx = sel_hart(s_st_tx & tx_active, wait_hart);
-      wire wait_drop = sel_hart(
-          s_st_tx & ((~tx_active & tx_aborted) | (tx_active & abort_point)), wait_hart
-      );
-      wire wait_uc = sel_hart(s_st_uc, wait_hart);
-      wire wait_rsv = sel_hart(need_rsv, wait_hart);
-      wire skid_rsv_flag;
-
-      rbh_skid #(
-          .WIDTH(SKID_W)
-      ) u_skid (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .load     (both),
-          .load_data({
-            wait_hart,
-            wait_tx,
-            wait_drop,
-            wait_uc,
-            wait_rsv,
-            s_st_tag[wait_hart*CTAG_W+:CTAG_W],
-            s_st_addr[wait_hart*`RBH_PA_W+DW_W+:DWA_W],
-            s_st_be[wait_hart*BE_W+:BE_W],
-            s_st_data[wait_hart*DATA_W+:DATA_W]
-          }),
-          .valid    (port_skid_valid),
-          .data     ({
-            skid_hart, skid_tx, skid_drop, skid_uc, skid_rsv_flag, skid_ctag, skid_dwa, skid_be, skid_data
-          })
-      );
-
-      assign port_direct = both ? {hart1_first, !hart1_first} : port_take_vec;
-      assign skid_rsv    = skid_rsv_flag && wb_rsv_ok;
-    end else begin : g_no_port_skid
-      // Load acceptances only order two stores of different harts
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_ld_accept = &{1'b0, ld_accept};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign port_direct     = port_take_vec;
-      assign port_skid_valid = 1'b0;
-      assign skid_hart       = {HART_W{1'b0}};
-      assign skid_tx         = 1'b0;
-      assign skid_drop       = 1'b0;
-      assign skid_uc         = 1'b0;
-      assign skid_rsv        = 1'b0;
-      assign skid_ctag       = {CTAG_W{1'b0}};
-      assign skid_dwa        = {DWA_W{1'b0}};
-      assign skid_be         = {BE_W{1'b0}};
-      assign skid_data       = {DATA_W{1'b0}};
-    end
-  endgenerate
-
-  // Wake-up acceptance
-  wire [HART_W-1:0] wk_hart = wk_acc[`RBH_ACC_HART];
-  wire wk_tx_raw = wk_acc[`RBH_ACC_TX];
-  wire wk_tx = wk_tx_raw && sel_hart(tx_active, wk_hart);
-  wire wk_drop = wk_tx_raw && !sel_hart(tx_active, wk_hart) && sel_hart(tx_aborted, wk_hart);
-  assign wk_ready = rst_n && !port_take && smb_room && (!wk_tx || wb_rsv_ok);
-  wire wake_take = wk_valid && wk_ready;
-  // The store flag is always set on this channel
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_wk_store = wk_acc[`RBH_ACC_STORE];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Held store retry
-  wire retry_want = hold_pick_valid;
-  wire retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room;
-
-  // Select the port store, held or direct
-  reg     [HART_W-1:0] port_hart;
-  reg                  port_tx;
-  reg                  port_drop;
-  reg                  port_uc;
-  reg                  port_rsv;
-  reg     [CTAG_W-1:0] port_ctag;
-  reg     [ DWA_W-1:0] port_dwa;
-  reg     [  BE_W-1:0] port_be;
-  reg     [DATA_W-1:0] port_data;
-  integer              ph;
-
-  always @(*) begin
-    port_hart = skid_hart;
-    port_tx   = skid_tx;
-    port_drop = skid_drop;
-    port_uc   = skid_uc;
-    port_rsv  = skid_rsv;
-    port_ctag = skid_ctag;
-    port_dwa  = skid_dwa;
-    port_be   = skid_be;
-    port_data = skid_data;
-    for (ph = 0; ph < NUM_HARTS; ph = ph + 1) begin
-      port_hart = port_hart | ({HART_W{port_direct[ph]}} & ph[HART_W-1:0]);
-      port_tx   = port_tx | (port_direct[ph] && s_st_tx[ph] && tx_active[ph]);
-      port_drop = port_drop | (port_direct[ph] && s_st_tx[ph] && !tx_active[ph] && tx_aborted[ph]);
-      port_uc   = port_uc | (port_direct[ph] && s_st_uc[ph]);
-      port_rsv  = port_rsv | (port_direct[ph] && need_rsv[ph]);
-      port_ctag = port_ctag | ({CTAG_W{port_direct[ph]}} & s_st_tag[ph*CTAG_W+:CTAG_W]);
-      port_dwa  = port_dwa | ({DWA_W{port_direct[ph]}} & s_st_addr[ph*`RBH_PA_W+DW_W+:DWA_W]);
-      port_be   = port_be | ({BE_W{port_direct[ph]}} & s_st_be[ph*BE_W+:BE_W]);
-      port_data = port_data | ({DATA_W{port_direct[ph]}} & s_st_data[ph*DATA_W+:DATA_W]);
-    end
-  end
-
-  // S0 selection
-  reg              s0_valid;
-  reg              s0_retry;
-  reg              s0_wake;
-  reg              s0_tx;
-  reg              s0_drop;
-  reg              s0_uc;
-  reg              s0_rsv;
-  reg [HART_W-1:0] s0_hart;
-  reg [CTAG_W-1:0] s0_ctag;
-  reg [ DWA_W-1:0] s0_dwa;
-  reg [  BE_W-1:0] s0_be;
-  reg [DATA_W-1:0] s0_data;
-
-  always @(*) begin
-    s0_valid = wake_take || retry_go || port_take;
-    s0_retry = retry_go;
-    s0_wake  = wake_take;
-    if (port_take) begin
-      s0_hart = port_hart;
-      s0_tx   = port_tx;
-      s0_drop = port_drop;
-      s0_uc   = port_uc;
-      s0_rsv  = port_rsv;
-      s0_ctag = port_ctag;
-      s0_dwa  = port_dwa;
-      s0_be   = port_be;
-      s0_data = port_data;
-    end else if (wake_take) begin
-      s0_hart = wk_hart;
-      s0_tx   = wk_tx;
-      s0_drop = wk_drop;
-      s0_uc   = 1'b0;
-      s0_rsv  = wk_tx;
-      s0_ctag = wk_acc[`RBH_ACC_TAG];
-      s0_dwa  = {wk_line, wk_acc[`RBH_ACC_DW]};
-      s0_be   = wk_acc[`RBH_ACC_BE];
-      s0_data = wk_acc[`RBH_ACC_DATA];
-    end else begin
-      s0_hart = hold_pick_hart;
-      s0_tx   = hold_pick_tx;
-      s0_drop = 1'b0;
-      s0_uc   = 1'b0;
-      s0_rsv  = hold_pick_tx;
-      s0_ctag = hold_pick_ctag;
-      s0_dwa  = hold_pick_dwa;
-      s0_be   = hold_pick_be;
-      s0_data = hold_pick_data;
-    end
-  end
-
-  wire s0_kill = s0_drop || (s0_tx && sel_hart(abort_point, s0_hart));
-
-  assign wb_rsv_req = s0_valid && s0_rsv;
 
   // S1 tag copy B request
   wire s1_kill_now = s1_kill_reg || (s1_tx_reg && sel_hart(abort_point, s1_hart_reg));
@@ -620,17 +412,6 @@ module rbh_stpipe #(
       assign stq_det = 1'b0;
     end
   endgenerate
-
-  // S2 clean-copy need
-  wire [CC_ENTRIES-1:0] cc_line_vec;
-  genvar c;
-  generate
-    for (c = 0; c < CC_ENTRIES; c = c + 1) begin : g_cc_line
-      assign cc_line_vec[c] = cc_valid_reg[c] && (cc_set_reg[c] == s2_set) && match_oh[cc_way_reg[c]];
-    end
-  endgenerate
-  wire cc_line_pend = |cc_line_vec;
-  wire cc_full = (cc_count_reg == CC_ENTRIES[CC_CNT_W-1:0]);
 
   // S2 decision
   wire s2_kill_now = s2_kill_reg || (s2_tx_reg && sel_hart(abort_point, s2_hart_reg));
@@ -791,58 +572,13 @@ module rbh_stpipe #(
   wire [HOLD_ENTRIES-1:0] hold_done = (retry_done && !hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
   wire [HOLD_ENTRIES-1:0] hold_again = (retry_done && hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
 
-  // Decide whether the port opens next cycle
-  // Only flops of this pipe and wb_rsv_room feed the decision, because the S2
-  // outcome and the port and wake-up inputs settle late in the cycle. Every
-  // store in S1 and S2 and the one that S0 may take now is counted as a
-  // merge-buffer fill and, if it came from the port, as a hold push. No
-  // store is counted as leaving the hold buffer.
-  wire port_may = open_reg || port_skid_valid;
-  wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg && !s1_kill_reg && !s1_uc_reg;
-  wire s2_port = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
-  wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used} + {{SMB_CNT_W{1'b0}}, s2_valid_reg} +
-      {{SMB_CNT_W{1'b0}}, s1_valid_reg} + {{SMB_CNT_W{1'b0}}, 1'b1};
-  wire [HOLD_CNT_W+1:0] hold_claim_next = {2'b0, hold_count} +
-      {{(HOLD_CNT_W + 1) {1'b0}}, s2_port} + {{(HOLD_CNT_W + 1) {1'b0}}, s1_port} +
-      {{(HOLD_CNT_W + 1) {1'b0}}, port_may};
-
-  // Two harts can both be accepted, so they keep room for one more store.
-  localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
-
-  // A wake-up refused in the previous cycle and a held store ready to retry
-  // close the port only while it may still take a store, so that a closed
-  // port is not kept closed for a request that has already entered.
-  reg  wake_wait_reg;
-  wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
-      (hold_claim_next < HOLD_ENTRIES - EXTRA) && wb_rsv_room &&
-      !(port_may && (wake_wait_reg || retry_want));
-
-  // Register a refused wake-up
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wake_wait_reg <= 1'b0;
-    end else begin
-      wake_wait_reg <= wk_valid && !wake_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_reg <= 1'b1;
-    end else begin
-      open_reg <= open_next;
-    end
-  end
 
   // Transactional stores not yet performed
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
-      wire accept_tx = (port_take_vec[h] && s_st_tx[h]) ||
-          (port_skid_valid && skid_tx && (skid_hart == h));
-      wire wake_tx = wake_take && wk_tx_raw && (wk_hart == h);
       wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_now && (s1_hart_reg == h);
       wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_now && !perform && (s2_hart_reg == h);
-      assign st_tx_busy[h] = accept_tx || wake_tx || s1_tx || s2_tx || hold_tx_busy[h];
+      assign st_tx_busy[h] = accept_tx[h] || s1_tx || s2_tx || hold_tx_busy[h];
     end
   endgenerate
 
@@ -878,64 +614,98 @@ module rbh_stpipe #(
   endgenerate
   assign fwd_mask = s2_fwd_mask | smb_fwd_mask;
 
+  // Port front end and S0 choice
+  wire s1_port = s1_valid_reg && !s1_retry_reg && !s1_wake_reg && !s1_kill_reg && !s1_uc_reg;
+  wire s2_port = s2_valid_reg && !s2_retry_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
+
+  rbh_st_port #(
+      .NUM_HARTS   (NUM_HARTS),
+      .SMB_ENTRIES (SMB_ENTRIES),
+      .HOLD_ENTRIES(HOLD_ENTRIES)
+  ) u_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_st_valid     (s_st_valid),
+      .s_st_ready     (s_st_ready),
+      .s_st_addr      (s_st_addr),
+      .s_st_be        (s_st_be),
+      .s_st_tag       (s_st_tag),
+      .s_st_data      (s_st_data),
+      .s_st_tx        (s_st_tx),
+      .s_st_uc        (s_st_uc),
+      .ld_accept      (ld_accept),
+      .tx_active      (tx_active),
+      .tx_aborted     (tx_aborted),
+      .port_hold      (port_hold),
+      .abort_point    (abort_point),
+      .wb_rsv_ok      (wb_rsv_ok),
+      .wb_rsv_room    (wb_rsv_room),
+      .wb_rsv_req     (wb_rsv_req),
+      .wk_valid       (wk_valid),
+      .wk_ready       (wk_ready),
+      .wk_line        (wk_line),
+      .wk_acc         (wk_acc),
+      .hold_pick_valid(hold_pick_valid),
+      .hold_pick_hart (hold_pick_hart),
+      .hold_pick_tx   (hold_pick_tx),
+      .hold_pick_ctag (hold_pick_ctag),
+      .hold_pick_dwa  (hold_pick_dwa),
+      .hold_pick_be   (hold_pick_be),
+      .hold_pick_data (hold_pick_data),
+      .retry_go       (retry_go),
+      .smb_used       (smb_used),
+      .hold_count     (hold_count),
+      .s1_valid       (s1_valid_reg),
+      .s1_port        (s1_port),
+      .s2_valid       (s2_valid_reg),
+      .s2_port        (s2_port),
+      .port_skid_valid(port_skid_valid),
+      .accept_tx      (accept_tx),
+      .enter_valid    (s0_valid),
+      .enter_retry    (s0_retry),
+      .enter_wake     (s0_wake),
+      .enter_tx       (s0_tx),
+      .enter_kill     (s0_kill),
+      .enter_uc       (s0_uc),
+      .enter_rsv      (s0_rsv),
+      .enter_hart     (s0_hart),
+      .enter_ctag     (s0_ctag),
+      .enter_dwa      (s0_dwa),
+      .enter_be       (s0_be),
+      .enter_data     (s0_data)
+  );
+
   // Clean-copy queue
-  wire cc_head_valid = cc_valid_reg[cc_rd_ptr_reg];
-  wire [SET_W-1:0] cc_head_set = cc_set_reg[cc_rd_ptr_reg];
-  wire [WAY_W-1:0] cc_head_way = cc_way_reg[cc_rd_ptr_reg];
-  wire cc_pop = cc_head_valid && cc_lr_gnt;
-
-  assign cc_lr_req = cc_head_valid && !smb_cc_busy;
-  assign cc_lr_set = cc_head_set;
-  assign cc_lr_way = cc_head_way;
-  assign cc_cap_valid = cap_valid_reg;
-  assign cc_cap_id = cap_id_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cc_valid_reg  <= {CC_ENTRIES{1'b0}};
-      cc_rd_ptr_reg <= {CC_PTR_W{1'b0}};
-      cc_wr_ptr_reg <= {CC_PTR_W{1'b0}};
-      cc_count_reg  <= {CC_CNT_W{1'b0}};
-      cap_valid_reg <= 1'b0;
-    end else begin
-      if (cc_alloc_valid) begin
-        cc_valid_reg[cc_wr_ptr_reg] <= 1'b1;
-        cc_wr_ptr_reg <= cc_wr_ptr_reg + 1'b1;
-      end
-      if (cc_pop) begin
-        cc_valid_reg[cc_rd_ptr_reg] <= 1'b0;
-        cc_rd_ptr_reg <= cc_rd_ptr_reg + 1'b1;
-      end
-      cc_count_reg  <= cc_count_reg + {{(CC_CNT_W - 1) {1'b0}}, cc_alloc_valid} -
-                       {{(CC_CNT_W - 1) {1'b0}}, cc_pop};
-      cap_valid_reg <= cc_pop;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cc_alloc_valid) begin
-      cc_set_reg[cc_wr_ptr_reg] <= s2_set;
-      cc_way_reg[cc_wr_ptr_reg] <= s2_way;
-      cc_id_reg[cc_wr_ptr_reg]  <= cc_alloc_id;
-    end
-    if (cc_pop) begin
-      cap_id_reg  <= cc_id_reg[cc_rd_ptr_reg];
-      cap_set_reg <= cc_head_set;
-      cap_way_reg <= cc_head_way;
-    end
-  end
-
-  // Lock ways with a pending or capturing clean-copy read
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_lock
-      wire [CC_ENTRIES-1:0] pend;
-      for (c = 0; c < CC_ENTRIES; c = c + 1) begin : g_ent
-        assign pend[c] = cc_valid_reg[c] && (cc_set_reg[c] == vic_set) && (cc_way_reg[c] == w);
-      end
-      assign cc_lock_mask[w] = |pend ||
-          (cap_valid_reg && (cap_set_reg == vic_set) && (cap_way_reg == w));
-    end
-  endgenerate
+  rbh_st_ccq #(
+      .WAYS   (WAYS),
+      .SET_W  (SET_W),
+      .WAY_W  (WAY_W),
+      .WBUF_W (WBUF_W),
+      .ENTRIES(CC_ENTRIES)
+  ) u_ccq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (cc_alloc_valid),
+      .alloc_set   (s2_set),
+      .alloc_way   (s2_way),
+      .alloc_id    (cc_alloc_id),
+      .s2_set      (s2_set),
+      .s2_match_oh (match_oh),
+      .line_pend   (cc_line_pend),
+      .full        (cc_full),
+      .head_busy   (smb_cc_busy),
+      .head_set    (cc_head_set),
+      .head_way    (cc_head_way),
+      .head_pop    (cc_pop),
+      .cc_lr_req   (cc_lr_req),
+      .cc_lr_set   (cc_lr_set),
+      .cc_lr_way   (cc_lr_way),
+      .cc_lr_gnt   (cc_lr_gnt),
+      .cc_cap_valid(cc_cap_valid),
+      .cc_cap_id   (cc_cap_id),
+      .vic_set     (vic_set),
+      .cc_lock_mask(cc_lock_mask)
+  );
 
   // Store merge buffer
   rbh_st_smb #(

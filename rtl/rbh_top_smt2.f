@@ -16,7 +16,9 @@ rtl/rbh_mshr_rfb.v
 rtl/rbh_mshr_wake.v
 rtl/rbh_sig.v
 rtl/rbh_snoop.v
+rtl/rbh_st_ccq.v
 rtl/rbh_st_hold.v
+rtl/rbh_st_port.v
 rtl/rbh_st_smb.v
 rtl/rbh_stpipe.v
 rtl/rbh_txctl.v

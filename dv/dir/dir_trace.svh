@@ -16,7 +16,7 @@ always @(posedge clk) begin
                  dut.u_cache.u_ldpipe.skid_valid_reg, dut.u_cache.u_ldpipe.queue_free);
       if (s_st_valid[h] && !s_st_ready[h])
         $display("[%0d] STLOST h%0d open=%b pskid=%b hold=%b smb_used=%0d hold_count=%0d", cyc, h,
-                 dut.u_cache.u_stpipe.open_reg, dut.u_cache.u_stpipe.port_skid_valid, dut.u_cache.u_stpipe.port_hold,
+                 dut.u_cache.u_stpipe.u_port.open_reg, dut.u_cache.u_stpipe.port_skid_valid, dut.u_cache.u_stpipe.port_hold,
                  dut.u_cache.u_stpipe.smb_used, dut.u_cache.u_stpipe.hold_count);
     end
     // Print why a port closes for the next cycle
@@ -30,11 +30,11 @@ always @(posedge clk) begin
                dut.u_cache.u_ldpipe.ldchk_hit, dut.u_cache.u_ldpipe.l2_hit, dut.u_cache.u_ldpipe.l2_go,
                dut.u_cache.u_ldpipe.hit_way, dut.u_cache.u_ldpipe.l2_xhart, dut.u_cache.u_ldpipe.l2_parked,
                dut.u_cache.u_ldpipe.ldm_match, dut.u_cache.u_ldpipe.l2_served);
-    if (!dut.u_cache.u_stpipe.open_next)
+    if (!dut.u_cache.u_stpipe.u_port.open_next)
       $display("[%0d] STCLOSE smb_next=%0d hold_next=%0d rsv=%b wk=%b wake_take=%b retry_want=%b retry_go=%b hold_push=%b take=%b",
-               cyc, dut.u_cache.u_stpipe.smb_claim_next, dut.u_cache.u_stpipe.hold_claim_next,
+               cyc, dut.u_cache.u_stpipe.u_port.smb_claim_next, dut.u_cache.u_stpipe.u_port.hold_claim_next,
                dut.u_cache.u_stpipe.wb_rsv_room, dut.u_cache.u_stpipe.wk_valid,
-               dut.u_cache.u_stpipe.wake_take, dut.u_cache.u_stpipe.retry_want, dut.u_cache.u_stpipe.retry_go,
-               dut.u_cache.u_stpipe.hold_push, dut.u_cache.u_stpipe.port_take);
+               dut.u_cache.u_stpipe.u_port.wake_take, dut.u_cache.u_stpipe.u_port.retry_want, dut.u_cache.u_stpipe.retry_go,
+               dut.u_cache.u_stpipe.hold_push, dut.u_cache.u_stpipe.u_port.port_take);
   end
 end

@@ -15,6 +15,8 @@ rtl/rbh_ld_replayq.v  rbh_ld_replayq rbh_ldpipe
 rtl/rbh_stpipe.v      rbh_stpipe     rbh_stpipe
 rtl/rbh_st_smb.v      rbh_st_smb     rbh_stpipe
 rtl/rbh_st_hold.v     rbh_st_hold    rbh_stpipe
+rtl/rbh_st_port.v     rbh_st_port    rbh_stpipe
+rtl/rbh_st_ccq.v      rbh_st_ccq     rbh_stpipe
 rtl/rbh_mshr.v        rbh_mshr       rbh_mshr
 rtl/rbh_mshr_alloc.v  rbh_mshr_alloc rbh_mshr
 rtl/rbh_mshr_entry.v  rbh_mshr_entry rbh_mshr

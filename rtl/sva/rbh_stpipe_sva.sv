@@ -241,15 +241,15 @@ bind rbh_stpipe rbh_stpipe_sva #(
 ) u_stpipe_sva (
     .clk           (clk),
     .rst_n         (rst_n),
-    .wake_take     (wake_take),
+    .wake_take     (u_port.wake_take),
     .retry_go      (retry_go),
-    .port_take_vec (port_take_vec),
+    .port_take_vec (u_port.port_take_vec),
     .s_st_valid    (s_st_valid),
-    .port_direct   (port_direct),
-    .port_take     (port_take),
+    .port_direct   (u_port.port_direct),
+    .port_take     (u_port.port_take),
     .port_skid_valid(port_skid_valid),
-    .open_reg      (open_reg),
-    .smb_claimed   (smb_claimed),
+    .open_reg      (u_port.open_reg),
+    .smb_claimed   (u_port.smb_claimed),
     .hold_count    (hold_count),
     .hold_push     (hold_push),
     .hold_done     (hold_done),
@@ -301,7 +301,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .snp_p2_inv    (snp_p2_inv),
     .snp_p2_set    (snp_p2_set),
     .snp_p2_way    (snp_p2_way),
-    .cc_valid      (cc_valid_reg),
-    .cc_set        (cc_set_reg),
-    .cc_way        (cc_way_reg)
+    .cc_valid      (u_ccq.valid_reg),
+    .cc_set        (u_ccq.set_reg),
+    .cc_way        (u_ccq.way_reg)
 );
