@@ -225,6 +225,12 @@ line that are older than the push. Entries created after the push carry the
 hold flag until the clean-copy read is done. Entries for one doubleword write
 in creation order.
 
+The load pipe sends the forwarding address (``fwd_set``, ``fwd_dw``) from L1,
+one cycle ahead of ``fwd_valid`` and ``fwd_way_oh``. The merge buffer
+compares it with every entry at the end of L1, and with the fill address for
+an entry created in that cycle, so only the way match of the tag compare is
+left for L2.
+
 A merge-buffer entry may point at a way whose line has become invalid only
 while a line read of that way is still pending, and no way is refilled while
 an entry still points at it. The store pipe's checker asserts both whenever a

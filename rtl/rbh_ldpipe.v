@@ -79,7 +79,7 @@ module rbh_ldpipe #(
     input wire [HOLD_W-1:0] hold_push,
     input wire [HOLD_W-1:0] hold_pop,
 
-    // L2 store-merge-buffer forwarding (comb)
+    // store-merge-buffer forwarding, address in L1 and lookup in L2 (comb)
     output wire                     fwd_valid,
     output wire [        SET_W-1:0] fwd_set,
     output wire [`RBH_DW_IDX_W-1:0] fwd_dw,
@@ -676,8 +676,8 @@ module rbh_ldpipe #(
 
   // Request forwarding and touch the line
   assign fwd_valid = l2_look;
-  assign fwd_set = l2_line[SET_W-1:0];
-  assign fwd_dw = l2_dwa_reg[DW_W-1:0];
+  assign fwd_set = l1_line[SET_W-1:0];
+  assign fwd_dw = l1_dwa_reg[DW_W-1:0];
   assign fwd_way_oh = hit_way;
 
   assign ld_upd_valid = l2_served;

@@ -41,7 +41,7 @@ module rbh_st_smb #(
     output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
     input  wire [            `RBH_BANKS-1:0] smb_wr_gnt,
 
-    // load forwarding
+    // load forwarding, address one cycle ahead of the lookup
     input  wire                     fwd_valid,
     input  wire [        SET_W-1:0] fwd_set,
     input  wire [`RBH_DW_IDX_W-1:0] fwd_dw,
@@ -97,6 +97,7 @@ module rbh_st_smb #(
   reg  [      ENTRIES-1:0] older_reg    [0:ENTRIES-1];
   // dep_reg[i][j]: entry j holds the same doubleword and must write first
   reg  [      ENTRIES-1:0] dep_reg      [0:ENTRIES-1];
+  reg  [      ENTRIES-1:0] fwd_addr_reg;
 
   // Per-entry decode
   wire [      ENTRIES-1:0] blocked;
@@ -146,8 +147,8 @@ module rbh_st_smb #(
           (tx_reg[i] == fill_tx) && (hold_reg[i] == fill_hold) &&
           (!fill_tx || (hart_reg[i] == fill_hart));
 
-      assign fwd_hit[i] = fwd_valid && valid_reg[i] && hart_ok &&
-          (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw) && |(way_oh & fwd_way_oh);
+      assign fwd_hit[i] = fwd_valid && valid_reg[i] && hart_ok && fwd_addr_reg[i] &&
+          |(way_oh & fwd_way_oh);
 
       // A plain store on a line of its own hart's write set has an undefined
       // outcome. Its entry goes with the line at the abort point, because the
@@ -239,6 +240,24 @@ module rbh_st_smb #(
   wire [ENTRIES-1:0] fill_new = (fill_valid && !fill_merge) ? free_oh : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] fill_into = fill_valid ? (fill_merge ? fill_match : fill_new) :
       {ENTRIES{1'b0}};
+
+  // Compare the load address a cycle ahead of its lookup
+  // The load pipe sends set and doubleword from L1, so only the late way
+  // match is left for L2. An entry created now is compared with its fill
+  // address, because its own registers are written at the end of the cycle.
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_fwd_addr
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fwd_addr_reg[i] <= 1'b0;
+        end else if (fill_new[i]) begin
+          fwd_addr_reg[i] <= (fill_set == fwd_set) && (fill_dw == fwd_dw);
+        end else begin
+          fwd_addr_reg[i] <= (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw);
+        end
+      end
+    end
+  endgenerate
 
   // Entry updates
   generate

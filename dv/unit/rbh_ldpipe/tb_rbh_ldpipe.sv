@@ -86,6 +86,8 @@ module tb_rbh_ldpipe;
   logic                    fwd_valid;
   logic [       SET_W-1:0] fwd_set;
   logic [             2:0] fwd_dw;
+  logic [       SET_W-1:0] fwd_set_q;
+  logic [             2:0] fwd_dw_q;
   logic [        WAYS-1:0] fwd_way_oh;
   logic [             7:0] fwd_mask;
   logic [      DATA_W-1:0] fwd_data;
@@ -352,6 +354,12 @@ module tb_rbh_ldpipe;
   bit fill_busy;
   int fill_owner;
 
+  // Keep the forwarding address, sent a cycle ahead of its lookup
+  always_ff @(posedge clk) begin
+    fwd_set_q <= fwd_set;
+    fwd_dw_q  <= fwd_dw;
+  end
+
   // Answer the pipe within the cycle
   always_comb begin
     int match_index;
@@ -378,8 +386,8 @@ module tb_rbh_ldpipe;
     if (fwd_valid && $onehot(fwd_way_oh)) begin
       for (int w = 0; w < WAYS; w++) begin
         if (fwd_way_oh[w]) begin
-          fwd_mask = fwd_mask_mem[fwd_set][w][fwd_dw];
-          fwd_data = fwd_data_mem[fwd_set][w][fwd_dw];
+          fwd_mask = fwd_mask_mem[fwd_set_q][w][fwd_dw_q];
+          fwd_data = fwd_data_mem[fwd_set_q][w][fwd_dw_q];
         end
       end
     end

@@ -1273,11 +1273,13 @@ module tb_rbh_stpipe;
         fwd_hart_q = k;
         fwd_tag_q = t[4:0];
         fwd_valid = 1;
-        fwd_set = dwa[3+:SET_W];
-        fwd_dw = dwa[2:0];
         fwd_way_oh = (way >= 0) ? (WAYS'(1) << way) : '0;
       end
     end
+    // Send the address of the store now in S2, which is the one that can
+    // respond next cycle, a cycle ahead as the load pipe does
+    fwd_set = stm_line[SET_W-1:0];
+    fwd_dw = stm_acc[`RBH_ACC_DW];
     ldchk_valid = $urandom_range(0, 1);
     ldchk_hart  = h[HART_W-1:0];
     if (stm_valid || st_upd_valid) ldchk_hart = stm_acc[`RBH_ACC_HART];
