@@ -369,12 +369,13 @@ The following table gives how a held store is ordered.
 
 The store port stays open while stores are held, as long as the buffer keeps
 room. The port is closed in a cycle when, at the end of the previous cycle,
-the held stores plus the port stores that entered in the two cycles before,
-plus one, came to at least 8 (7 in the two-hart build). Apart from that and from
-the other stalls of `Handshakes`_, each retry of a held store closes the port
-for one cycle. With one store hit per cycle to other lines, the port is
-therefore closed only for the retries and the wake-ups of stores while stores
-wait for a miss, and once per woken and per held store after the refill.
+the held stores, the port stores that entered in the two cycles before, and
+one more if the port was open or a store waited in the skid register, came to
+at least 8 (7 in the two-hart build). Apart from that and from the other
+stalls of `Handshakes`_, each retry of a held store closes the port for one
+cycle, in which the retry enters the pipe. With one store hit per cycle to
+other lines, the port therefore closes for one cycle per retry and per store
+wake-up, and for no other reason while the held stores wait for their miss.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~

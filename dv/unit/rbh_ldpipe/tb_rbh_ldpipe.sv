@@ -557,8 +557,9 @@ module tb_rbh_ldpipe;
     sn.chk_be = ldchk_be;
     sn.chk_hit = ldchk_hit;
     sn.fwd_valid = fwd_valid;
-    sn.fwd_set = fwd_set;
-    sn.fwd_dw = fwd_dw;
+    // The forwarding address was sent in the previous cycle
+    sn.fwd_set = fwd_set_q;
+    sn.fwd_dw = fwd_dw_q;
     sn.fwd_way_oh = fwd_way_oh;
     sn.hit_valid = l2_hit_valid;
     sn.hit_set = l2_hit_set;
