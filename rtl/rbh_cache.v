@@ -10,6 +10,7 @@ module rbh_cache #(
     parameter SIG_BITS    = `RBH_SIG_BITS_DEF,
     parameter SNP_CREDITS = `RBH_SNP_CREDITS_DEF,
     parameter SMB_ENTRIES = `RBH_SMB_DEF,
+    parameter HOLD_ENTRIES = 8,
     parameter RFB_BEATS   = `RBH_RFB_BEATS_DEF,
     parameter RSP_CREDITS = `RBH_RSP_CREDITS_DEF
 ) (
@@ -105,7 +106,6 @@ module rbh_cache #(
   localparam TAG_W = `RBH_LINE_W - SET_W;
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
-  localparam HOLD_ENTRIES = 8;
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;

@@ -111,7 +111,8 @@ module rbh_cache_formal (
       .WBUF       (WBUF),
       .SIG_BITS   (16),
       .SNP_CREDITS(2),
-      .SMB_ENTRIES(4)
+      .SMB_ENTRIES(4),
+      .HOLD_ENTRIES(4)
   ) u_cache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -268,8 +269,8 @@ module rbh_cache_formal (
   wire [LINES-1:0] line_w = u_cache.u_arrays.wbits_reg;
   wire [3:0] smb_valid = u_cache.u_stpipe.u_smb.valid_reg;
   wire [3:0] smb_tx = u_cache.u_stpipe.u_smb.tx_reg;
-  wire [7:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
-  wire [7:0] hold_tx = u_cache.u_stpipe.u_hold.tx_reg;
+  wire [3:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
+  wire [3:0] hold_tx = u_cache.u_stpipe.u_hold.tx_reg;
   wire [WBUF-1:0] wbuf_valid = u_cache.u_wbuf.valid_reg;
   wire [WBUF-1:0] wbuf_data_valid = u_cache.u_wbuf.data_valid_reg;
   wire [WBUF*`RBH_LINE_BITS-1:0] wbuf_data = u_cache.u_wbuf.data_reg;
