@@ -66,10 +66,10 @@ While ``rst_n`` is low, in every such cycle including the first:
 
 Reset returns all control state to its reset value: line valid, unique, dirty,
 R and W bits, PLRU bits, MSHRs, refill buffer, write-back buffer, store merge
-buffer, held-store buffer, replay queue, snoop response slots, every credit counter
-(the cache then holds no credit on any channel), transaction state, nesting
-depth, signatures and every register. RAM contents (tags and data) are not
-reset and are never used before they are written.
+buffer, held-store buffer, replay queue, snoop response slots, every credit
+counter (the cache then holds no credit on any channel), transaction state,
+nesting depth, signatures and every register. RAM contents (tags and data) are
+not reset and are never used before they are written.
 
 The first cycle with ``rst_n`` high is called the first cycle after reset. In
 that cycle the core port may accept loads, stores and commands, and APB may
@@ -254,9 +254,9 @@ plain one.
 
 A load or store whose ready was high is taken ahead of wake-ups, replays and
 held-store retries. A load wake-up or replay that has to wait closes the load
-port for the next cycle. A store wake-up that has to wait closes the store
-port one cycle later, and a held store that is ready to retry closes it for
-the next cycle. In the two-hart build both harts can see ready high in the same cycle
+port for the next cycle. A store wake-up that has to wait closes the store port
+one cycle later, and a held store that is ready to retry closes it for the next
+cycle. In the two-hart build both harts can see ready high in the same cycle
 and both can be accepted. A request that cannot enter its pipe at once then
 waits one cycle in the skid register of its channel (see `Two-hart build`_).
 The store port also stays closed while fewer than three write-back-buffer
@@ -1302,12 +1302,12 @@ Timing of the checks between the harts
 An access is checked against the other hart's read and write sets 2 cycles
 after it enters its pipe. A store that misses, unless it was woken from an
 MSHR, also queries the other hart's signature, and the answer comes 3 cycles
-after the store enters. A conflict found by either check is an abort request
-of the other hart in that cycle, so the abort point follows one cycle later
-and ``m_evt_abort`` two cycles later. A load that is replayed, and a store that
-is retried from the held-store buffer or woken from an MSHR, pass through their pipe
-again and are checked again 2 cycles after they re-enter. An access whose tag
-lookup was taken by an allocation is checked only in its next pass.
+after the store enters. A conflict found by either check is an abort request of
+the other hart in that cycle, so the abort point follows one cycle later and
+``m_evt_abort`` two cycles later. A load that is replayed, and a store that is
+retried from the held-store buffer or woken from an MSHR, pass through their
+pipe again and are checked again 2 cycles after they re-enter. An access whose
+tag lookup was taken by an allocation is checked only in its next pass.
 
 A store whose check of the read and write sets finds a conflict is also
 checked only in its next pass, and is not performed in this one, when in the

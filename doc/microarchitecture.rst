@@ -146,9 +146,9 @@ The commit point of hart ``h`` is decided at the end of the previous cycle from
 ``commit_pending``, ``st_tx_busy``, ``mshr_tx_busy`` and the absence of any
 detection or registered abort request. ``st_tx_busy[h]`` is high while a
 transactional store of the hart is being accepted, is in S1 or S2 and does not
-perform in this cycle, or waits in the held-store buffer. ``mshr_tx_busy[h]`` is high
-while any MSHR holds a transactional request of the hart. In the commit point
-``rbh_arrays`` clears the hart's R and W bits and its signature clears.
+perform in this cycle, or waits in the held-store buffer. ``mshr_tx_busy[h]``
+is high while any MSHR holds a transactional request of the hart. In the commit
+point ``rbh_arrays`` clears the hart's R and W bits and its signature clears.
 
 ``commit_pending[h]`` is high from the cycle after an outermost TCOMMIT is
 accepted until the commit or abort point. A store of that hart in S1 with
@@ -252,8 +252,9 @@ rule as follows:
   takes data and drains first, unless the line is in a write set. Then the
   snoop aborts the hart and the abort point applies.
 
-The held-store buffer keeps addresses, not ways, and a store in S2 takes its way from
-the lookup of that cycle, with the snoop of the same cycle applied first.
+The held-store buffer keeps addresses, not ways, and a store in S2 takes its
+way from the lookup of that cycle, with the snoop of the same cycle applied
+first.
 
 A clean-copy entry records its hart. From the commit point of that hart the
 entry no longer answers snoops (it is still sent to the home), because the
@@ -293,8 +294,8 @@ allocated entry for a miss). A load that is presented, hit, and not matched is
 answered by the pipe. A load that is matched or missed but not parked goes to
 the replay queue. Stores do the same at S2 through ``stm_*``, where
 ``stm_shared`` marks a hit on a shared line (an Upgrade) with its way in
-``stm_way``. A store that is not parked is held (see `Held-store buffer`_). A load and a
-store that both miss on one line in one cycle share one new entry.
+``stm_way``. A store that is not parked is held (see `Held-store buffer`_). A
+load and a store that both miss on one line in one cycle share one new entry.
 
 Loads and stores of one hart are ordered without holding either port. Every
 store that a fresh load (one in its first pass from the port) must see is, when
@@ -436,27 +437,27 @@ an abort are used again. A slot freed while the entry wakes its requests
 stays unused until CompAck, which bounds the requests served by one response.
 
 Each pipe has a wake-up register, loaded with the oldest wakeable request of
-the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and
-a request is in flight from the cycle it is picked. The load pipe takes every
+the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and a
+request is in flight from the cycle it is picked. The load pipe takes every
 wake-up (``wkl_valid``) ahead of the replay queue, either in the cycle it is
 offered or, when a port load was promised that cycle, later from its skid
-register (two entries deep in the two-hart build). The store pipe accepts one when ``wks_ready`` is high, which
-guarantees a merge-buffer entry, and the register holds it until then. A held
-transactional store is dropped at the abort point of its hart, because it
-could otherwise reach the store pipe after the abort is acknowledged. A woken
-request is in flight until its pipe reports ``wkf_valid`` in cycle 3 after it
-entered the pipe, with the MSHR id and slot. ``wkf_ok`` means it completed
-(responded, performed or was discarded). Otherwise ``wkf_why`` gives the
-reason (``RBH_WKF_RETRY`` for a lost port, a cross-hart or ordering conflict,
-or a clean copy that cannot be pushed yet, ``RBH_WKF_ABSENT`` when the line
-was not found, ``RBH_WKF_SHARED`` when a store found it shared) and the
-request goes back to its slot and is woken again later. A woken request never
-enters the replay queue or the held-store buffer. When a woken request comes back with
-``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``, its entry wakes nothing more. Once
-every request in flight has come back, the entry sends CompAck and then a new
-request for the line with the same ID, a ReadUnique when a store remains and
-a ReadShared otherwise. The remaining requests keep their order and wake
-after the new fill.
+register (two entries deep in the two-hart build). The store pipe accepts one
+when ``wks_ready`` is high, which guarantees a merge-buffer entry, and the
+register holds it until then. A transactional store waiting in that register
+is dropped at the abort point of its hart, because it could otherwise reach
+the store pipe after the abort is acknowledged. A woken request is in flight until its pipe reports
+``wkf_valid`` in cycle 3 after it entered the pipe, with the MSHR id and slot.
+``wkf_ok`` means it completed (responded, performed or was discarded).
+Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY`` for a lost port, a
+cross-hart or ordering conflict, or a clean copy that cannot be pushed yet,
+``RBH_WKF_ABSENT`` when the line was not found, ``RBH_WKF_SHARED`` when a store
+found it shared) and the request goes back to its slot and is woken again
+later. A woken request never enters the replay queue or the held-store buffer.
+When a woken request comes back with ``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``,
+its entry wakes nothing more. Once every request in flight has come back, the
+entry sends CompAck and then a new request for the line with the same ID, a
+ReadUnique when a store remains and a ReadShared otherwise. The remaining
+requests keep their order and wake after the new fill.
 
 An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
 its Upgrade and its way. From then on it expects refill data and no
