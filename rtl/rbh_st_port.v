@@ -94,8 +94,8 @@ module rbh_st_port #(
 
   // Port acceptance
   // Ready comes from flops only. A store promised a slot in the previous cycle
-  // goes ahead of wake-ups and hold retries, which close the port later when
-  // they have to wait.
+  // goes ahead of wake-ups and held-store retries, which close the port later
+  // when they have to wait.
   wire [NUM_HARTS-1:0] port_take_vec = s_st_valid & s_st_ready;
   wire [NUM_HARTS-1:0] need_rsv = s_st_tx & tx_active & ~s_st_uc;
   wire [NUM_HARTS-1:0] port_direct;
@@ -116,10 +116,10 @@ module rbh_st_port #(
     end
   endgenerate
 
-  // Hold one of two stores accepted together
+  // Keep one of two stores accepted together
   // Hart 0 goes first unless only hart 1 has a load accepted now, so that a
   // store never enters after a load of its hart accepted in the same cycle.
-  // The held store enters S0 in the next cycle, ahead of everything else.
+  // The waiting store enters S0 in the next cycle, ahead of everything else.
   // Its transaction state is taken now, and its reservation is made when it
   // enters, so it may find none left (see the S2 clean-copy check).
   generate
@@ -197,7 +197,7 @@ module rbh_st_port #(
   wire retry_want = hold_pick_valid;
   assign retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room;
 
-  // Select the port store, held or direct
+  // Select the port store, waiting or direct
   reg     [HART_W-1:0] port_hart;
   reg                  port_tx;
   reg                  port_drop;
@@ -288,11 +288,11 @@ module rbh_st_port #(
   assign wb_rsv_req = s0_valid && s0_rsv;
 
   // Decide whether the port opens next cycle
-  // Only flops of this pipe and wb_rsv_room feed the decision, because the S2
-  // outcome and the port and wake-up inputs settle late in the cycle. Every
-  // store in S1 and S2 and the one that S0 may take now is counted as a
-  // merge-buffer fill and, if it came from the port, as a hold push. No
-  // store is counted as leaving the hold buffer.
+  // Only flops of this pipe, wb_rsv_ok and wb_rsv_room feed the decision,
+  // because the S2 outcome and the port and wake-up inputs settle late in the
+  // cycle. Every store in S1 and S2 and the one that S0 may take now is
+  // counted as a merge-buffer fill and, if it came from the port, as a hold
+  // push. No store is counted as leaving the held-store buffer.
   wire port_may = open_reg || port_skid_valid;
   wire [SMB_CNT_W:0] smb_claim_next = {1'b0, smb_used} + {{SMB_CNT_W{1'b0}}, s2_valid} +
       {{SMB_CNT_W{1'b0}}, s1_valid} + {{SMB_CNT_W{1'b0}}, 1'b1};

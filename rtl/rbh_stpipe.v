@@ -1,4 +1,4 @@
-// Store pipeline, store merge buffer and hold FIFO
+// Store pipeline
 `include "rbh_defs.vh"
 
 module rbh_stpipe #(
@@ -584,7 +584,7 @@ module rbh_stpipe #(
 
   // Hold younger stores behind older loads still to read
   // A load that replays must not see a store accepted after it, so such a
-  // store does not perform while the load waits and goes to the hold FIFO.
+  // store does not perform while the load waits and is held.
   assign stblk_valid = s2_valid_reg && !s2_wake_reg && !s2_kill_reg && !s2_uc_reg;
   assign stblk_hart = s2_hart_reg;
   assign stblk_dwa = s2_dwa_reg;
