@@ -111,7 +111,8 @@ module rbh_cache_formal (
       .WBUF       (WBUF),
       .SIG_BITS   (16),
       .SNP_CREDITS(2),
-      .SMB_ENTRIES(4)
+      .SMB_ENTRIES(4),
+      .HOLD_ENTRIES(4)
   ) u_cache (
       .clk          (clk),
       .rst_n        (rst_n),
