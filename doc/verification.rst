@@ -98,7 +98,13 @@ changes are compiled again. For this to work, three settings are needed:
   the objects in the cache.
 
 The top-level builds go through the cache too, but no two of them share
-their generated files, so the cache saves them nothing within one run.
+their generated files, so the cache saves them nothing within one run. They
+keep DFG on, and the top-level mutant row m33 is built in full at ``-O0``.
+With DFG off, the C++ of the directed rbh_top_st testbench with coverage
+shrinks from 127 MB to 113 MB, and the fault of m33 changes 1 of its 131
+files, so such a copy could take all other objects of the test build from
+the cache. How DFG affects the run time of the top-level tests has not been
+measured.
 
 Coverage instrumentation adds about half to the generated C++ (128 MB against
 83 MB for the rbh_top_st system testbench). The test builds keep it, because
