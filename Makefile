@@ -25,6 +25,7 @@ export CCACHE_PCH_EXTSUM := 1
 export CCACHE_MAXSIZE    ?= 20G
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
+
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
