@@ -315,6 +315,22 @@ Coherence
      - Every parked request completes with the model's data, one CompAck and
        one read per line, credits all back, ERR clear, and every doubleword
        of every line and of memory after the flush matches the model.
+   * - ``store_hold_full_slots``
+     - Held misses to 2, 4, 6, 16 and 18 lines. One store to every line per
+       round, with a load of the same doubleword in rounds 2 and 3, fills the
+       five slots of each MSHR, and one to three more rounds of stores find no
+       free slot (and no free MSHR past 16 lines). Every store and load to a
+       missing line is followed by a store and a load hit of the same hart.
+       The refills are released 48 cycles apart in a shuffled order. One run
+       makes hart 0 transactional, and in the two-hart build the harts share
+       the lines on separate doublewords, and one more run makes hart 1
+       transactional. The transactional hart sends TCOMMIT as soon as its
+       last store is accepted, with its misses outstanding.
+     - Every load returns the model's data, one read per line and no
+       Upgrade, the transaction commits after its last miss with the port
+       held until then, both harts read every doubleword back, and memory
+       after the flush matches the model. The store port must refuse a store
+       at least once, so that stores are held.
    * - ``credit_grants``
      - Counts the cache's credit pulses after reset and while messages come
        and go, and starves the RSP-out, DAT-out and REQ credits in turn with
@@ -514,11 +530,17 @@ Two-hart build
        before to 10 cycles after it. Hart 1's plain store to the same
        doubleword is accepted from one cycle before the load to two cycles
        after it.
+       Longer replays come from a plain store of hart 0 to a shared line,
+       whose Upgrade the home holds for 8, 24 or 40 cycles, and hart 0's load
+       of the same doubleword, while hart 1 stores other bytes of it from one
+       cycle before to 12 cycles after the load.
      - The load returns the store's bytes exactly when the store was
        performed in an earlier cycle than the load, and the old data when
        both were performed in one cycle. Every relative timing is reached
        with a replayed load, and at least one store accepted with or after
-       the load is performed before it. Both harts and memory then hold the
+       the load is performed before it. A load behind the held Upgrade is
+       answered after its own store, with its own bytes, and at least one
+       replays for more than 3 cycles. Both harts and memory then hold the
        store.
    * - ``smt2_same_cycle_stores``
      - Both harts store to overlapping bytes of one doubleword in one cycle,
@@ -713,6 +735,41 @@ Races with commands, registers and reset
        and performed after it (loads return the committed data, stores land
        over it), and a store to the read-set line is performed in it. A load
        of the read-set line never aborts hart 0.
+   * - ``smt2_access_in_abort_cycle``
+     - Hart 1's plain load or store to a line of hart 0's write set, and its
+       plain store to an M or an S line of hart 0's read set, checked from 3
+       cycles before to 3 cycles after hart 0's abort point. The abort comes
+       from a TABORT, and its abort point from a run with the same commands
+       and no access of hart 1.
+     - A conflict checked before the abort point, or in the TABORT's own
+       cycle, aborts hart 0 with cause conflict and the line, 2 cycles after
+       the check. One checked in the abort point or later leaves the explicit
+       abort and its code. In the abort point a write-set access is performed
+       later, after a new read of the line, on the data from before the
+       transaction, and a store to the M read-set line is performed in it
+       without a request. A store to the S line sends one Upgrade or
+       ReadUnique. Hart 1 never aborts.
+   * - ``smt2_conflicts_one_cycle``
+     - Both harts are in transactions. One hart's transactional load reads a
+       write-set line of the other, whose transactional store hits a line of
+       the loader's read set or write set, or the loaded line itself. The
+       store is accepted with the load, or 3 cycles before or after it.
+     - Accepted together, both harts abort 4 cycles after entry with cause
+       conflict, each with the line of the other hart's access. Three cycles
+       apart, only the hart that the first check meets aborts, and the other
+       commits. Memory matches the model after the flush.
+   * - ``smt2_store_check_signature_hit``
+     - A store miss to a line in a signature enters, and a store that meets
+       the signature owner's read or write set enters 1 or 2 cycles later.
+       Either hart 1 makes both plain stores against hart 0's signature and
+       sets, or hart 0's transactional store misses on hart 1's signature
+       while hart 1's transactional store meets hart 0's sets, accepted with
+       it or 1 or 2 cycles later.
+     - The signature owner aborts 5 cycles after the first store enters,
+       with cause conflict and the signature line. A plain store checked in
+       the cycle of the signature answer is not performed in that pass. Hart
+       1's transactional store is discarded with its hart's abort, and hart 0
+       keeps its transaction and commits.
 
 Model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~
@@ -858,7 +915,9 @@ Each measurement prints its result and fails when the target is missed.
        hit responds 3 cycles after entry
    * - ``smt2_commit_latency_skid``
      - A transactional store of either hart waits in the skid register and
-       is accepted together with TCOMMIT, on a clean and a dirty line.
+       is accepted together with TCOMMIT, on a clean and a dirty line, and
+       once for hart 1 with a plain load of its own and a load of hart 0
+       accepted in the same cycle.
      - Commit point at most 3 cycles after TCOMMIT
    * - ``measure_abort_latency``
      - dir: write sets of 1, 64, 512 and 1,024 lines, with 8 read-set lines
@@ -880,7 +939,10 @@ Each measurement prints its result and fails when the target is missed.
    * - ``measure_commit_latency``
      - Footprints of 1, 64, 512 and 1,024 lines with no miss outstanding,
        each once with a store accepted with TCOMMIT, a concurrent snoop to
-       another line, and a clean-copy push.
+       another line, and a clean-copy push. In the two-hart build the store
+       of each hart also waits in the skid register once: the other hart's
+       load and store are accepted with the TCOMMIT, and for hart 1 its own
+       plain load as well (dir footprints 1 and 512, tb footprint 1).
      - Commit point at most 3 cycles after TCOMMIT for every footprint
    * - ``measure_snoop_bound``
      - dir: four snoops with credits available, a SnpInvalidate to a

@@ -119,6 +119,12 @@ task automatic replayed_order_run(bit by_snoop, int offset, int delta);
 endtask
 
 task automatic test_smt2_replayed_load_order();
+  int long_replays = 0;
+  int long_replay_max = 0;
+  int long_store_first = 0;
+  int long_load_first = 0;
+  int replay;
+  bit got_store;
   for (int i = 0; i < 4; i++) begin
     replay_runs[i] = 0;
     replay_seen[i] = 0;
@@ -136,6 +142,21 @@ task automatic test_smt2_replayed_load_order();
   end
   $display("store accepted with or after the load and performed before it: %0d runs", replay_passed);
   check(replay_passed != 0, "no store accepted with or after the load was performed before it");
+
+  // Longer replays behind an older store of the same hart that waits for its Upgrade
+  for (int hold = 8; hold <= 40; hold += 16)
+    for (int delta = -1; delta <= hold + 24; delta++) begin
+      long_replay_run(hold, delta, replay, got_store);
+      if (replay > 0) long_replays++;
+      if (replay > long_replay_max) long_replay_max = replay;
+      if (got_store) long_store_first++;
+      else long_load_first++;
+    end
+  $display("replays behind a held Upgrade: %0d runs replayed, longest %0d cycles, %0d loads after the store, %0d before",
+           long_replays, long_replay_max, long_store_first, long_load_first);
+  check(long_replay_max > 3, "no load replayed for more than 3 cycles behind a held Upgrade");
+  check(long_store_first != 0 && long_load_first != 0,
+        "the runs behind a held Upgrade did not reach both orders of the load and hart 1's store");
   end_checks();
 endtask
 

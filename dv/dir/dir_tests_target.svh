@@ -192,44 +192,59 @@ task automatic test_measure_abort_latency();
 endtask
 
 // Commit latency for one footprint
-task automatic commit_run(int footprint);
+// With skid set, the other hart's store and load come in the TCOMMIT cycle, so
+// the committing hart's store waits in the skid register. Hart 1 then also
+// presents a plain load of its own, and hart 0 presents none.
+task automatic commit_run(int footprint, int h, bit skid, output int lat);
   logic [37:0] wlines[$];
   logic [37:0] last;
   logic [37:0] extra = ln(300, 3);
   logic [37:0] absent = ln(301, 5);
+  logic [37:0] beside = ln(302, 6);
+  logic [37:0] spare = ln(303, 7);
+  int other = 1 - h;
+  int ts;
   logic [511:0] clean;
   snoop_rec_t sr;
   longint tcommit;
   longint e;
   int t;
-  int lat;
   bit found = 0;
-  $display("[%0d] commit run: footprint %0d", cyc, footprint);
+  $display("[%0d] commit run: footprint %0d, hart %0d%0s", cyc, footprint, h,
+           skid ? ", its store waits in the skid register" : "");
   begin_test();
   for (int i = 0; i < footprint; i++) wlines.push_back(footprint_line(8, i));
   last = wlines[footprint - 1];
-  fill_lines(wlines);
+  fill_lines(wlines, 0, h);
+  if (skid) fill_lines('{beside, spare}, 1, other);
 
   // Dirty the line stored with TCOMMIT
-  t = store(0, ad(last, 1), rnd64());
+  t = store(h, ad(last, 1), rnd64());
   wait_quiet();
   clean = arch_line(last);
 
   // Write every other line of the footprint
-  txn(0, `RBH_CMD_TBEGIN);
-  for (int i = 0; i < footprint - 1; i++) t = store(0, ad(wlines[i], 0), rnd64(), rnd_be(), 1);
+  txn(h, `RBH_CMD_TBEGIN);
+  for (int i = 0; i < footprint - 1; i++) t = store(h, ad(wlines[i], 0), rnd64(), rnd_be(), 1);
   wait_core(footprint * 8 + 2000);
 
   // TCOMMIT with a store, a snoop and an allocation around it
   tcommit = cyc + 3;
-  if (footprint < 1024) t = load(0, ad(extra, 0), 8'hff, 0, 0, tcommit - 1);
-  t = command(0, `RBH_CMD_TCOMMIT, 0, tcommit);
-  t = store(0, ad(last, 2), rnd64(), 8'hff, 1, 0, tcommit);
+  if (footprint < 1024) t = load(h, ad(extra, 0), 8'hff, 0, 0, tcommit - 1);
+  t = command(h, `RBH_CMD_TCOMMIT, 0, tcommit);
+  ts = store(h, ad(last, 2), rnd64(), 8'hff, 1, 0, tcommit);
   void'(snoop_send(`RBH_SNP_SHARED, absent, tcommit));
-  wait_commit(0, 0, e);
-  check(acc_cycle[t] == tcommit, "store was not accepted together with TCOMMIT");
+  if (skid) begin
+    t = store(other, ad(beside, 3), rnd64(), 8'hff, 0, 0, tcommit);
+    t = load(other, ad(spare, 4), 8'hff, 0, 0, tcommit);
+    if (h == 1) t = load(h, ad(spare, 5), 8'hff, 0, 0, tcommit);
+  end
+  wait_commit(h, 0, e);
+  check(acc_cycle[ts] == tcommit, "store was not accepted together with TCOMMIT");
+  if (skid) check(acc_cycle[t] == tcommit && st_wait[h][st_tag_cur[h]] == 1,
+                  "the committing hart's store did not wait in the skid register beside the other hart's store");
   lat = int'(e - 1 - tcommit);
-  measure($sformatf("commit_latency_%0d", footprint), $sformatf("%0d", lat), "3", lat <= 3);
+  $display("  commit point %0d cycles after TCOMMIT", lat);
   wait_quiet(footprint * 8 + 2000);
 
   // The clean copy carries the data from before TBEGIN
@@ -243,7 +258,7 @@ task automatic commit_run(int footprint);
   check(found, "no WriteBackKeep was sent for the clean copy");
 
   // Committed data is visible to loads and snoops
-  for (int i = 0; i < footprint; i += (footprint > 64 ? 37 : 1)) t = load(0, ad(wlines[i], 0));
+  for (int i = 0; i < footprint; i += (footprint > 64 ? 37 : 1)) t = load(h, ad(wlines[i], 0));
   wait_quiet();
   snoop_now(`RBH_SNP_SHARED, wlines[0], sr);
   check_snoop(sr, `RBH_ST_S, 1, arch_line(wlines[0]), "committed");
@@ -253,7 +268,21 @@ endtask
 
 task automatic test_measure_commit_latency();
   int sizes[4] = '{1, 64, 512, 1024};
-  foreach (sizes[i]) commit_run(sizes[i]);
+  int skid_sizes[2] = '{1, 512};
+  int lat;
+  foreach (sizes[i]) begin
+    commit_run(sizes[i], 0, 0, lat);
+    measure($sformatf("commit_latency_%0d", sizes[i]), $sformatf("%0d", lat), "3", lat <= 3);
+  end
+
+  // Two-hart build: the committing hart's store waits in the skid register
+  if (NH > 1)
+    for (int h = 0; h < NH; h++)
+      foreach (skid_sizes[i]) begin
+        commit_run(skid_sizes[i], h, 1, lat);
+        measure($sformatf("commit_latency_waiting_store_hart%0d_%0d", h, skid_sizes[i]), $sformatf("%0d", lat), "3",
+                lat <= 3);
+      end
 endtask
 
 // Conflicting snoops of every kind

@@ -533,6 +533,11 @@ task automatic test_smt2_commit_latency_skid();
       skid_commit_run(hart, 0, dirty, lat);
       if (lat > worst) worst = lat;
     end
+
+  // Hart 1 commits with its own load and hart 0's load accepted in the same cycle
+  commit_run(1, 1, 1, lat);
+  check(lat <= 4, $sformatf("commit point %0d cycles after TCOMMIT, bound 4 with a waiting store", lat));
+  if (lat > worst) worst = lat;
   measure("commit_latency_waiting_store", $sformatf("%0d", worst), "3", worst <= 3);
 endtask
 

@@ -1875,7 +1875,61 @@
       u_home.release_snoop(0, id);
     end
     measure("commit_latency", worst, 3, worst <= 3);
+    if (HARTS > 1) skid_commit_latency();
     final_checks();
+  endtask
+
+  // Commit latency with the committing hart's store in the store skid register
+  // The other hart's load and store are accepted with TCOMMIT. Hart 1 also has a
+  // plain load of its own accepted then, and hart 0 has none, so the store of the
+  // committing hart enters second in both cases.
+  task automatic skid_commit_latency();
+    int worst = 0;
+    for (int h = 0; h < HARTS; h++) begin
+      tb_core k = core(0, h);
+      tb_core other = core(0, 1 - h);
+      tb_access own;
+      tb_access beside;
+      tb_access load_other;
+      tb_access load_own;
+      tb_command c;
+      int latency;
+      bit committed;
+      line_t line = footprint_line(40 + h);
+      line_t other_line = footprint_line(50 + h);
+      line_t spare = footprint_line(60 + h);
+      note($sformatf("commit latency: hart %0d store waits in the skid register", h));
+      own_line(k, line);
+      own_line(other, other_line);
+      read_line(other, spare);
+      read_line(k, spare);
+      tbegin(k);
+      own = k.issue(1, byte_addr(line, 2), 8'hFF, 64'hC100 + h, 1, 0);
+      k.wait_access(own);
+      edges(5);
+
+      // Present every request of the cycle at one falling edge
+      @(posedge clk);
+      own = k.issue(1, byte_addr(line, 6), 8'hFF, 64'hC200 + h, 1, 0);
+      c = k.issue_command(`RBH_CMD_TCOMMIT, 0);
+      beside = other.issue(1, byte_addr(other_line, 1), 8'hFF, 64'hC300 + h, 0, 0);
+      load_other = other.issue(0, byte_addr(spare, 3), 8'hFF, 0, 0, 0);
+      load_own = h == 1 ? k.issue(0, byte_addr(spare, 4), 8'hFF, 0, 0, 0) : null;
+      k.wait_outcome(committed);
+      expect_true(committed, "commit latency: transaction with a waiting store aborted");
+      expect_true(own.accept == c.accept && beside.accept == c.accept && load_other.accept == c.accept &&
+                  (load_own == null || load_own.accept == c.accept),
+                  "commit latency: the stores, loads and TCOMMIT were not accepted in one cycle");
+      expect_true(own.entry == own.accept + 1, "commit latency: the committing hart's store did not wait");
+      latency = int'(k.commit_edge - 1 - c.accept);
+      note($sformatf("commit latency: hart %0d, commit point %0d cycles after TCOMMIT", h, latency));
+      expect_true(latency <= 4, "commit latency: commit point more than 4 cycles after TCOMMIT with a waiting store");
+      if (latency > worst) worst = latency;
+      other.wait_access(beside);
+      other.wait_access(load_other);
+      if (load_own != null) k.wait_access(load_own);
+    end
+    measure("commit_latency_waiting_store", worst, 3, worst <= 3);
   endtask
 
   // Snoop answer bound with credits always available
