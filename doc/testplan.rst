@@ -321,11 +321,13 @@ Coherence
        five slots of each MSHR, and one to three more rounds of stores find no
        free slot (and no free MSHR past 16 lines). Every store and load to a
        missing line is followed by a store and a load hit of the same hart.
-       The refills are released 48 cycles apart in a shuffled order. One run
-       makes hart 0 transactional, and in the two-hart build the harts share
-       the lines on separate doublewords, and one more run makes hart 1
-       transactional. The transactional hart sends TCOMMIT as soon as its
-       last store is accepted, with its misses outstanding.
+       The refills are released 48 cycles apart in a shuffled order. In the
+       two-hart build the harts share the lines on separate doublewords. In
+       one run per hart, the hart is transactional and owns one line alone
+       with six stores, five in the slots and one held, and no store hits,
+       because each transactional store reserves a write-back-buffer entry
+       until it is performed. It sends TCOMMIT as soon as its last store is
+       accepted and its loads have responded, with the miss outstanding.
      - Every load returns the model's data, one read per line and no
        Upgrade, the transaction commits after its last miss with the port
        held until then, both harts read every doubleword back, and memory
