@@ -39,10 +39,7 @@ module rbh_cache_formal (
     input wire [    `RBH_TXN_W-1:0] s_dat_txn,
     input wire                      s_dat_beat,
     input wire [     `RBH_ST_W-1:0] s_dat_state,
-    input wire [   `RBH_BEAT_W-1:0] s_dat_data,
-
-    // marker byte for transactional store data
-    input wire [7:0] secret
+    input wire [   `RBH_BEAT_W-1:0] s_dat_data
 );
 
   localparam SETS = 2;
@@ -57,6 +54,8 @@ module rbh_cache_formal (
   localparam TAG_W = `RBH_LINE_W - 1;
   localparam BEAT_BYTES = `RBH_BEAT_W / 8;
   localparam LINE_BYTES = `RBH_LINE_BITS / 8;
+  localparam [7:0] MARKER = 8'h5a;
+  localparam [1:0] DIR_S = 2'd1;
   localparam [1:0] DIR_E = 2'd2;
 
   localparam ADDR_LOW_W = `RBH_LINE_OFF_W + LINE_IDX_W;
@@ -196,6 +195,7 @@ module rbh_cache_formal (
   wire [          SNP_IDS-1:0] snp_rsp_done;
   wire [          SNP_IDS-1:0] snp_dat_wait;
   wire [          SNP_IDS-1:0] snp_dat_beat0;
+  wire [ (1<<LINE_IDX_W)-1:0] line_busy;
   wire                         credits_ok;
 
   rbh_formal_home #(
@@ -241,24 +241,28 @@ module rbh_cache_formal (
       .snp_rsp_done (snp_rsp_done),
       .snp_dat_wait (snp_dat_wait),
       .snp_dat_beat0(snp_dat_beat0),
+      .line_busy    (line_busy),
       .credits_ok   (credits_ok)
   );
 
   // Hold reset in the first cycle only
   reg started_reg = 1'b0;
-  reg [7:0] secret_reg;
+  reg started_past_reg = 1'b0;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
-    secret_reg  <= secret;
+    started_past_reg <= rst_n;
   end
 
-  always @* begin
-    assume (rst_n == started_reg);
-    if (started_reg) assume (secret == secret_reg);
-  end
+  always @* assume (rst_n == started_reg);
 
-  // Internal state of the body
+  wire started_past = started_past_reg;
+  wire first_cycle = rst_n && !started_past;
+
+  // References into the body
+  // Every name inside rbh_cache that the harness uses is listed here and in
+  // the RAM block below. The store pipe and write-back buffer names are the
+  // ones most likely to move.
   wire commit_point = u_cache.commit_point[0];
   wire abort_point = u_cache.abort_point[0];
   wire [LINES-1:0] line_valid = u_cache.u_arrays.valid_reg;
@@ -266,6 +270,11 @@ module rbh_cache_formal (
   wire [LINES-1:0] line_dirty = u_cache.u_arrays.dirty_reg;
   wire [LINES-1:0] line_r = u_cache.u_arrays.rbits_reg;
   wire [LINES-1:0] line_w = u_cache.u_arrays.wbits_reg;
+  wire tag_write_pending = u_cache.tw_req != 3'b000;
+  wire snoop_read = u_cache.snp_lr_req && u_cache.snp_lr_gnt;
+  wire [LINE_IDX_W-2:0] snoop_read_slot = {u_cache.snp_lr_set, u_cache.snp_lr_way};
+  wire evict_read = u_cache.ev_lr_req && u_cache.ev_lr_gnt;
+  wire [LINE_IDX_W-2:0] evict_read_slot = {u_cache.ev_lr_set, u_cache.ev_lr_way};
   wire [3:0] smb_valid = u_cache.u_stpipe.u_smb.valid_reg;
   wire [3:0] smb_tx = u_cache.u_stpipe.u_smb.tx_reg;
   wire [3:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
@@ -273,6 +282,31 @@ module rbh_cache_formal (
   wire [WBUF-1:0] wbuf_valid = u_cache.u_wbuf.valid_reg;
   wire [WBUF-1:0] wbuf_data_valid = u_cache.u_wbuf.data_valid_reg;
   wire [WBUF*`RBH_LINE_BITS-1:0] wbuf_data = u_cache.u_wbuf.data_reg;
+  wire [WBUF*`RBH_VK_W-1:0] wbuf_kind = u_cache.u_wbuf.kind_reg;
+
+  // Tags of copies A, B and C and data of every line, from the RAM models
+  wire [TAG_W-1:0] tag_a[0:LINES-1];
+  wire [TAG_W-1:0] tag_b[0:LINES-1];
+  wire [TAG_W-1:0] tag_c[0:LINES-1];
+  wire [`RBH_LINE_BITS-1:0] line_data[0:LINES-1];
+
+  genvar set;
+  genvar way;
+  genvar bank;
+
+  generate
+    for (set = 0; set < SETS; set = set + 1) begin : g_set
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        assign tag_a[set*WAYS+way] = u_cache.u_arrays.g_copy[0].g_way[way].u_tag_ram.g_model.mem[set];
+        assign tag_b[set*WAYS+way] = u_cache.u_arrays.g_copy[1].g_way[way].u_tag_ram.g_model.mem[set];
+        assign tag_c[set*WAYS+way] = u_cache.u_arrays.g_copy[2].g_way[way].u_tag_ram.g_model.mem[set];
+        for (bank = 0; bank < `RBH_BANKS; bank = bank + 1) begin : g_bank
+          assign line_data[set*WAYS+way][bank*`RBH_DATA_W+:`RBH_DATA_W] =
+              u_cache.u_arrays.g_bank[bank].g_way[way].u_data_ram.g_model.mem[set];
+        end
+      end
+    end
+  endgenerate
 
   // Track the core's view of its transaction
   wire cmd_take = s_cmd_valid && s_cmd_ready;
@@ -281,24 +315,49 @@ module rbh_cache_formal (
   reg in_tx_reg;
   reg abort_seen_reg;
   reg commit_seen_reg;
+  reg marker_stored_reg;
   reg [2:0] tx_loads_reg;
   wire in_tx = in_tx_reg && !m_evt_commit;
   wire commit_seen = commit_seen_reg || commit_point;
   wire tx_load_take = s_ld_valid && s_ld_ready && s_ld_tag[0];
   wire tx_load_done = m_ldr_valid && m_ldr_tag[0];
+  wire marker_live = marker_stored_reg && !commit_seen;
+
+  // Check a data word for the marker byte
+  function automatic has_marker(input [`RBH_LINE_BITS-1:0] data, input integer bytes);
+    integer b;
+    begin
+      has_marker = 1'b0;
+      for (b = 0; b < bytes; b = b + 1) begin
+        if (data[b*8+:8] == MARKER) has_marker = 1'b1;
+      end
+    end
+  endfunction
+
+  reg marker_store;
+  integer lane;
+
+  always @* begin
+    marker_store = 1'b0;
+    for (lane = 0; lane < `RBH_BE_W; lane = lane + 1) begin
+      if (s_st_be[lane] && s_st_data[lane*8+:8] == MARKER) marker_store = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_tx_reg       <= 1'b0;
-      abort_seen_reg  <= 1'b0;
-      commit_seen_reg <= 1'b0;
-      tx_loads_reg    <= 3'd0;
+      in_tx_reg         <= 1'b0;
+      abort_seen_reg    <= 1'b0;
+      commit_seen_reg   <= 1'b0;
+      marker_stored_reg <= 1'b0;
+      tx_loads_reg      <= 3'd0;
     end else begin
       if (m_evt_commit || tack_take) in_tx_reg <= 1'b0;
       if (tbegin_take && !in_tx) in_tx_reg <= 1'b1;
       if (m_evt_abort) abort_seen_reg <= 1'b1;
       else if (tack_take) abort_seen_reg <= 1'b0;
       if (commit_point) commit_seen_reg <= 1'b1;
+      if (s_st_valid && s_st_ready && marker_store) marker_stored_reg <= 1'b1;
       if (m_evt_abort) tx_loads_reg <= 3'd0;
       else if (tx_load_take && !tx_load_done) tx_loads_reg <= tx_loads_reg + 1'b1;
       else if (!tx_load_take && tx_load_done && tx_loads_reg != 0) begin
@@ -307,21 +366,7 @@ module rbh_cache_formal (
     end
   end
 
-  // Check a data word for the marker byte
-  function automatic has_secret(input [`RBH_LINE_BITS-1:0] data, input integer bytes,
-                                input [7:0] marker);
-    integer b;
-    begin
-      has_secret = 1'b0;
-      for (b = 0; b < bytes; b = b + 1) begin
-        if (data[b*8+:8] == marker) has_secret = 1'b1;
-      end
-    end
-  endfunction
-
   // Core follows the port rules on a small address range
-  integer lane;
-
   always @* begin
     if (rst_n) begin
       if (s_ld_valid) begin
@@ -331,64 +376,52 @@ module rbh_cache_formal (
       end
       if (s_st_valid) begin
         assume (!in_tx || s_st_tx);
-        for (lane = 0; lane < `RBH_BE_W; lane = lane + 1) begin
-          if (s_st_be[lane] && s_st_data[lane*8+:8] == secret) begin
-            assume (s_st_tx && in_tx && !commit_seen);
-          end
-        end
+        if (marker_store) assume (s_st_tx && in_tx && !commit_seen);
       end
       if (s_cmd_valid && s_cmd_op == `RBH_CMD_TCOMMIT) assume (!in_tx || tx_loads_reg == 0);
       if (s_cmd_valid && s_cmd_op == `RBH_CMD_TACK) assume (abort_seen_reg);
       if (s_dat_valid && !commit_seen) begin
-        assume (!has_secret({{`RBH_BEAT_W{1'b0}}, s_dat_data}, BEAT_BYTES, secret));
+        assume (!has_marker({{`RBH_BEAT_W{1'b0}}, s_dat_data}, BEAT_BYTES));
       end
     end
   end
 
-  // Narrow the stimulus for the snoop and eviction searches
-  // Only the cover_snoop and cover_eviction tasks keep these assumptions. Each
-  // one removes legal traces and adds none, so a trace found under them is a
-  // trace of every task.
-  wire [LINE_IDX_W-1:0] st_line = st_addr[ADDR_LOW_W-1:`RBH_LINE_OFF_W];
-  wire st_plain = !s_st_tx && !s_st_uc;
+  // Find the lines that an incoming snoop hits
+  wire [LINE_IDX_W-1:0] slot_line[0:LINES-1];
+  wire [LINES-1:0] snp_hit_valid;
+  genvar slot;
 
-  always @* begin
-    if (rst_n) begin
-      focus_no_load : assume (!s_ld_valid);
-      focus_no_cmd : assume (!s_cmd_valid && !irq);
-      focus_req_crd : assume (m_req_crd == (u_home.req_crd_cnt < 14));
-      focus_rsp_crd : assume (m_rsp_crd == (u_home.rsp_crd_cnt < 14));
-      focus_dat_crd : assume (m_dat_crd == (u_home.dat_crd_cnt < 14));
-      focus_snoop_store : assume (!s_st_valid || (st_plain && st_line == 0));
-      focus_snoop_line : assume (!s_snp_valid || snp_addr == 0);
-      focus_evict_store : assume (!s_st_valid || (st_plain && st_line[0] == 1'b0));
-      focus_evict_no_snoop : assume (!s_snp_valid);
+  generate
+    for (slot = 0; slot < LINES; slot = slot + 1) begin : g_snp_hit
+      assign slot_line[slot] = {tag_a[slot][1:0], slot[1]};
+      assign snp_hit_valid[slot] = line_valid[slot] &&
+          slot_line[slot] == snp_addr[LINE_IDX_W-1:0];
     end
-  end
+  endgenerate
 
-  // Shadow the tags written to copy A
-  reg [TAG_W-1:0] tag_shadow[0:LINES-1];
-
-  always @(posedge clk) begin
-    if (u_cache.tw_gnt[0]) tag_shadow[{u_cache.tw_set, u_cache.tw_way}] <= u_cache.tw_tag;
-  end
+  wire inval_unique_now = s_snp_valid && s_snp_op == `RBH_SNP_INVALIDATE &&
+      (snp_hit_valid & line_unique) != 0;
 
   // Registered history for the properties
   reg [LINES-1:0] line_w_past;
+  reg [LINES-1:0] line_valid_past;
   reg commit_past;
   reg abort_past;
   reg [3:0] snp_age[0:SNP_IDS-1];
   reg [SNP_IDS-1:0] snp_starved;
+  reg [SNP_IDS-1:0] snp_inval_unique;
   integer id;
 
   always @(posedge clk) begin
     line_w_past <= line_w;
+    line_valid_past <= line_valid;
     commit_past <= rst_n && commit_point;
     abort_past  <= rst_n && abort_point;
     for (id = 0; id < SNP_IDS; id = id + 1) begin
       if (s_snp_valid && s_snp_id == id) begin
         snp_age[id] <= 4'd0;
         snp_starved[id] <= !credits_ok;
+        snp_inval_unique[id] <= inval_unique_now;
       end else begin
         if (snp_age[id] != 4'd15) snp_age[id] <= snp_age[id] + 1'b1;
         if (!credits_ok) snp_starved[id] <= 1'b1;
@@ -396,24 +429,73 @@ module rbh_cache_formal (
     end
   end
 
-  wire started_past;
-  reg  started_past_reg = 1'b0;
+  // Legal line state
+  // The line state, tags, data, PLRU and directory record are free in the
+  // first cycle after reset, while every other register is reset. Each
+  // warm_ assumption below holds them to a rule that the assertion of the
+  // same rule checks in every later cycle.
+  wire [LINES-1:0] slot_legal;
+  wire [LINES-1:0] slot_granted;
+  wire [LINES-1:0] slot_listed;
+  wire [LINES-1:0] slot_tags_agree;
+  wire [LINES-1:0] slot_clean;
 
-  always @(posedge clk) started_past_reg <= rst_n;
-  assign started_past = started_past_reg;
+  generate
+    for (slot = 0; slot < LINES; slot = slot + 1) begin : g_line
+      wire [1:0] dir = dir_state[slot_line[slot]*2+:2];
+
+      assign slot_legal[slot] = line_valid[slot] ?
+          (!line_dirty[slot] || line_unique[slot]) : !(line_unique[slot] || line_dirty[slot]);
+      assign slot_granted[slot] = !line_valid[slot] || !line_unique[slot] || dir == DIR_E;
+      assign slot_listed[slot] = !line_valid[slot] || line_unique[slot] ||
+          line_busy[slot_line[slot]] || dir == DIR_S;
+      assign slot_tags_agree[slot] = !line_valid[slot] || tag_write_pending ||
+          (tag_b[slot] == tag_a[slot] && tag_c[slot] == tag_a[slot] &&
+           tag_a[slot][TAG_W-1:2] == 0);
+      assign slot_clean[slot] = !line_valid[slot] || line_w[slot] || commit_seen ||
+          !has_marker(line_data[slot], LINE_BYTES);
+
+      always @* begin
+        if (first_cycle) begin
+          warm_legal : assume (slot_legal[slot]);
+          warm_granted : assume (slot_granted[slot]);
+          warm_listed : assume (slot_listed[slot]);
+          warm_tags : assume (slot_tags_agree[slot]);
+          warm_data_clean : assume (slot_clean[slot]);
+        end
+        if (rst_n) begin
+          swmr_legal : assert (slot_legal[slot]);
+          swmr_unique_granted : assert (slot_granted[slot]);
+          swmr_shared_listed : assert (slot_listed[slot]);
+          swmr_tags_agree : assert (slot_tags_agree[slot]);
+          isolation_line_clean : assert (slot_clean[slot]);
+        end
+      end
+    end
+  endgenerate
+
+  wire [SETS-1:0] set_distinct;
+
+  generate
+    for (set = 0; set < SETS; set = set + 1) begin : g_distinct
+      assign set_distinct[set] = !(line_valid[set*WAYS] && line_valid[set*WAYS+1] &&
+                                   tag_a[set*WAYS] == tag_a[set*WAYS+1]);
+
+      always @* begin
+        if (first_cycle) warm_one_way : assume (set_distinct[set]);
+        if (rst_n) swmr_one_way : assert (set_distinct[set]);
+      end
+    end
+  endgenerate
 
   // Strong isolation
   always @* begin
     if (rst_n && m_dat_valid && !commit_seen) begin
       isolation_dat_clean :
-      assert (!has_secret({{`RBH_BEAT_W{1'b0}}, m_dat_data}, BEAT_BYTES, secret));
+      assert (!has_marker({{`RBH_BEAT_W{1'b0}}, m_dat_data}, BEAT_BYTES));
     end
-    if (rst_n && u_cache.snp_lr_req && u_cache.snp_lr_gnt) begin
-      isolation_snoop_read : assert (!line_w[{u_cache.snp_lr_set, u_cache.snp_lr_way}]);
-    end
-    if (rst_n && u_cache.ev_lr_req && u_cache.ev_lr_gnt) begin
-      isolation_evict_read : assert (!line_w[{u_cache.ev_lr_set, u_cache.ev_lr_way}]);
-    end
+    if (rst_n && snoop_read) isolation_snoop_read : assert (!line_w[snoop_read_slot]);
+    if (rst_n && evict_read) isolation_evict_read : assert (!line_w[evict_read_slot]);
   end
 
   // Atomic commit
@@ -446,8 +528,12 @@ module rbh_cache_formal (
 
   generate
     for (entry = 0; entry < WBUF; entry = entry + 1) begin : g_wbuf
-      wire held = rst_n && wbuf_valid[entry] && wbuf_data_valid[entry] && !commit_seen;
-      wire marked = has_secret(wbuf_data[entry*`RBH_LINE_BITS+:`RBH_LINE_BITS], LINE_BYTES, secret);
+      // Skip an Evict entry, which is marked as holding data but never fills
+      // or sends its data register.
+      wire [`RBH_VK_W-1:0] kind = wbuf_kind[entry*`RBH_VK_W+:`RBH_VK_W];
+      wire held = rst_n && wbuf_valid[entry] && wbuf_data_valid[entry] &&
+          kind != `RBH_VK_EVICT && !commit_seen;
+      wire marked = has_marker(wbuf_data[entry*`RBH_LINE_BITS+:`RBH_LINE_BITS], LINE_BYTES);
 
       always @* begin
         if (held) isolation_wbuf_clean : assert (!marked);
@@ -456,44 +542,21 @@ module rbh_cache_formal (
     end
   endgenerate
 
-  // Single writer or multiple readers
-  genvar slot;
-
-  generate
-    for (slot = 0; slot < LINES; slot = slot + 1) begin : g_line
-      wire [LINE_IDX_W-1:0] slot_line = {tag_shadow[slot][1:0], slot[1]};
-
-      always @* begin
-        if (rst_n && line_valid[slot]) begin
-          swmr_unique_granted : assert (!line_unique[slot] || dir_state[slot_line*2+:2] == DIR_E);
-          swmr_dirty_unique : assert (!line_dirty[slot] || line_unique[slot]);
-        end
-      end
-    end
-  endgenerate
-
-  always @* begin
-    if (rst_n) begin
-      swmr_one_way_0 : assert (!(line_valid[0] && line_valid[1] && tag_shadow[0] == tag_shadow[1]));
-      swmr_one_way_1 : assert (!(line_valid[2] && line_valid[3] && tag_shadow[2] == tag_shadow[3]));
-    end
-  end
-
   // Bounded snoop response
+  // A snoop accepted in cycle c has age 0 in cycle c+1, so a response still
+  // missing at age SNP_BOUND is one cycle late.
   genvar open_id;
 
   generate
     for (open_id = 0; open_id < SNP_IDS; open_id = open_id + 1) begin : g_snoop
       wire resp_now = m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == open_id;
-      wire beat1_now = m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP && m_dat_id == open_id &&
-          m_dat_beat;
       wire checked = rst_n && credits_ok && !snp_starved[open_id] && snp_busy[open_id];
 
       always @* begin
-        if (checked && !snp_rsp_done[open_id] && !resp_now) begin
+        if (checked && !snp_rsp_done[open_id]) begin
           snoop_response_bound : assert (snp_age[open_id] < SNP_BOUND);
         end
-        if (checked && !beat1_now && (snp_dat_wait[open_id] || (resp_now && m_rsp_data))) begin
+        if (checked && (snp_dat_wait[open_id] || (resp_now && m_rsp_data))) begin
           snoop_data_bound : assert (snp_age[open_id] < SNP_DATA_BOUND);
         end
       end
@@ -501,29 +564,27 @@ module rbh_cache_formal (
   endgenerate
 
   // Events that the bounded checks must reach
-  wire [LINES-1:0] snp_hit_valid;
-
-  generate
-    for (slot = 0; slot < LINES; slot = slot + 1) begin : g_snp_hit
-      assign snp_hit_valid[slot] = line_valid[slot] &&
-          {tag_shadow[slot][1:0], slot[1]} == snp_addr[LINE_IDX_W-1:0];
-    end
-  endgenerate
+  wire snp_resp_now = m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP;
+  wire snp_resp_inval_unique = snp_resp_now && snp_inval_unique[m_rsp_id[1:0]];
 
   wire wb_dat_now = m_dat_valid && m_dat_src == `RBH_DATO_SRC_WB;
-  wire [`RBH_VK_W-1:0] wb_dat_kind = u_cache.u_wbuf.kind_reg[m_dat_id[1:0]*`RBH_VK_W+:`RBH_VK_W];
+  wire [`RBH_VK_W-1:0] wb_dat_kind = wbuf_kind[m_dat_id[1:0]*`RBH_VK_W+:`RBH_VK_W];
 
   always @* begin
     if (rst_n) begin
       reach_commit_w : cover (commit_point && line_w != 0);
       reach_abort_w : cover (abort_point && line_w != 0);
-      reach_refill_e : cover (s_dat_valid && s_dat_beat && s_dat_state == `RBH_ST_E);
-      reach_inval_unique :
-      cover (s_snp_valid && s_snp_op == `RBH_SNP_INVALIDATE && (snp_hit_valid & line_unique) != 0);
+      reach_refill_e : cover (started_past && (line_valid & line_unique & ~line_valid_past) != 0);
+      reach_inval_unique : cover (inval_unique_now);
+      reach_inval_unique_resp : cover (snp_resp_inval_unique);
+      reach_snoop_read : cover (snoop_read);
+      reach_evict_read : cover (evict_read);
       reach_snoop_dirty : cover (s_snp_valid && (snp_hit_valid & line_dirty) != 0);
-      reach_clean_copy_data : cover (wb_dat_now && wb_dat_kind == `RBH_VK_WB_KEEP);
-      reach_eviction_data : cover (wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
-      reach_snoop_data : cover (m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
+      reach_clean_copy_data :
+      cover (marker_live && wb_dat_now && wb_dat_kind == `RBH_VK_WB_KEEP);
+      reach_eviction_data :
+      cover (marker_live && wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
+      reach_snoop_data : cover (marker_live && m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
     end
   end
 

@@ -50,6 +50,7 @@ module rbh_formal_home #(
     output reg  [          SNP_IDS-1:0] snp_rsp_done,
     output reg  [          SNP_IDS-1:0] snp_dat_wait,
     output reg  [          SNP_IDS-1:0] snp_dat_beat0,
+    output reg  [(1<<LINE_IDX_W)-1:0]   line_busy,
     output wire                         credits_ok
 );
 
@@ -127,6 +128,14 @@ module rbh_formal_home #(
     if (s_dat_valid && dat_in_entry < MSHRS) line_granted[rd_line[dat_in_entry]] = 1'b1;
     if (s_rsp_valid && s_rsp_op == `RBH_RSPI_UPG_GRANT && rsp_in_entry < MSHRS) begin
       line_granted[rd_line[rsp_in_entry]] = 1'b1;
+    end
+  end
+
+  // Lines whose record can still change without a new request
+  always @* begin
+    line_busy = line_snooped;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (rd_valid[i]) line_busy[rd_line[i]] = 1'b1;
     end
   end
 

@@ -1,14 +1,13 @@
 #!/bin/sh
 # SymbiYosys proofs of the cache body
-# usage: run.sh <build dir> [ci|deep]
+# usage: run.sh <build dir> [ci]
 build=${1:-build/formal}
 run=${2:-ci}
 # List the longest tasks first, because the time limit of a task also runs
 # while it waits for a job slot
 case $run in
-  ci) tasks="snoop isolation_data abort swmr isolation_read commit flash" ;;
-  deep) tasks="isolation_read_deep isolation_data_deep swmr_deep snoop_deep cover_events cover_eviction cover_snoop" ;;
-  *) echo "formal: unknown run '$run', use ci or deep"; echo "0 passed, 1 failed"; exit 1 ;;
+  ci) tasks="swmr isolation_data snoop snoop_data isolation_read cover_data cover_control abort commit flash" ;;
+  *) echo "formal: unknown run '$run', use ci"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
 
@@ -21,16 +20,28 @@ if [ -n "$FORMAL_TASKS" ]; then
     esac
   done
   tasks=$FORMAL_TASKS
+
+  # Add the cover tasks, which give the cycles of the events
+  for task in cover_data cover_control; do
+    case " $tasks " in
+      *" $task "*) ;;
+      *) tasks="$task $tasks" ;;
+    esac
+  done
 fi
 sbyfile=dv/formal/rbh_cache.sby
 
 tools="yosys sby yosys-abc"
-[ "$run" = deep ] && tools="$tools yices-smt2"
+tools="$tools yices-smt2"
 for tool in $tools; do
   command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
 mkdir -p "$build"
 harness="dv/formal/rbh_formal_home.sv dv/formal/rbh_cache_formal.sv"
+
+# Free the line state, PLRU and directory record from reset, for the warm start
+lines=u_cache.u_arrays
+free="w:$lines.valid_reg w:$lines.unique_reg w:$lines.dirty_reg w:$lines.g_set[*].plru_reg w:u_home.dir_state %u %u %u %u"
 
 # Elaborate the harness once, every task then keeps only its own checks
 echo "formal: elaborate the harness at proof size"
@@ -41,6 +52,9 @@ if ! yosys -q -l "$build/elaborate.log" -p "
     techmap
     opt -fast
     setundef -anyseq
+    select -set free $free %ci1 t:\$_SDFF_PN0_ %i
+    select -assert-count 30 @free
+    techmap -map dv/formal/rbh_formal_free.v @free
     write_rtlil $build/rbh_cache_formal.il" > /dev/null 2>&1; then
   tail -5 "$build/elaborate.log"
   echo "formal: elaboration FAILED"
@@ -69,7 +83,7 @@ for task in $tasks; do
   reached=$(sed -n 's/^ *\([0-9]*\) + :.*/\1/p' "$log" 2>/dev/null | tail -1)
   checked=""
   [ -n "$reached" ] && [ -z "$frame" ] && checked=", checked to depth $((reached + 1))"
-  depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" $sbyfile)
+  depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" "$build/rbh_cache.sby")
 
   # Time the engine alone, because tasks queue for the job slots
   seconds=$(awk '/engine_0: starting process/ && !start { start = $2 }
@@ -111,6 +125,51 @@ for task in $tasks; do
   else
     fail=$((fail + 1))
     echo "formal: $task FAIL (${status:-no status}${frame:+, counterexample in cycle $frame}$checked)"
+  fi
+done
+
+# Check that each bounded task reaches its events
+# Each row gives a task, a cover point and the cycles that the property
+# allows after the event. The task's depth must take in the reach cycle plus
+# that allowance, because a depth of N checks cycles 0 to N-1.
+events="isolation_read reach_snoop_read 0
+isolation_read reach_evict_read 0
+isolation_data reach_clean_copy_data 0
+isolation_data reach_snoop_data 0
+isolation_data reach_eviction_data 0
+commit reach_commit_w 1
+abort reach_abort_w 1
+swmr reach_refill_e 0
+swmr reach_inval_unique_resp 1
+swmr reach_eviction_data 0
+snoop reach_inval_unique 13
+snoop reach_snoop_dirty 13
+snoop_data reach_snoop_dirty 15"
+reach=$(sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/\2 \1/p' \
+          "$build"/rbh_cache_cover_*/engine_0/logfile.txt 2>/dev/null)
+for task in $tasks; do
+  rows=$(echo "$events" | grep "^$task ")
+  [ -n "$rows" ] || continue
+  depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" "$build/rbh_cache.sby")
+  need=0
+  short=""
+  while read -r name point allow; do
+    cycle=$(echo "$reach" | sed -n "s/^$point \([0-9]*\)$/\1/p" | head -1)
+    if [ -z "$cycle" ]; then
+      short="$short $point (not reached)"
+    elif [ $((cycle + allow + 1)) -gt "${depth:-0}" ]; then
+      short="$short $point (cycle $cycle + $allow)"
+    fi
+    [ -n "$cycle" ] && [ $((cycle + allow + 1)) -gt $need ] && need=$((cycle + allow + 1))
+  done <<ROWS
+$rows
+ROWS
+  if [ -z "$short" ]; then
+    pass=$((pass + 1))
+    echo "formal: $task events PASS (depth $depth, needs $need)"
+  else
+    fail=$((fail + 1))
+    echo "formal: $task events FAIL (depth ${depth:-none} misses$short)"
   fi
 done
 
