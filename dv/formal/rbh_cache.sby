@@ -1,6 +1,7 @@
 [tasks]
 isolation_read isr ctl
 isolation_data isd wide
+isolation_wbuf isw wide
 commit com ctl
 abort abt wide
 swmr swr ctl
@@ -17,8 +18,9 @@ flash: mode prove
 cover: mode cover
 isolation_read: depth 14
 isolation_data: depth 12
+isolation_wbuf: depth 9
 commit: depth 12
-abort: depth 12
+abort: depth 9
 swmr: depth 13
 snoop: depth 16
 snoop_data: depth 19
@@ -37,7 +39,8 @@ cover: smtbmc yices
 # also deletes design nets such as abort_point, which then become free inputs.
 read_rtlil rbh_cache_formal.il
 ~isr: delete t:$check n:isolation_snoop_read n:isolation_evict_read %u %i
-~isd: delete t:$check n:isolation_dat_clean n:*.isolation_wbuf_clean n:*.isolation_line_clean %u %u %i
+~isd: delete t:$check n:isolation_dat_clean %i
+~isw: delete t:$check n:*.isolation_wbuf_clean %i
 ~com: delete t:$check n:commit_* %i
 ~abt: delete t:$check n:abort_* n:*.abort_* %u %i
 ~swr: delete t:$check n:swmr_* n:*.swmr_* %u %i

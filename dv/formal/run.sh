@@ -6,7 +6,7 @@ run=${2:-ci}
 # List the longest tasks first, because the time limit of a task also runs
 # while it waits for a job slot
 case $run in
-  ci) tasks="swmr isolation_data snoop snoop_data isolation_read cover_data cover_control abort commit flash" ;;
+  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_data cover_control abort commit flash" ;;
   *) echo "formal: unknown run '$run', use ci"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
@@ -25,14 +25,13 @@ if [ -n "$FORMAL_TASKS" ]; then
   for task in cover_data cover_control; do
     case " $tasks " in
       *" $task "*) ;;
-      *) tasks="$task $tasks" ;;
+      *) tasks="$tasks $task" ;;
     esac
   done
 fi
 sbyfile=dv/formal/rbh_cache.sby
 
-tools="yosys sby yosys-abc"
-tools="$tools yices-smt2"
+tools="yosys sby yosys-abc yices-smt2"
 for tool in $tools; do
   command -v $tool > /dev/null || { echo "formal: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
@@ -137,6 +136,7 @@ isolation_read reach_evict_read 0
 isolation_data reach_clean_copy_data 0
 isolation_data reach_snoop_data 0
 isolation_data reach_eviction_data 0
+isolation_wbuf reach_evict_read 1
 commit reach_commit_w 1
 abort reach_abort_w 1
 swmr reach_refill_e 0
