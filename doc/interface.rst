@@ -1674,21 +1674,21 @@ in both runs.
      - 115 s
      - no error
    * - 3 caches, 2 lines (``make model-full``)
-     - 13,110,000 explored, 5,860,000 still queued
-     - about 85,900,000
-     - stopped at 1,475 s
-     - no error found before the stop
+     - 24,980,000 explored, 10,400,000 still queued
+     - about 172,900,000
+     - not finished after 3,345 s
+     - no error in the states explored
 
 Both runs used three threads on a shared machine under full load. The
-two-line run has not finished. When it was stopped, its queue was still
-growing, with about 1.7 new states found for each state expanded, so a
-complete run is expected to take well over three hours and more memory than
-the shared machine can spare. A trial that also cut the write-back buffer to
-one entry and removed the explicit abort grew the same way (7,020,000 states
-explored and 2,710,000 still queued after 692 s). The two-line run therefore
-checks the invariants only in the states that it reached, and it does not
-check deadlock freedom, because Rumur checks a liveness property only after
-the whole state space has been explored.
+two-line run has not finished. After 3,345 s its queue was still growing,
+with about 1.6 new states found for each state expanded, so a complete run is
+expected to take well over three hours and more memory than the shared machine
+can spare. A trial that also cut the write-back buffer to one entry and
+removed the explicit abort grew the same way (7,020,000 states explored and
+2,710,000 still queued after 692 s). The two-line run therefore checks the
+invariants only in the states that it reached, and it does not check deadlock
+freedom, because Rumur checks a liveness property only after the whole state
+space has been explored.
 
 Exhaustive symmetry reduction finds the same number of states for one line
 and takes twice as long. At two lines it finds a fifth fewer states to a depth
