@@ -15,7 +15,7 @@ UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-.PHONY: all lint test elab mutants coverage formal unit top model soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants mutants-top coverage formal unit top model soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -58,6 +58,11 @@ elab:
 # Run the planted test bugs of the enabled units against their unit tests
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+
+# Run the planted test bugs of the top-level table against the tests of their areas
+mutants-top:
+	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
+	  sh dv/mutants/run.sh all
 
 # Merge the coverage of the test runs and check lines, branches and cover points
 coverage: test

@@ -5,6 +5,8 @@ set -eu
 seed=${MUTANT_SEED:-ribadeo-htm-mutants}
 per_class=${MUTANT_PER_CLASS:-15}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+prefix=${MUTANT_PREFIX:-m}
+areas=${MUTANT_AREAS:-}
 
 # Map RTL files to units and unit tests
 units='
@@ -32,6 +34,11 @@ rtl/rbh_coh_grant.v   rbh_coh_grant  rbh_coh
 rtl/lib/rbh_credit.v  rbh_credit     rbh_coh
 '
 
+# Take the files of an area list instead, one pattern each
+if [ -n "$areas" ]; then
+  units=$(grep -Ev '^[[:space:]]*(#|$)' "$areas")
+fi
+
 # Words of a target name that make a line control
 control_words='valid vld v ready rdy pready state phase fsm en enable we
 read write wr rd re grant gnt granted sel select pick rr oh onehot way idx index
@@ -55,15 +62,16 @@ trap 'rm -rf "$tmp"' EXIT
 
 # List candidate lines of every unit file present
 echo "draw: listing candidate lines"
-echo "$units" | while read -r file unit test; do
+echo "$units" | while read -r file unit test pattern; do
   [ -n "$file" ] || continue
   if [ ! -f "$file" ]; then
     echo "draw: $file missing, skipped" >&2
     continue
   fi
-  awk -v file="$file" -v unit="$unit" -v test="$test" -v words="$control_words" -v datawords="$data_words" '
+  awk -v file="$file" -v unit="$unit" -v test="$test" -v pattern="${pattern:-}" -v words="$control_words" -v datawords="$data_words" '
     function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
     BEGIN {
+      area = test
       n = split(words, list, /[ \n]+/)
       for (i = 1; i <= n; i++) control[list[i]] = 1
       n = split(datawords, list, /[ \n]+/)
@@ -93,6 +101,18 @@ echo "$units" | while read -r file unit test; do
       if (reset && text ~ /begin$/ && !(text ~ /^if \(!rst_n\)/)) rdepth++
       if (reset && text ~ /^end/ && rdepth > 0) rdepth--
     }
+
+    # Track two-hart generate blocks, whose else branch serves one hart
+    smt && text ~ /^end/ && sdepth == 0 { smt = 0 }
+    smt {
+      if (text ~ /begin( : [A-Za-z0-9_]+)?$/) sdepth++
+      if (text ~ /^end/) sdepth--
+    }
+    text ~ /^if \((NUM_HARTS > 1|STORE_QUERY)\) begin/ { smt = 1; sdepth = 0 }
+
+    # Keep only the lines of an area, and run two-hart lines on that top
+    pattern != "" && (text ~ /NUM_HARTS|STORE_QUERY/ || text !~ pattern) { next }
+    pattern != "" { test = (area ~ /:/) ? area : (smt ? "smt2:" : "st:") area }
 
     # Skip declarations, loop headers, directives and instances
     text == "" { next }
@@ -151,7 +171,7 @@ if [ ! -f "$table" ]; then
     printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\n'
   } > "$table"
 fi
-last_id=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+last_id=$(awk -F '\t' -v prefix="$prefix" '$1 ~ "^" prefix "[0-9]+$" { n = substr($1, length(prefix) + 1) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 
 # Give every later draw its own seed
 if [ "$last_id" -gt 0 ]; then
@@ -166,20 +186,38 @@ while [ $count -lt 2048 ]; do
   count=$((count + 1))
 done | cut -c1-64 > "$tmp/random"
 
+# Draw each area of an area list on its own, data first, so that an area
+# short of data lines makes up the count with control lines
+groups=all
+classes="control data"
+if [ -n "$areas" ]; then
+  groups=$(grep -Ev '^[[:space:]]*(#|$)' "$areas" | awk '{ sub(/^[a-z0-9]+:/, "", $3); if (!($3 in seen)) print $3; seen[$3] = 1 }')
+  classes="data control"
+fi
+
 # Draw each class and pick its operator
 next_id=$((last_id + 1))
-for class in control data; do
-  have=$(awk -F '\t' -v class="$class" '$1 ~ /^m[0-9]+$/ && $5 == class' "$table" | wc -l)
-  need=$((per_class - have))
+for group in $groups; do
+short=0
+for class in $classes; do
+  have=$(awk -F '\t' -v class="$class" -v prefix="$prefix" -v group="$group" '
+    { area = $9; sub(/^[a-z0-9]+:/, "", area) }
+    $1 ~ "^" prefix "[0-9]+$" && $5 == class && (group == "all" || area == group)' "$table" | wc -l)
+  want=$per_class
+  [ $class = control ] && want=$((${MUTANT_CONTROL:-$per_class} + short))
+  [ $class = data ] && want=${MUTANT_DATA:-$per_class}
+  need=$((want - have))
   if [ $need -le 0 ]; then
-    echo "draw: $class already has $have rows"
+    echo "draw: $group $class already has $have rows"
     continue
   fi
-  echo "draw: $class needs $need rows"
+  echo "draw: $group $class needs $need rows"
 
-  awk -F '\t' -v class="$class" '$5 == class' "$tmp/candidates" |
+  awk -F '\t' -v class="$class" -v group="$group" '
+    { area = $3; sub(/^[a-z0-9]+:/, "", area) }
+    $5 == class && (group == "all" || area == group)' "$tmp/candidates" |
     shuf --random-source="$tmp/random" |
-    awk -F '\t' -v seed="$seed" -v need=$need -v id=$next_id -v table="$table" '
+    awk -F '\t' -v seed="$seed" -v prefix="$prefix" -v need=$need -v id=$next_id -v table="$table" '
     function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
 
     # Hash a string with a fixed polynomial
@@ -363,7 +401,7 @@ for class in control data; do
       }
       if (step == nops) next
 
-      printf "m%02d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\tdrawn\n", id, unit, file, line, cls, opname[k + 1], text comment, mutated comment, test
+      printf "%s%02d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\tdrawn\n", prefix, id, unit, file, line, cls, opname[k + 1], text comment, mutated comment, test
       seen[file "\t" text comment] = 1
       id++
       if (--need == 0) exit
@@ -371,13 +409,16 @@ for class in control data; do
   ' > "$tmp/rows.$class"
 
   drawn=$(wc -l < "$tmp/rows.$class")
-  echo "draw: $class drew $drawn rows"
-  if [ "$drawn" -lt "$need" ]; then
-    echo "draw: not enough $class candidates" >&2
+  echo "draw: $group $class drew $drawn rows"
+  if [ "$drawn" -lt "$need" ] && [ -n "$areas" ] && [ $class = data ]; then
+    short=$((need - drawn))
+  elif [ "$drawn" -lt "$need" ]; then
+    echo "draw: not enough $group $class candidates" >&2
     exit 1
   fi
   cat "$tmp/rows.$class" >> "$table"
   next_id=$((next_id + drawn))
 done
+done
 
-echo "draw: table has $(grep -c '^m[0-9]' "$table") rows"
+echo "draw: table has $(grep -c "^$prefix[0-9]" "$table") rows"

@@ -16,6 +16,22 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 root=$(pwd)
 
+# Tests of the areas of a top-level table
+areatests=${MUTANT_AREA_TESTS:-dv/mutants/tests_top.lst}
+
+# Let a row of a top-level table recompile only the C++ files that its
+# fault changes. The precompiled header is left out because ccache misses
+# on a header compiled in another copy of the tree.
+if [ -z "${MUTANT_CCACHE+set}" ] && command -v ccache > /dev/null 2>&1; then
+  MUTANT_CCACHE=$build/ccache
+fi
+topflags=$cflags
+if [ -n "${MUTANT_CCACHE:-}" ]; then
+  export CCACHE_DIR=$MUTANT_CCACHE CCACHE_BASEDIR=$build CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime
+  topflags="$cflags OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW="
+fi
+
 # Print one field of a table row
 field() {
   awk -F '\t' -v id="$1" -v n="$2" '$1 == id { print $n; exit }' "$table"
@@ -71,6 +87,8 @@ run_row() {
   file=$(field "$id" 3)
   start=$(date +%s)
   built_in=""
+  area_verdict=""
+  killer=""
 
   if ! apply_row "$id"; then
     verdict=GONE
@@ -84,6 +102,9 @@ run_row() {
         label="top: ${suite%-*} ${suite#*-} ${test#*/}"
         built="top: ${suite%-*} ${suite#*-} build FAILED"
         ;;
+      *:*)
+        run_area "$id" "$test"
+        ;;
       *)
         (cd "$dir/tree" && env JOBS=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
@@ -94,7 +115,10 @@ run_row() {
 
     # Read the verdict, a timeout of the test is no kill
     built_in=$(sed -n 's/^[a-z]*: built .* in \([0-9]*\) s$/\1/p' "$dir/run.log" | tail -1)
-    if grep -q "^$label .*timed out after" "$dir/run.log"; then
+    if [ -n "$area_verdict" ]; then
+      verdict=$area_verdict
+      built_in=$(sed -n 's/^top: built .* in \([0-9]*\) s$/\1/p' "$dir/run.log" | awk '{ n += $1 } END { print n + 0 }')
+    elif grep -q "^$label .*timed out after" "$dir/run.log"; then
       verdict=TIMEOUT
     elif grep -qF "$built" "$dir/run.log"; then
       verdict=NOBUILD
@@ -116,9 +140,57 @@ run_row() {
   if [ "$verdict" = KILLED ] && [ -z "${MUTANT_KEEP:-}" ]; then
     rm -rf "$dir/tree" "$dir/obj"
   fi
-  printf '%s\t%s\t%s\t%s\t%ds\t%ds\n' "$id" "$verdict" "$test" "$file" "$build_seconds" "$test_seconds" \
-    > "$dir/verdict"
-  echo "mutant: $id $verdict $test $file, build ${build_seconds} s, test ${test_seconds} s"
+  printf '%s\t%s\t%s\t%s\t%ds\t%ds\t%s\n' "$id" "$verdict" "$test" "$file" "$build_seconds" "$test_seconds" \
+    "$killer" > "$dir/verdict"
+  echo "mutant: $id $verdict $test $file${killer:+ by $killer}, build ${build_seconds} s, test ${test_seconds} s"
+}
+
+# Run a row against the top-level tests of its area, suite by suite
+# Each suite is built in the copy with its list cut down to the area's
+# tests. The first suite with a failing test kills the row, and a test that
+# reaches the wall-clock limit is no kill, so the next suite still runs.
+run_area() {
+  id=$1
+  area=$2
+  dir=$build/$id
+  suites=$(awk -v area="$area" '$1 == area && !seen[$2]++ { print $2 }' "$areatests")
+  if [ -z "$suites" ]; then
+    echo "mutant: $id area $area has no tests in $areatests" > "$dir/run.log"
+    area_verdict=NORESULT
+    return
+  fi
+  : > "$dir/run.log"
+  timeouts=0
+  for suite in $suites; do
+    bench=${suite%-*}
+    variant=${suite#*-}
+    case "$bench" in
+      tb) list=dv/tests/tests_$variant.lst ;;
+      *) list=dv/$bench/tests_$variant.lst ;;
+    esac
+    awk -v area="$area" -v suite="$suite" '$1 == area && $2 == suite { print $3, $4 }' "$areatests" \
+      > "$dir/tree/$list"
+    echo "mutant: $id $suite $(wc -l < "$dir/tree/$list") tests" >> "$dir/run.log"
+    (cd "$dir/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" \
+      sh dv/run_suite.sh "$dir/obj" "$bench" "$variant") >> "$dir/run.log" 2>&1
+    if grep -q "^top: $bench $variant build FAILED" "$dir/run.log"; then
+      area_verdict=NOBUILD
+      return
+    fi
+    killer=$(awk -v bench="$bench" -v variant="$variant" -v suite="$suite" '
+      $1 == "top:" && $2 == bench && $3 == variant && $5 == "FAIL" && !/timed out after/ {
+        print suite "/" $4; exit
+      }' "$dir/run.log")
+    if [ -n "$killer" ]; then
+      area_verdict=KILLED
+      return
+    fi
+    grep -q "^top: $bench $variant .*timed out after" "$dir/run.log" && timeouts=$((timeouts + 1))
+    grep -q "^top: $bench $variant [0-9]* passed" "$dir/run.log" || { area_verdict=NORESULT; return; }
+  done
+  area_verdict=SURVIVED
+  [ $timeouts -gt 0 ] && area_verdict=TIMEOUT
+  [ "$area_verdict" = SURVIVED ] && [ "$(field "$id" 10)" = WAIVED ] && area_verdict=WAIVED
 }
 
 # Serve the parallel workers
@@ -138,9 +210,9 @@ fi
 if [ $# -eq 0 ]; then
   rows=$(awk -F '\t' -v list="$enabled" '
     BEGIN { while ((getline name < list) > 0) if (name != "" && name !~ /^#/) on[name] = 1 }
-    $1 ~ /^m[0-9]+$/ && ($9 in on) { print $1 }' "$table")
+    $1 ~ /^[a-z][0-9]+$/ && ($9 in on) { print $1 }' "$table")
 elif [ "$1" = "all" ]; then
-  rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
+  rows=$(awk -F '\t' '$1 ~ /^[a-z][0-9]+$/ { print $1 }' "$table")
 else
   rows=$*
 fi
@@ -169,7 +241,7 @@ fi
 order=$(for id in $rows; do
   test=$(field "$id" 9)
   case "$test" in
-    */*) size=1000000000 ;;
+    */* | *:*) size=1000000000 ;;
     *) size=$(cat $(cat "dv/unit/$test/tb.f") 2>/dev/null | wc -c) ;;
   esac
   echo "$size $id"
