@@ -28,7 +28,7 @@ fi
 topflags=$cflags
 if [ -n "${MUTANT_CCACHE:-}" ]; then
   export CCACHE_DIR=$MUTANT_CCACHE CCACHE_BASEDIR=$build CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime,pch_defines
   topflags="$cflags OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW="
 fi
 
