@@ -185,6 +185,7 @@ module tb_dir;
   `include "dir_tests_stport.svh"
   `include "dir_tests_review.svh"
   `include "dir_tests_open.svh"
+  `include "dir_tests_mutants.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -285,6 +286,7 @@ module tb_dir;
   `DIR_TEST(wb_ack_before_data)
   `DIR_TEST(upgrade_grant_then_data)
   `DIR_TEST(upgrade_grant_twice)
+  `DIR_TEST(held_store_order)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
