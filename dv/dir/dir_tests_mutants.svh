@@ -31,3 +31,33 @@ task automatic test_held_store_order();
   flush_check();
   end_checks();
 endtask
+
+// Load of a transactional store held while its line's clean copy is pushed
+task automatic clean_copy_held_run(int gap);
+  logic [37:0] x = ln(1420 + gap, 60 + gap);
+  longint at;
+  longint e;
+  int t;
+  $display("[%0d] clean-copy hold run: load %0d cycles after the held store", cyc, gap + 1);
+  begin_test();
+  fill_lines('{x}, 1);
+  txn(0, `RBH_CMD_TBEGIN);
+
+  // Push the clean copy with the first store and hold the second one behind it
+  at = cyc + 2;
+  t = store(0, ad(x, 0), rnd64(), 8'hff, 1, 0, at);
+  t = store(0, ad(x, 1), rnd64(), 8'hff, 1, 0, at + 1);
+  t = load(0, ad(x, 1), 8'hff, 1, 0, at + 2 + gap);
+  t = load(0, ad(x, 1), 8'h0f, 1, 0, at + 3 + gap);
+  wait_core();
+
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 0, e);
+  wait_quiet();
+endtask
+
+task automatic test_clean_copy_held_load();
+  for (int gap = 0; gap < 8; gap++) clean_copy_held_run(gap);
+  flush_check();
+  end_checks();
+endtask

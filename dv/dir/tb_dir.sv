@@ -287,6 +287,7 @@ module tb_dir;
   `DIR_TEST(upgrade_grant_then_data)
   `DIR_TEST(upgrade_grant_twice)
   `DIR_TEST(held_store_order)
+  `DIR_TEST(clean_copy_held_load)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
