@@ -392,3 +392,367 @@ visible only on an output whose valid is low.
        Upgrade when the entry is created. Until then it reaches only
        ``mreq_op``, which ``rbh_coh`` takes only with ``mreq_valid``, and a
        request is staged only for an entry in its request phase.
+
+Top-level mutants
+-----------------
+
+The rows of ``dv/mutants/mutants_top.tsv`` are a second set of deliberate
+test bugs. They sit in the logic where cache bugs are most likely to hide,
+and each is run against the system testbench and the directed testbench of
+the top instead of a unit testbench. The table has the columns of
+``mutants.tsv``, and its ids start with ``t``.
+
+Drawing the rows
+~~~~~~~~~~~~~~~~
+
+``dv/mutants/areas_top.lst`` lists the files of eight areas and, for each
+file, a pattern of signal names. Only candidate lines whose code matches the
+pattern of their file are drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Files
+     - Logic
+   * - ``load``
+     - ``rbh_ldpipe.v``, ``rbh_ld_replayq.v``
+     - Store checks, discard and replay of the load pipe
+   * - ``skid``
+     - ``rbh_skid.v``
+     - Port skid register
+   * - ``store``
+     - ``rbh_stpipe.v``
+     - Kill, drop, store checks and write-set update of the store pipe
+   * - ``rwbits``
+     - ``rbh_arrays.v``
+     - Setting and clearing of the read and write bits
+   * - ``snoop``
+     - ``rbh_snoop.v``, ``rbh_sig.v``
+     - Conflict detection and the signature query
+   * - ``order``
+     - ``rbh_wbuf.v``, ``rbh_mshr.v``
+     - Same-line ordering of the write-back buffer and the MSHRs
+   * - ``abort``
+     - ``rbh_txctl.v``, ``rbh_mshr_entry.v``, ``rbh_mshr_wake.v``
+     - Abort discard of the sequencer and the MSHRs
+   * - ``credit``
+     - ``rbh_coh.v``, ``rbh_credit.v``
+     - Credit counting of the coherence port
+
+The set was drawn with this command, which draws every area on its own, one
+data line first and then two control lines. An area with no data line
+(``credit``) takes three control lines.
+
+.. code-block:: sh
+
+   MUTANT_AREAS=dv/mutants/areas_top.lst MUTANT_TABLE=dv/mutants/mutants_top.tsv \
+   MUTANT_SEED=ribadeo-htm-mutants-top MUTANT_PREFIX=t MUTANT_CONTROL=2 MUTANT_DATA=1 \
+   sh dv/mutants/draw.sh
+
+Lines, classes and operators are found as for the unit set. A line inside
+a two-hart generate block (``if (NUM_HARTS > 1)`` or ``if (STORE_QUERY)``)
+runs on rbh_top_smt2, and so does every line of ``rbh_skid.v``, which only
+the two-hart pipes instantiate. Every other line runs on rbh_top_st. The
+test column holds the top and the area (for example ``st:load``).
+
+Running the rows
+~~~~~~~~~~~~~~~~
+
+``make mutants-top`` runs every row of the table. For each row the runner
+copies the tree, applies the fault and builds the suites that
+``dv/mutants/tests_top.lst`` lists for the area, with each suite's test list
+in the copy cut down to the area's tests. The system testbench runs first
+with ``random_mixed`` at seed 1, and then the directed testbench runs the
+area's directed tests. The first failing test kills the row, and the
+directed suite is not built for a row that the system testbench has killed.
+A failed check, an assertion and the cycle watchdog of the testbench count
+as a kill. A build error (``NOBUILD``) and the wall-clock limit of a test
+(``TIMEOUT``) do not. Known failures are not used as area tests.
+
+A top-level testbench takes 20 to 25 minutes of one core to build from
+scratch at ``-O0``. The runner therefore builds the rows of this table
+through ``ccache`` when it is installed, with its cache in
+``<build>/ccache``. A fault changes only the few generated C++ files of the
+code around it, so every other file of a row is taken from the cache.
+Precompiled headers are switched off for these builds, because a header
+compiled in another copy of the tree never matches. ``MUTANT_CCACHE`` sets
+another cache folder, and an empty value builds without it. Note that the
+first row of each suite fills the cache, so it takes the full build time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Use
+   * - ``MUTANT_AREA_TESTS``
+     - ``dv/mutants/tests_top.lst``
+     - Tests of each area, as ``<area> <suite> <test> <seed>``
+   * - ``MUTANT_CCACHE``
+     - ``<build>/ccache`` when ``ccache`` is installed
+     - Compiler cache of the top-level builds
+
+Top-level results
+~~~~~~~~~~~~~~~~~
+
+The rows were run with ``sh dv/mutants/run.sh`` and the settings of
+``make mutants-top``, three rows at a time, on the RTL of eeab5a1, which is
+also the RTL of 86a7155. Row t03 was then run by hand against the new test
+``held_store_order`` in its copy, with ``dv/run_suite.sh``. The killing test
+is given as ``<suite>/<test>``, and every test ran at seed 1. The run was
+stopped at the end of the time given to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Old
+     - New
+     - Verdict
+     - Killing test
+   * - t01
+     - rbh_ld_replayq
+     - ``rtl/rbh_ld_replayq.v:141``
+     - ``hart_mem[tail_reg] <= push_hart_oh;``
+     - ``hart_mem[tail_reg] <= ~(push_hart_oh);``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t02
+     - rbh_ld_replayq
+     - ``rtl/rbh_ld_replayq.v:151``
+     - ``end else if (do_push && tail_reg == g) begin``
+     - ``end else if (!(do_push && tail_reg == g)) begin``
+     - survived
+     - none
+   * - t03
+     - rbh_ld_replayq
+     - ``rtl/rbh_ld_replayq.v:152``
+     - ``hold_reg[g] <= push_hold;``
+     - ``hold_reg[g] <= ~(push_hold);``
+     - killed by a new test
+     - ``dir-st/held_store_order``
+   * - t04
+     - rbh_skid
+     - ``rtl/lib/rbh_skid.v:31``
+     - ``assign data  = {WIDTH{valid_reg}} & data_reg;``
+     - ``assign data  = {WIDTH{valid_reg}} | data_reg;``
+     - killed
+     - ``tb-smt2/random_mixed``
+   * - t05
+     - rbh_skid
+     - ``rtl/lib/rbh_skid.v:19``
+     - ``valid_reg <= 1'b0;``
+     - ``valid_reg <= 1'b1;``
+     - killed
+     - ``tb-smt2/random_mixed``
+   * - t06
+     - rbh_skid
+     - ``rtl/lib/rbh_skid.v:21``
+     - ``valid_reg <= load;``
+     - ``valid_reg <= ~(load);``
+     - killed
+     - ``tb-smt2/random_mixed``
+   * - t07
+     - rbh_stpipe
+     - ``rtl/rbh_stpipe.v:709``
+     - ``s1_late_reg  <= port_skid_valid;``
+     - ``s1_late_reg  <= ~(port_skid_valid);``
+     - survived, equivalent
+     - none
+   * - t08
+     - rbh_stpipe
+     - ``rtl/rbh_stpipe.v:423``
+     - ``assign skid_drop       = 1'b0;``
+     - ``assign skid_drop       = 1'b1;``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t09
+     - rbh_stpipe
+     - ``rtl/rbh_stpipe.v:615``
+     - ``assign match_xw = 1'b0;``
+     - ``assign match_xw = 1'b1;``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t10
+     - rbh_arrays
+     - ``rtl/rbh_arrays.v:651``
+     - ``assign snp_st_r      = snp_r_or;``
+     - ``assign snp_st_r      = ~(snp_r_or);``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t11
+     - rbh_arrays
+     - ``rtl/rbh_arrays.v:439``
+     - ``if (st_upd_wset[hart]) begin``
+     - ``if (!(st_upd_wset[hart])) begin``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t12
+     - rbh_arrays
+     - ``rtl/rbh_arrays.v:480``
+     - ``dirty_next = dirty_next & ~dropped;``
+     - ``dirty_next = dirty_next | ~dropped;``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t13
+     - rbh_sig
+     - ``rtl/rbh_sig.v:126``
+     - ``bits_next = bits_reg | ({SIG_BITS{ins_valid}} & ins_mask);``
+     - ``bits_next = bits_reg & ({SIG_BITS{ins_valid}} & ins_mask);``
+     - killed
+     - ``dir-st/snoop_signature_shared``
+   * - t14
+     - rbh_snoop
+     - ``rtl/rbh_snoop.v:216``
+     - ``way_match[i] = snp_st_valid[i] & (snp_tag_rdata[i*TAG_W+:TAG_W] == p2_tag);``
+     - ``way_match[i] = snp_st_valid[i] | (snp_tag_rdata[i*TAG_W+:TAG_W] == p2_tag);``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t15
+     - rbh_snoop
+     - ``rtl/rbh_snoop.v:254``
+     - ``assign w_live       = |(w_hit & live);``
+     - ``assign w_live       = |(w_hit | live);``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t16
+     - rbh_wbuf
+     - ``rtl/rbh_wbuf.v:208``
+     - ``stale_reg      <= {WBUF{1'b0}};``
+     - ``stale_reg      <= {WBUF{1'b1}};``
+     - survived, equivalent
+     - none
+   * - t17
+     - rbh_wbuf
+     - ``rtl/rbh_wbuf.v:265``
+     - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec) | cc_same;``
+     - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec);``
+     - not finished
+     -
+   * - t18
+     - rbh_wbuf
+     - ``rtl/rbh_wbuf.v:314``
+     - ``assign wsq_hit = |snoop_hit;``
+     - ``assign wsq_hit = ~(|snoop_hit);``
+     - killed
+     - ``tb-st/random_mixed``
+   * - t19
+     - rbh_mshr_wake
+     - ``rtl/rbh_mshr_wake.v:92``
+     - ``st_cut = 1'b1;``
+     - ``st_cut = 1'b0;``
+     - not finished
+     -
+   * - t20
+     - rbh_mshr_entry
+     - ``rtl/rbh_mshr_entry.v:528``
+     - ``fly_reg      <= {SLOTS{1'b0}};``
+     - ``fly_reg      <= {SLOTS{1'b1}};``
+     - not run
+     -
+   * - t21
+     - rbh_mshr_entry
+     - ``rtl/rbh_mshr_entry.v:204``
+     - ``if (slot_hart[k] == h[0] && abort_point[h] && slot_tx[k]) begin``
+     - ``if (!(slot_hart[k] == h[0] && abort_point[h] && slot_tx[k])) begin``
+     - not run
+     -
+   * - t22
+     - rbh_credit
+     - ``rtl/lib/rbh_credit.v:17``
+     - ``count_reg <= {CNT_W{1'b0}};``
+     - ``count_reg <= ~({CNT_W{1'b0}});``
+     - not run
+     -
+   * - t23
+     - rbh_coh
+     - ``rtl/rbh_coh.v:215``
+     - ``assign mack_ready = rsp_avail & rsp_pick_ack;``
+     - ``assign mack_ready = rsp_avail | rsp_pick_ack;``
+     - not run
+     -
+   * - t24
+     - rbh_coh
+     - ``rtl/rbh_coh.v:256``
+     - ``assign dat_fire = dat_avail & (sdat_valid | wdat_valid);``
+     - ``assign dat_fire = dat_avail & (sdat_valid);``
+     - not run
+     -
+
+Rows t17 and t19 passed ``tb-st/random_mixed``, and the run was stopped while
+their directed suite was being built. Rows t20 to t24 had not started.
+
+Of the 17 rows with a verdict, 14 were killed, 12 of them by
+``random_mixed``. Row t13 (the signature insert) was killed only by the
+directed test ``snoop_signature_shared``, and row t03 only by the new test
+``held_store_order``. Two rows are equivalent and one (t02) survives.
+
+Row t03 survived the area tests of its first run. It inverts the hold mask
+that a load takes into the replay queue, so a replayed load treats younger
+held stores as older and older ones as younger. The directed test
+``held_store_order`` replays a load that finds every slot of its line's MSHR
+taken, with a younger store to the same doubleword held behind it, and
+checks the load value against the core model. With the fault in place the
+load returned the younger store's data in runs 4 and 11, so the test kills
+the row. It passes on the unmutated design and is listed in the area tests of
+``load``.
+
+Row t02 keeps the hold mask of a replay-queue entry unchanged when a load is
+pushed into it, and loads the mask being pushed in every other cycle. It
+survived the area tests and ``held_store_order``. It is not equivalent,
+because a replayed load can then carry a mask that was taken for another
+load. No test kills it yet, so it stays in the table as a survivor.
+
+Row t07 is equivalent on rbh_top_st. The one-hart load pipe ties
+``port_skid_valid`` low, so ``ldchk_late`` and ``l2_late_reg`` stay low.
+``s2_late_reg`` of the store pipe reaches only ``stblk_direct``, which the
+load pipe uses only together with ``l2_late_reg``, and the term
+``!(ldchk_late && !s2_late_reg)``, which is then always true. In
+rbh_top_smt2 the fault has the effect of row m33, which
+``dir-smt2/smt2_skid_order`` kills.
+
+Row t16 is equivalent. ``stale_reg`` of the write-back buffer is read only
+together with ``valid_reg`` of the same entry, and both are written in the
+cycle that allocates the entry, so the reset value of ``stale_reg`` never
+reaches an output.
+
+Rows t07 and t16 have the status ``WAIVED`` in the table, so that the runner
+reports them without failing. Rows that have not run have the status
+``NOTRUN``.
+
+The directed test ``clean_copy_held_load`` holds a transactional store while
+the clean copy of its line is pushed and loads its doubleword behind it. It
+passes on the unmutated design. It was run only against row t03, which it
+did not kill, and it stays in the directed suite as a test of that case.
+
+Build and run cost
+~~~~~~~~~~~~~~~~~~
+
+The run used three builds at a time on a shared machine with a load average of 20 to 30 on eight
+cores, so the times below are longer than on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - Empty-cache build of tb st, dir st and tb smt2 at ``-O0``
+     - 1,240 s, 1,458 s and 1,390 s
+   * - ``tb-st/random_mixed`` and ``tb-smt2/random_mixed`` at seed 1
+     - 90 s and 290 s
+   * - Warm-cache build of one suite, fault in local logic
+     - 122 s to 326 s
+   * - Warm-cache build of one suite, fault that rebuilds most files (t08, t09, t14, t15)
+     - 1,070 s to 1,283 s
+   * - Directed area tests of one row on dir st
+     - 118 s to 375 s
+
+A row costs both builds of its top plus the tests of its area. The cache
+starts empty in CI, so the first row of each suite pays the full build, and
+rows running side by side fill it twice. Only rows that ``random_mixed``
+kills need no directed build. A CI run therefore pays the empty-cache build
+of tb st, about 21 minutes of one core, before its first row, and then 3 to
+5 minutes for each row that ``random_mixed`` kills with a local fault.
