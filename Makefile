@@ -30,7 +30,7 @@ UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-.PHONY: all lint test elab mutants coverage formal unit top model model-full soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants mutants-top coverage formal unit top model model-full soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -75,6 +75,11 @@ elab:
 # its unchanged files from the compiler cache.
 mutants: unit
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+
+# Run the planted test bugs of the top-level table against the tests of their areas
+mutants-top:
+	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
+	  sh dv/mutants/run.sh all
 
 # Merge the coverage of the test runs and check lines, branches and cover points
 coverage: test
