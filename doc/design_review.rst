@@ -77,7 +77,7 @@ First review
        register. The woken stores cannot pass S2, so no CompAck is sent. A
        full replay queue blocks loads the same way.
      - critical, hang
-     - Waiting requests leave the pipe. The hold FIFO and replay queue drop
+     - Waiting requests leave the pipe. The held-store buffer and replay queue drop
        ready early enough, and a woken request that cannot complete returns
        to its MSHR slot.
      - ``secondary_miss_overflow``, ``all_mshrs_busy`` and
@@ -327,7 +327,7 @@ cycle or later.
      - The section now refers to the rule of Clean copies (a line that is
        dirty when the hart's first transactional store to it is performed),
        states that Y's clean copy holds X's bytes and not Y's, and lets Y
-       wait in the hold FIFO when X takes the last MSHR slot, in entry order.
+       wait in the held-store buffer when X takes the last MSHR slot, in entry order.
      - ``smt2_pair_last_slot`` passes in dir smt2 with a plain and a
        transactional Y, checking the entry order of the responses and the
        clean copy. The test sees the port only, so that X took the fifth

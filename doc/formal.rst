@@ -118,7 +118,7 @@ after elaboration, and stops with an error unless it finds exactly 30 of them.
 
 Every other register holds its reset value. The start state therefore has no
 R or W bit, no transaction, no MSHR, write-back-buffer, merge-buffer,
-hold-FIFO or pipeline entry, no snoop in flight, an empty signature, no credit
+held-store or pipeline entry, no snoop in flight, an empty signature, no credit
 in either direction and no request open at the home. The PLRU bits and the
 directory record of a line that the cache does not hold are left free.
 
@@ -202,7 +202,7 @@ never fills or sends its data register.
      - The commit and abort points clear the transaction's state at once.
      - In the cycle after a commit point no W bit is set. In the cycle after
        an abort point every R and W bit is clear and no transactional
-       merge-buffer entry or live hold-FIFO entry remains.
+       merge-buffer entry or live held-store entry remains.
    * - ``swmr``
      - Single writer or multiple readers against the directory model.
      - The rules of the start state (see Start state) hold in every cycle.

@@ -405,7 +405,7 @@ Transactions
        the next TBEGIN starts at depth 1.
    * - ``tx_abort_discards_outstanding``
      - An abort while transactional loads and stores are in the pipes, the
-       replay queue, the hold FIFO, the merge buffer and parked in MSHRs, and
+       replay queue, the held-store buffer, the merge buffer and parked in MSHRs, and
        plain accesses are outstanding.
      - No transactional response from the abort point on, every plain access
        answered, write set invalid, clean copies restored.

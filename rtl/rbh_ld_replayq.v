@@ -142,7 +142,7 @@ module rbh_ld_replayq #(
     end
   end
 
-  // Track hold-FIFO stores older than each entry
+  // Track held-store stores older than each entry
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_hold
       always @(posedge clk) begin

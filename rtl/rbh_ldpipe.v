@@ -74,7 +74,7 @@ module rbh_ldpipe #(
     output wire [     HOLD_W-1:0] ldchk_hold,
     input  wire                   ldchk_hit,
 
-    // hold-FIFO slots: present, written and freed this cycle
+    // held-store slots: present, written and freed this cycle
     input wire [HOLD_W-1:0] hold_live,
     input wire [HOLD_W-1:0] hold_push,
     input wire [HOLD_W-1:0] hold_pop,
@@ -648,7 +648,7 @@ module rbh_ldpipe #(
 
   assign queue_push = l2_live & ~l2_woken_reg & ~l2_respond & ~l2_parked;
 
-  // Check older stores of the hart in S2 and the hold FIFO
+  // Check older stores of the hart in S2 and the held-store buffer
   // Woken loads skip the check, because every older store to their line sits
   // in an earlier slot of their MSHR entry or has performed. Every held store
   // is older than a fresh load, so its mask is taken here.

@@ -47,7 +47,7 @@ module rbh_cache_sva #(
     input wire [SET_W-1:0] upg_upd_set,
     input wire [WAY_W-1:0] upg_upd_way,
 
-    // merge buffer and hold FIFO entries
+    // merge buffer and held-store buffer entries
     input wire [ SMB_ENTRIES-1:0] smb_valid,
     input wire [ SMB_ENTRIES-1:0] smb_tx,
     input wire [ `RBH_HART_W-1:0] smb_hart [ SMB_ENTRIES],
