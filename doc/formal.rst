@@ -221,7 +221,7 @@ second data beat by cycle c+14, and the assertion fails in the cycle after.
 Strong isolation is split in three tasks, because the line-read checks need
 only the control logic while the marker checks keep the whole data path
 (about 12,000 latches against 3,000), and because the buffer check costs ten
-times as much as the DAT-out check (111 against 10 seconds of ``bmc3`` up to
+times as much as the DAT-out check (80 against 11 seconds of ``bmc3`` up to
 cycle 8).
 
 Events and their reach
@@ -399,14 +399,11 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below ran in ``make formal`` on the shared eight-core machine,
-three tasks at a time, at a load average of 25 to 32. The engine time is the wall time from the start of a
-task's engine to its end, as the runner prints it. ``snoop_data`` comes from
-a second run, and ``isolation_data``, ``isolation_wbuf``, ``abort`` and the
-two cover tasks from a third run with
-``FORMAL_TASKS="isolation_data isolation_wbuf abort"``, made after the
-write-back-buffer checks were changed to skip Evict entries and split from
-the DAT-out check.
+Every task below ran in one ``make formal`` of the shipped formal set on the
+shared eight-core machine, three tasks at a time, at a load average of 17 to
+32. It took 24 minutes of wall time and ended with 18 passed, 0 failed and 1
+known failure. The engine time is the wall time from the start of a task's
+engine to its end, as the runner prints it.
 
 .. list-table::
    :header-rows: 1
@@ -425,35 +422,35 @@ the DAT-out check.
      - 14
      - snoop line read 5, eviction line read 7
      - Passed
-     - 254
+     - 265
    * - ``isolation_data``
      - Strong isolation, data
      - Bounded
      - 12
      - snoop beat 8, clean-copy beat 9, eviction beat 11
      - Passed
-     - 934
+     - 614
    * - ``isolation_wbuf``
      - Strong isolation, data in the buffer
      - Bounded
      - 9
      - eviction line read 7
      - Passed
-     - 130
+     - 101
    * - ``commit``
      - Atomic commit
      - Bounded
      - 12
      - commit with W lines 5
      - Passed
-     - 149
+     - 118
    * - ``abort``
      - Abort cleanliness
      - Bounded
      - 9
      - abort with W lines 5
      - Passed
-     - 156
+     - 100
    * - ``swmr``
      - Single writer or multiple readers
      - Bounded
@@ -461,21 +458,21 @@ the DAT-out check.
      - refill in E 12, SnpResp of a SnpInvalidate of a unique line 6,
        eviction beat 11
      - Passed
-     - 570
+     - 534
    * - ``snoop``
      - Bounded snoop response
      - Bounded
      - 16
      - SnpInvalidate of a unique line 2, snoop answered with data 2
      - Passed
-     - 292
+     - 258
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
      - 19
      - snoop answered with data 2
      - Known failure, counterexample in cycle 18
-     - 346
+     - 379
    * - ``flash``
      - Commit and abort clears
      - Proved for every depth
@@ -489,19 +486,19 @@ the DAT-out check.
      - 20
      - all seven reached
      - Passed
-     - 199
+     - 213
    * - ``cover_data``
      - Reach of the data events
      - Cover
      - 20
      - all four reached
      - Passed
-     - 255
+     - 169
 
-The engine times add up to 3,438 seconds, so on two cores the set takes
-about 29 minutes of engine time, plus about a minute of elaboration and the
+The engine times add up to 2,857 seconds, so on two cores the set takes
+about 24 minutes of engine time, plus about a minute of elaboration and the
 model builds of each task. ``isolation_data`` is the longest task, and its
-cycles 9, 10 and 11 took 116, 263 and 520 seconds of ``bmc3``.
+cycles 9, 10 and 11 took 89, 185 and 305 seconds of ``bmc3``.
 
 Known failure
 ~~~~~~~~~~~~~
