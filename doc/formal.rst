@@ -479,7 +479,7 @@ engine to its end, as the runner prints it.
      - unbounded
      -
      - Proved
-     - 153
+     - 106
    * - ``cover_control``
      - Reach of the control events
      - Cover
