@@ -968,11 +968,11 @@ Requirement corner cases
 Cover points
 ------------
 
-The bound checker ``rbh_cover`` holds 98 cover points. ``make coverage`` fails
-unless every one of them is hit in the ``rbh_top_st`` runs, except the
-two-hart point, which must be hit in the ``rbh_top_smt2`` runs, and the points
-that ``dv/coverage/cover_exclude.lst`` names as unreachable. The points are
-these:
+The bound checker ``rbh_cover`` holds 105 cover points. ``make coverage`` fails
+unless every one of them is hit in the ``rbh_top_st`` runs, except the seven
+two-hart points, which must be hit in the ``rbh_top_smt2`` runs, and the
+points that ``dv/coverage/cover_exclude.lst`` names as unreachable. The points
+are these:
 
 - The four requirement corner cases above, in the cycle the cache sees them
   (a snoop in P2 in the commit cycle, a refill for a miss of an aborted
@@ -988,8 +988,9 @@ these:
 - Each of the three protocol errors.
 - The REQ, RSP and DAT credit counters each at zero with a message waiting.
 - An eviction cancelled by a load, a store and a snoop that hold its line.
-- A clean-copy push with the write-back buffer empty, and one while other
-  entries are reserved.
+- A clean-copy push with the write-back buffer empty, one while other
+  entries are reserved, and one into the last free entry, which fills the
+  buffer.
 - A plain and a transactional store merge buffer entry for one doubleword.
 - Nesting depth 15, and the sixteenth TBEGIN.
 - TBEGIN, TCOMMIT, TABORT and TACK of hart 0 presented in each of five
@@ -1000,8 +1001,17 @@ these:
   event and of an abort event (18 points).
 - In the two-hart build, stores of both harts to one line accepted in one
   cycle.
+- In the two-hart build, each cross-hart abort rule, in the cycle of its
+  check: a load on a write-set line of the other hart, a store on a read-set
+  line and on a write-set line of the other hart, a store performed beside the
+  other hart's transactional load to its line, and a store miss that hits the
+  other hart's signature (5 points).
+- In the two-hart build, a woken load or store that finds its line invalid.
 
-Two directed tests exist for these points:
+The two-hart points are hit by ``smt2_load_hits_other_w``,
+``smt2_store_hits_other_set``, ``smt2_same_cycle_load_store``,
+``smt2_store_miss_signature`` and ``smt2_woken_line_invalid``. Three directed
+tests exist for the other points:
 
 .. list-table::
    :header-rows: 1
@@ -1023,6 +1033,14 @@ Two directed tests exist for these points:
        and code are those of that cause. The interface specification leaves
        the arrival cycle of capacity and uncacheable requests to internal
        arbitration, so the test does not predict the winner.
+   * - ``cover_clean_copy_wbuf_full``
+     - A plain and then a transactional store park on one absent line. With
+       WriteBack acknowledgments withheld, seven transactional misses evict
+       dirty lines into the write-back buffer. The refill is then released.
+     - Seven WriteBacks are open before the refill and eight after the woken
+       transactional store pushes its clean copy. The clean copy holds the
+       line with the plain store and without the transactional one, the
+       transaction commits, and memory matches the model after the flush.
 
 The following point cannot be hit and is excluded with its reason:
 
@@ -1030,14 +1048,10 @@ The following point cannot be hit and is excluded with its reason:
   accepted command, and the command channel of a hart transfers one command
   per cycle.
 
-These points of the plan are not collected yet:
-
-- A clean-copy push with the write-back buffer full. The store pipe reserves
-  an entry before a clean copy is pushed, so a full buffer holds the
-  transactional store at the port. A point on the write-back reservation
-  signal was not hit by ``tx_wbuf_reservation`` and was removed.
-- In the two-hart build, each cross-hart abort rule and a woken request
-  finding its line invalid.
+A clean copy never enters a full buffer, because every transactional store
+reserves its entry before it is pushed. The port stays closed while fewer than
+three entries are unreserved, so only a woken or held store, which enters
+with one unreserved entry, can take the last one.
 
 Protocol models
 ---------------

@@ -10,7 +10,15 @@ TARGET = 90.0
 COVER_FILE = "rtl/sva/rbh_cover.sv"
 EXCLUDE_LIST = "dv/coverage/exclude.lst"
 COVER_EXCLUDE_LIST = "dv/coverage/cover_exclude.lst"
-TWO_HART_POINTS = {"cp_smt2_same_line_stores"}
+TWO_HART_POINTS = {
+    "cp_smt2_same_line_stores",
+    "cp_smt2_abort_load_on_write",
+    "cp_smt2_abort_store_on_read",
+    "cp_smt2_abort_store_on_write",
+    "cp_smt2_abort_store_beside_load",
+    "cp_smt2_abort_store_miss_signature",
+    "cp_smt2_woken_line_invalid",
+}
 
 
 def fail(message):

@@ -102,3 +102,70 @@ task automatic test_cover_abort_pairs();
 endtask
 
 `DIR_TEST(cover_abort_pairs)
+
+// Clean copy pushed into the last free write-back-buffer entry
+function automatic int writebacks_open();
+  int n = 0;
+  foreach (wb_ids[i]) if (wb_ids[i].busy) n++;
+  return n;
+endfunction
+
+task automatic test_cover_clean_copy_wbuf_full();
+  logic [37:0] y = ln(1600, 40);
+  logic [37:0] dirty_lines[$];
+  logic [37:0] misses[$];
+  logic [511:0] prior;
+  longint e;
+  int plain;
+  int tx_store;
+  int t;
+  begin_test();
+  for (int w = 0; w < 8; w++) dirty_lines.push_back(ln(1601 + w, 41));
+  for (int w = 0; w < 7; w++) misses.push_back(ln(1610 + w, 41));
+  fill_lines(dirty_lines, 1);
+
+  // Park a plain and then a transactional store on an absent line
+  $display("[%0d] plain and transactional store parked on line %h", cyc, y);
+  hold_reads = 1;
+  hold_wb_acks = 1;
+  plain = store(0, ad(y, 0), rnd64(), 8'hff);
+  wait_req(`RBH_REQ_READ_UNIQUE, y);
+  txn(0, `RBH_CMD_TBEGIN);
+  tx_store = store(0, ad(y, 2), rnd64(), 8'hff, 1);
+  wait_accepted(tx_store);
+
+  // Fill seven entries with write-backs of dirty victims
+  $display("[%0d] seven misses evict dirty lines of set 41", cyc);
+  foreach (misses[i]) t = load(0, ad(misses[i], 0), 8'hff, 1);
+  for (int i = 0; i < 500 && writebacks_open() < 7; i++) tick();
+  tick(20);
+  check(writebacks_open() == 7, $sformatf("%0d write-backs open before the refill, expected 7",
+                                          writebacks_open()));
+
+  // Refill the line so that the woken transactional store pushes its clean copy
+  $display("[%0d] refill of line %h released", cyc, y);
+  release_line(y, cyc + 1);
+  wait_done(plain);
+  wait_done(tx_store);
+  prior = arch_line(y);
+  wait_req(`RBH_REQ_WB_KEEP, y);
+  tick(4);
+  check(writebacks_open() == 8, $sformatf("%0d write-backs open after the clean copy, expected 8",
+                                          writebacks_open()));
+
+  // Drain the buffer, finish the misses and commit
+  release_wb_acks();
+  release_reads();
+  wait_core();
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 0, e);
+  wait_quiet();
+  t = find_wb(`RBH_REQ_WB_KEEP, y);
+  check(t >= 0 && wb_log[t].data == prior, "clean copy missing or not the line before the transactional store");
+  for (int d = 0; d < 8; d++) t = load(0, ad(y, d));
+  wait_quiet();
+  flush_check();
+  end_checks();
+endtask
+
+`DIR_TEST(cover_clean_copy_wbuf_full)

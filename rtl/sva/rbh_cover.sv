@@ -62,7 +62,14 @@ module rbh_cover #(
     input wire                              srsp_valid,
     input wire                              sdat_valid,
     input wire                              wdat_valid,
-    input wire                              cc_alloc_valid
+    input wire                              cc_alloc_valid,
+    input wire [             NUM_HARTS-1:0] ld_xhart_det,
+    input wire                              wklf_valid,
+    input wire                              wklf_ok,
+    input wire [        `RBH_WKF_WHY_W-1:0] wklf_why,
+    input wire                              wksf_valid,
+    input wire                              wksf_ok,
+    input wire [        `RBH_WKF_WHY_W-1:0] wksf_why
 );
 
   // Cover points read only parts of the wider buses.
@@ -179,6 +186,7 @@ module rbh_cover #(
   wire dat_avail = u_coh.dat_avail;
   wire wbuf_empty = u_wbuf.free_count == WBUF;
   wire wbuf_reserved = u_wbuf.rsv_reg > 1;
+  wire wbuf_last_free = u_wbuf.free_count == 1;
 
   // Find an MSHR with every slot parked
   reg mshr_slots_full;
@@ -423,6 +431,9 @@ module rbh_cover #(
   cp_clean_copy_wbuf_reserved :
   cover property (@(posedge clk) disable iff (!rst_n) cc_alloc_valid && wbuf_reserved);
 
+  cp_clean_copy_wbuf_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) cc_alloc_valid && wbuf_last_free);
+
   // Merge buffer and nesting
   cp_smb_plain_and_tx :
   cover property (@(posedge clk) disable iff (!rst_n) smb_mixed);
@@ -604,6 +615,34 @@ module rbh_cover #(
       cp_smt2_same_line_stores :
       cover property (@(posedge clk) disable iff (!rst_n)
           &(s_st_valid & s_st_ready) && line0 == line1);
+
+      // Split the store checks by the other hart's bit that they hit
+      wire store_check = u_stpipe.s2_xdet;
+      wire store_beside_load = store_check && u_stpipe.g_xhart.l2_other;
+      wire store_on_write = store_check && u_stpipe.s2_xw;
+      wire store_on_read = store_check && !u_stpipe.s2_xw && !u_stpipe.g_xhart.l2_other;
+
+      cp_smt2_abort_load_on_write :
+      cover property (@(posedge clk) disable iff (!rst_n) |ld_xhart_det);
+
+      cp_smt2_abort_store_on_read :
+      cover property (@(posedge clk) disable iff (!rst_n) store_on_read);
+
+      cp_smt2_abort_store_on_write :
+      cover property (@(posedge clk) disable iff (!rst_n) store_on_write);
+
+      cp_smt2_abort_store_beside_load :
+      cover property (@(posedge clk) disable iff (!rst_n) store_beside_load);
+
+      cp_smt2_abort_store_miss_signature :
+      cover property (@(posedge clk) disable iff (!rst_n) u_stpipe.stq_det);
+
+      // Find a woken request whose line is gone
+      wire load_woken_absent = wklf_valid && !wklf_ok && wklf_why == `RBH_WKF_ABSENT;
+      wire store_woken_absent = wksf_valid && !wksf_ok && wksf_why == `RBH_WKF_ABSENT;
+
+      cp_smt2_woken_line_invalid :
+      cover property (@(posedge clk) disable iff (!rst_n) load_woken_absent || store_woken_absent);
     end
   endgenerate
 
@@ -669,5 +708,12 @@ bind rbh_cache rbh_cover #(
     .srsp_valid    (srsp_valid),
     .sdat_valid    (sdat_valid),
     .wdat_valid    (wdat_valid),
-    .cc_alloc_valid(cc_alloc_valid)
+    .cc_alloc_valid(cc_alloc_valid),
+    .ld_xhart_det  (ld_xhart_det),
+    .wklf_valid    (wklf_valid),
+    .wklf_ok       (wklf_ok),
+    .wklf_why      (wklf_why),
+    .wksf_valid    (wksf_valid),
+    .wksf_ok       (wksf_ok),
+    .wksf_why      (wksf_why)
 );
