@@ -249,11 +249,13 @@ cycle or later.
        TCOMMIT in the same cycle as a store of hart 0, so it waits in the
        skid register and the commit point comes 4 cycles after TCOMMIT.
      - critical, target
-     - None yet. Letting the committing hart's store enter first fails when
-       the other hart's load was accepted in that cycle and when both harts
-       commit in one cycle. Listed as a known issue.
-     - ``smt2_commit_latency_skid`` fails in dir smt2 (measured 4 cycles),
-       listed as a known failure.
+     - The commit point is taken in the perform cycle of such a store, which
+       counts as committed and responds with ``m_evt_commit``. An abort
+       request or conflicting check in that cycle aborts the hart instead.
+       Letting the committing hart's store enter first was rejected, because
+       it fails when the other hart's load was accepted in that cycle and
+       when both harts commit in one cycle.
+     - ``smt2_commit_latency_skid`` and ``smt2_skid_commit`` in dir smt2.
    * - SK-3
      - A load or uncacheable access that waits gets its response 4 cycles
        after acceptance, while the Accesses and Uncacheable sections still

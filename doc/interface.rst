@@ -436,8 +436,10 @@ line, or a match on a line with a miss in progress) or that waits for a free
 MSHR or MSHR slot. With misses outstanding, the commit point follows the
 completion of the last one. Every transactional store response of the
 transaction is driven no later than the commit point. In the two-hart build a
-store that waits in the skid register adds one cycle to these bounds (see
-`Requests in a skid register`_).
+store that waits in the skid register keeps the 3-cycle bound, but when it was
+accepted together with the TCOMMIT its response comes one cycle after the
+commit point, together with ``m_evt_commit`` (see `Requests in a skid
+register`_).
 
 A transactional store is accepted only when a write-back-buffer entry can be
 reserved for the clean copy it may have to push. A store therefore never waits
@@ -1042,7 +1044,9 @@ and the outcome is that of the chosen order.
      - Ordered before the command.
    * - Abort request and commit
      - An abort request arriving before the commit-point cycle cancels the
-       commit. One arriving in it or later is ignored.
+       commit. One arriving in it or later is ignored, except in the perform
+       cycle of a store that waited beside the TCOMMIT (see `Requests in a
+       skid register`_).
    * - Two abort requests in one cycle
      - Lowest cause encoding wins. See `Aborts`_.
    * - Credits and messages on one channel in one cycle
@@ -1122,9 +1126,18 @@ A request that waits enters one cycle after its acceptance, so each latency
 that `Accesses`_ and `Uncacheable accesses`_ give from entry is one cycle
 longer from acceptance. A load that waits and hits, a store that waits and
 hits a unique line, and an uncacheable access that waits and gets its error
-response all respond 4 cycles after acceptance. A transactional store that
-waits and was accepted together with its hart's TCOMMIT moves the commit point
-to 4 cycles after the TCOMMIT.
+response all respond 4 cycles after acceptance.
+
+A transactional store that waits and was accepted together with its hart's
+outermost TCOMMIT is performed 3 cycles after the TCOMMIT. When it is the
+hart's last transactional store and no transactional miss is outstanding, that
+cycle becomes the commit point and the store is performed as committed. Its
+response then comes in the cycle of ``m_evt_commit``. The commit point is
+taken only if no abort request and no conflicting check or snoop of the
+hart arrives in that cycle. Such a request or check is not ignored as it
+would be in a commit-point cycle. It aborts the hart instead, and the store is
+discarded. When the store does not perform in that cycle (it misses or is
+held), the commit follows its completion as usual.
 
 Accesses of different harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1289,10 +1302,11 @@ The commit point comes at least one cycle after TCOMMIT is accepted. An access
 of hart B that conflicts, is checked in its first pass and enters 2 or more
 cycles before the cycle of TCOMMIT (3 or more for a signature query) therefore
 always aborts hart A. With no transactional miss outstanding, the commit point
-comes at most 3 cycles after TCOMMIT (4 when the hart's store waits in the skid
-register, see `Requests in a skid register`_). An access that enters 1 cycle
-after TCOMMIT or later (2 cycles in the skid case) therefore always sees the
-transaction committed. In between, the outcome follows from ``C`` as the table
+comes at most 3 cycles after TCOMMIT. An access that enters 1 cycle after
+TCOMMIT or later therefore always sees the transaction committed, except when
+the hart's store waits in the skid register beside the TCOMMIT. A conflicting
+check in that store's perform cycle aborts the hart (see `Requests in a skid
+register`_), so the access must enter 2 cycles after TCOMMIT or later. In between, the outcome follows from ``C`` as the table
 gives.
 
 Two stores to one line in one cycle
@@ -1426,10 +1440,10 @@ abort:
   checked 2 cycles after TCOMMIT, before the commit point. If the line is in
   the committing hart's read or write set, the hart aborts, ``m_evt_abort``
   comes 4 cycles after TCOMMIT, and Y is discarded. If the line is in neither
-  hart's sets and X is plain, Y is performed and the commit point comes 4
-  cycles after TCOMMIT when Y hits. If X is transactional, Y aborts the other
-  hart as the table gives, waits for the line, and the commit point follows
-  Y's refill.
+  hart's sets and X is plain, Y hits and is performed in the commit-point
+  cycle, 3 cycles after TCOMMIT, and responds with ``m_evt_commit``. If X is
+  transactional, Y aborts the other hart as the table gives, waits for the
+  line, and the commit point follows Y's refill.
 
 MSHRs shared by the harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -149,6 +149,21 @@ perform in this cycle, or waits in the hold FIFO. ``mshr_tx_busy[h]`` is high
 while any MSHR holds a transactional request of the hart. In the commit point
 ``rbh_arrays`` clears the hart's R and W bits and its signature clears.
 
+In the two-hart build a store that waited in the skid register beside its
+hart's outermost TCOMMIT reaches S2 one cycle too late for that rule. The
+sequencer therefore registers ``late_reg`` when, two cycles after the
+TCOMMIT, the hart's only transactional store work is that store in S1
+(``st_late_only``) and no MSHR holds a transactional request. In the next
+cycle the commit point is raised at once (``commit_now``) if the store
+performs (``st_late_now``) and no abort request arrives. ``commit_point`` is
+then combinational, and so is everything it clears. The store pipe merges the
+store as plain, its W bit is cleared with the others, and a clean copy it
+pushes enters the write-back buffer already stale. The snoop pipe and the
+store pipe's cross-hart check use the registered ``commit_early`` instead, so
+that a snoop or check in that cycle sees the hart live and its conflict
+aborts the hart, and no combinational loop forms through the perform
+decision.
+
 ``commit_pending[h]`` is high from the cycle after an outermost TCOMMIT is
 accepted until the commit or abort point. A store of that hart in S1 with
 ``commit_pending`` set raises ``st_tag_commit_prio``, and no allocation tag

@@ -562,10 +562,10 @@ Two-hart build
      - A transactional store of either hart waits in the skid register, with
        TCOMMIT accepted in its acceptance or entry cycle, on a line that was
        clean or dirty at TBEGIN.
-     - The store responds no later than the commit point. The commit point
-       comes at most 4 cycles after a TCOMMIT accepted with the waiting
-       store, and at most 3 after one accepted in its entry cycle. The other
-       hart and a snoop see the committed data.
+     - The commit point comes at most 3 cycles after TCOMMIT. The store
+       responds no later than the commit event when it was accepted with
+       TCOMMIT, and no later than the commit point otherwise. The other hart
+       and a snoop see the committed data.
    * - ``smt2_skid_snoop``
      - A plain or transactional store waits in the skid register, and a
        SnpShared or SnpInvalidate to its line is accepted 0 to 2 cycles after
@@ -873,7 +873,8 @@ Each measurement prints its result and fails when the target is missed.
    * - ``smt2_commit_latency_skid``
      - A transactional store of either hart waits in the skid register and
        is accepted together with TCOMMIT, on a clean and a dirty line.
-     - Commit point at most 3 cycles after TCOMMIT
+     - Commit point at most 3 cycles after TCOMMIT, and the store answered
+       no later than the commit event
    * - ``measure_abort_latency``
      - dir: write sets of 1, 64, 512 and 1,024 lines, with 8 read-set lines
        below 1,024 and some write-set lines dirty before TBEGIN, aborted by

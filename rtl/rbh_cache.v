@@ -112,6 +112,7 @@ module rbh_cache #(
   wire [             NUM_HARTS-1:0] tx_aborted;
   wire [             NUM_HARTS-1:0] commit_pending;
   wire [             NUM_HARTS-1:0] commit_point;
+  wire [             NUM_HARTS-1:0] commit_early;
   wire [             NUM_HARTS-1:0] abort_point;
   wire [             NUM_HARTS-1:0] port_hold;
   wire [             NUM_HARTS-1:0] tm_en;
@@ -132,6 +133,8 @@ module rbh_cache #(
   wire [             NUM_HARTS-1:0] conf_det;
   wire [           `RBH_LINE_W-1:0] conf_line;
   wire [             NUM_HARTS-1:0] st_tx_busy;
+  wire [             NUM_HARTS-1:0] st_late_only;
+  wire [             NUM_HARTS-1:0] st_late_now;
   wire [             NUM_HARTS-1:0] mshr_tx_busy;
 
   // tag copies
@@ -706,8 +709,11 @@ module rbh_cache #(
       .port_hold         (port_hold),
       .commit_pending    (commit_pending),
       .commit_point      (commit_point),
+      .commit_early      (commit_early),
       .abort_point       (abort_point),
       .st_tx_busy        (st_tx_busy),
+      .st_late_only      (st_late_only),
+      .st_late_now       (st_late_now),
       .uc_det            (st_uc_det),
       .uc_line           (st_uc_line),
       .xhart_det         (st_xhart_det),
@@ -1088,7 +1094,7 @@ module rbh_cache #(
       .wsr_ready      (wsr_ready),
       .wsr_data       (wsr_data),
       .tx_active      (tx_active),
-      .commit_point   (commit_point),
+      .commit_point   (commit_early),
       .abort_point    (abort_point),
       .conf_det       (conf_det),
       .conf_line      (conf_line),
@@ -1216,11 +1222,14 @@ module rbh_cache #(
           .st_uc_det     (st_uc_det[h]),
           .st_uc_line    (st_uc_line),
           .st_tx_busy    (st_tx_busy[h]),
+          .st_late_only  (st_late_only[h]),
+          .st_late_now   (st_late_now[h]),
           .mshr_tx_busy  (mshr_tx_busy[h]),
           .tx_active     (tx_active[h]),
           .tx_aborted    (tx_aborted[h]),
           .commit_pending(commit_pending[h]),
           .commit_point  (commit_point[h]),
+          .commit_early  (commit_early[h]),
           .abort_point   (abort_point[h]),
           .port_hold     (port_hold[h]),
           .m_evt_commit  (m_evt_commit[h]),

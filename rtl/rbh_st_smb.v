@@ -281,7 +281,7 @@ module rbh_st_smb #(
           dep_reg[i]   <= {ENTRIES{1'b0}};
         end else if (fill_new[i]) begin
           valid_reg[i] <= 1'b1;
-          tx_reg[i] <= fill_tx;
+          tx_reg[i] <= fill_tx && !commit_point[fill_hart];
           wset_reg[i] <= fill_wset && !fill_tx && !commit_point[fill_hart];
           hold_reg[i]  <= fill_hold && !(hold_clr_valid && (hold_clr_set == fill_set) &&
                                          (hold_clr_way == fill_way));

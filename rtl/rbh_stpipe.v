@@ -42,8 +42,11 @@ module rbh_stpipe #(
     input  wire [NUM_HARTS-1:0] port_hold,
     input  wire [NUM_HARTS-1:0] commit_pending,
     input  wire [NUM_HARTS-1:0] commit_point,
+    input  wire [NUM_HARTS-1:0] commit_early,
     input  wire [NUM_HARTS-1:0] abort_point,
     output wire [NUM_HARTS-1:0] st_tx_busy,
+    output wire [NUM_HARTS-1:0] st_late_only,
+    output wire [NUM_HARTS-1:0] st_late_now,
 
     // abort detections (comb, registered in rbh_txctl)
     output wire [  NUM_HARTS-1:0] uc_det,
@@ -602,14 +605,14 @@ module rbh_stpipe #(
       ) && !sel_hart(
           abort_point, s2_other
       ) && !sel_hart(
-          commit_point, s2_other
+          commit_early, s2_other
       );
       assign stq_det = s3_stq_reg && sel_hart(stq_hit & tx_active & ~abort_point, s3_other);
     end else begin : g_one_hart
       // Other-hart inputs have no reader in a one-hart build
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_other = &{1'b0, st_st_r, l2_hit_valid, l2_hit_set, l2_hit_way, l2_hit_tx,
-                            l2_hit_hart, stq_hit, s3_stq_reg};
+                            l2_hit_hart, stq_hit, s3_stq_reg, commit_early};
       /* verilator lint_on UNUSEDSIGNAL */
       assign s2_xw    = 1'b0;
       assign match_xw = 1'b0;
@@ -831,6 +834,11 @@ module rbh_stpipe #(
       wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_now && (s1_hart_reg == h);
       wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_now && !perform && (s2_hart_reg == h);
       assign st_tx_busy[h] = accept_tx || wake_tx || s1_tx || s2_tx || hold_tx_busy[h];
+
+      // Report a skid store that is the hart's last transactional store
+      assign st_late_only[h] = s1_tx && s1_late_reg && !accept_tx && !wake_tx && !s2_tx &&
+          !hold_tx_busy[h];
+      assign st_late_now[h] = perform && s2_tx_reg && s2_late_reg && (s2_hart_reg == h);
     end
   endgenerate
 

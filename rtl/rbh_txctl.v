@@ -29,6 +29,8 @@ module rbh_txctl (
 
     // outstanding transactional work
     input wire st_tx_busy,
+    input wire st_late_only,
+    input wire st_late_now,
     input wire mshr_tx_busy,
 
     // state to the units
@@ -36,6 +38,7 @@ module rbh_txctl (
     output wire tx_aborted,
     output wire commit_pending,
     output wire commit_point,
+    output wire commit_early,
     output wire abort_point,
     output wire port_hold,
 
@@ -66,6 +69,8 @@ module rbh_txctl (
   reg                     hold_reg;
   reg                     hold_next;
   reg                     commit_reg;
+  reg  [             1:0] commit_age_reg;
+  reg                     late_reg;
   reg                     abort_reg;
   reg  [`RBH_CAUSE_W-1:0] cause_reg;
   reg  [`RBH_CAUSE_W-1:0] cause_next;
@@ -95,6 +100,9 @@ module rbh_txctl (
   wire                    abort_next;
   wire                    outer_commit;
   wire                    commit_next;
+  wire                    late_next;
+  wire                    commit_now;
+  wire                    commit_any;
 
   assign idle = state_reg == ST_IDLE;
   assign active = state_reg == ST_ACTIVE;
@@ -163,7 +171,17 @@ module rbh_txctl (
   // Decide commit point one cycle ahead
   assign outer_commit = live & cmd_commit & (depth_reg == DEPTH_OUTER);
   assign commit_next = ((live & pending_reg) | outer_commit) & ~st_tx_busy & ~mshr_tx_busy &
+        ~abort_next & ~late_reg;
+
+  // Commit with a store that waited beside the TCOMMIT
+  // Such a store performs 3 cycles after the TCOMMIT, so the commit point is
+  // taken in its perform cycle and the store counts as committed. Any abort
+  // request in that cycle wins, and a store that does not perform moves the
+  // commit to the normal path.
+  assign late_next = live & pending_reg & commit_age_reg[1] & st_late_only & ~mshr_tx_busy &
         ~abort_next;
+  assign commit_now = late_reg & st_late_now & ~abort_next;
+  assign commit_any = commit_reg | commit_now;
 
   // Advance state and depth
   always @(*) begin
@@ -174,7 +192,7 @@ module rbh_txctl (
       state_next   = ST_ABORTED;
       depth_next   = DEPTH_NONE;
       pending_next = 1'b0;
-    end else if (commit_reg) begin
+    end else if (commit_any) begin
       state_next   = ST_IDLE;
       depth_next   = DEPTH_NONE;
       pending_next = 1'b0;
@@ -217,7 +235,7 @@ module rbh_txctl (
   // Hold the access ports
   always @(*) begin
     hold_next = hold_reg;
-    if (commit_reg || (cmd_ack && aborted)) begin
+    if (commit_any || (cmd_ack && aborted)) begin
       hold_next = 1'b0;
     end
     if (cmd_commit && (aborted || abort_reg || outer_commit)) begin
@@ -233,6 +251,8 @@ module rbh_txctl (
       pending_reg    <= 1'b0;
       hold_reg       <= 1'b0;
       commit_reg     <= 1'b0;
+      commit_age_reg <= 2'b00;
+      late_reg       <= 1'b0;
       abort_reg      <= 1'b0;
       cause_reg      <= `RBH_CAUSE_NONE;
       code_reg       <= {`RBH_CODE_W{1'b0}};
@@ -245,11 +265,13 @@ module rbh_txctl (
       pending_reg    <= pending_next;
       hold_reg       <= hold_next;
       commit_reg     <= commit_next;
+      commit_age_reg <= {commit_age_reg[0], outer_commit};
+      late_reg       <= late_next;
       abort_reg      <= abort_next;
       cause_reg      <= cause_next;
       code_reg       <= code_next;
       line_reg       <= line_next;
-      evt_commit_reg <= commit_reg;
+      evt_commit_reg <= commit_any;
       evt_abort_reg  <= abort_reg;
     end
   end
@@ -258,7 +280,8 @@ module rbh_txctl (
   assign tx_active = active;
   assign tx_aborted = aborted;
   assign commit_pending = pending_reg;
-  assign commit_point = commit_reg;
+  assign commit_point = commit_any;
+  assign commit_early = commit_reg;
   assign abort_point = abort_reg;
   assign port_hold = hold_reg;
 

@@ -170,6 +170,10 @@ module rbh_wbuf #(
   wire send_fire = wreq_valid && wreq_ready;
   wire data_fire = wdat_valid && wdat_ready;
 
+  // A clean copy pushed in its hart's commit point starts stale
+  wire [NUM_HARTS-1:0] cc_hart_oh = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << cc_alloc_hart;
+  wire cc_committed = |(commit_point & cc_hart_oh);
+
   // A clean copy and a victim of one line in one cycle: the clean copy is older
   wire [WBUF-1:0]  cc_same = (cc_take && cc_alloc_line == wbe_line) ?
         ({{(WBUF - 1) {1'b0}}, 1'b1} << free_low) : {WBUF{1'b0}};
@@ -245,7 +249,7 @@ module rbh_wbuf #(
 
         if (cc_take && free_low == i[WBUF_W-1:0]) begin
           clean_reg[i]            <= 1'b1;
-          stale_reg[i]            <= 1'b0;
+          stale_reg[i]            <= cc_committed;
           data_valid_reg[i]       <= 1'b0;
           sent_reg[i]             <= 1'b0;
           beats_reg[i*2+:2]       <= 2'd0;

@@ -76,6 +76,7 @@ longint      hold_cmd_seen[NH];
 longint      tcommit_cycle[NH];
 longint      last_tx_ld_rsp[NH];
 longint      last_tx_st_rsp[NH];
+bit          last_tx_st_beside[NH];
 bit          exp_abort[NH];
 logic [2:0]  exp_cause[NH];
 logic [7:0]  exp_code[NH];
@@ -169,6 +170,7 @@ function automatic void core_reset();
     exp_abort[h] = 0;
     last_tx_ld_rsp[h] = -10;
     last_tx_st_rsp[h] = -10;
+    last_tx_st_beside[h] = 1'b0;
     ovl_data[h].delete();
     ovl_mask[h].delete();
   end
@@ -326,7 +328,10 @@ function automatic void store_response(int h);
   st_busy_count[h]--;
   rsp_cycle[p.ticket] = cyc;
   rsp_err[p.ticket] = m_str_err[h];
-  if (p.tx) last_tx_st_rsp[h] = cyc;
+  if (p.tx) begin
+    last_tx_st_rsp[h] = cyc;
+    last_tx_st_beside[h] = st_wait[h][tag] != 0 && p.accepted == tcommit_cycle[h];
+  end
   if (lat > st_lat_max[h]) st_lat_max[h] = lat;
   if (lat < st_lat_min[h]) st_lat_min[h] = lat;
   check(m_str_err[h] === p.err, $sformatf("hart %0d store dw %h: err %b, expected %b", h, p.dw,
@@ -386,7 +391,9 @@ function automatic void commit_event(int h);
       fail_check($sformatf("hart %0d commit with transactional store dw %h unanswered", h,
                            st_pend[h][t].dw));
   end
-  check(last_tx_st_rsp[h] < cyc, $sformatf("hart %0d transactional store answered after the commit point", h));
+  // A store that waited beside the outermost TCOMMIT may answer with the commit event
+  check(last_tx_st_rsp[h] < cyc || (last_tx_st_rsp[h] == cyc && last_tx_st_beside[h]),
+        $sformatf("hart %0d transactional store answered after the commit point", h));
   check(hold_cmd_seen[h] < 0, $sformatf("hart %0d command ready high during commit hold at %0d", h,
                                         hold_cmd_seen[h]));
   foreach (ovl_mask[h][dw]) arch[dw] = merge_bytes(arch_get(dw), ovl_data[h][dw], ovl_mask[h][dw]);

@@ -501,9 +501,12 @@ task automatic skid_commit_run(int hart, int offset, bit dirty, output int lat);
         $sformatf("stores and TCOMMIT accepted in %0d, %0d and %0d, planned %0d and %0d", acc_cycle[ts],
                   acc_cycle[tickets[other]], acc_cycle[tc], at, at + offset));
   lat = int'(e - 1 - acc_cycle[tc]);
-  bound = offset == 0 ? 4 : 3;
+  bound = 3;
   check(lat <= bound, $sformatf("commit point %0d cycles after TCOMMIT, bound %0d", lat, bound));
-  check(rsp_cycle.exists(ts) && rsp_cycle[ts] <= e - 1, "waiting store answered after the commit point");
+
+  // A store waiting beside TCOMMIT may be performed in the commit point and respond with the event
+  check(rsp_cycle.exists(ts) && rsp_cycle[ts] <= (offset == 0 ? e : e - 1),
+        "waiting store answered after the commit point");
   $display("  commit point %0d cycles after TCOMMIT, store answered %0d cycles after acceptance", lat,
            rsp_cycle[ts] - at);
 

@@ -485,7 +485,10 @@ package tb_core_pkg;
       foreach (attempt_accesses[i]) begin
         tb_access a = attempt_accesses[i];
         if (a.store) begin
-          if (a.response < 0 || a.response > point)
+          // A store that waited beside the outermost TCOMMIT responds with the event
+          longint last = point;
+          if (a.entry > a.accept && a.accept == tcommit_edge) last = point + 1;
+          if (a.response < 0 || a.response > last)
             fail($sformatf("%s: transactional store 0x%011h not responded by the commit point",
                            name, a.addr));
           continue;

@@ -11,6 +11,8 @@ module rbh_txctl_sva (
     input wire                    tx_aborted,
     input wire                    commit_pending,
     input wire                    commit_point,
+    input wire                    commit_early,
+    input wire                    st_late_now,
     input wire                    abort_point,
     input wire                    port_hold,
     input wire                    m_evt_commit,
@@ -58,6 +60,13 @@ module rbh_txctl_sva (
   a_commit_point_state :
   assert property (@(posedge clk) disable iff (!rst_n)
         commit_point |-> tx_active && commit_pending);
+
+  a_commit_early_in_point :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_early |-> commit_point);
+
+  a_commit_now_with_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        commit_point && !commit_early |-> st_late_now);
 
   a_abort_then_aborted :
   assert property (@(posedge clk) disable iff (!rst_n) abort_point |=> tx_aborted);
@@ -112,6 +121,8 @@ bind rbh_txctl rbh_txctl_sva u_rbh_txctl_sva (
     .tx_aborted    (tx_aborted),
     .commit_pending(commit_pending),
     .commit_point  (commit_point),
+    .commit_early  (commit_early),
+    .st_late_now   (st_late_now),
     .abort_point   (abort_point),
     .port_hold     (port_hold),
     .m_evt_commit  (m_evt_commit),
