@@ -74,6 +74,8 @@ module tb_rbh_mshr;
     logic [`RBH_ST_W-1:0] rfd_state;
     logic [`RBH_BEAT_W-1:0] rfd_data;
     logic [MSHRS-1:0] exp_grant, exp_data;
+    logic [MSHRS-1:0] stm_match_oh, st_room;
+    logic st_free;
     logic [LINE_W-1:0] snq_line;
     logic snq_hit, snq_upg_pending, snq_data_recv, snl_valid;
     logic [MSHR_W-1:0] snq_id, snl_id;
