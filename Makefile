@@ -85,7 +85,7 @@ mutants-top:
 coverage: test
 	@python3 dv/coverage/check.py $(BUILD)
 
-# SymbiYosys proofs of the cache body at proof size (FORMAL_RUN=deep outside CI)
+# SymbiYosys proofs of the cache body at proof size
 formal:
 	@sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_RUN)
 

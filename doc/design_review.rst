@@ -335,3 +335,70 @@ cycle or later.
        clean copy. The test sees the port only, so that X took the fifth
        slot follows from the RTL. ``smt2_same_cycle_stores`` passes and
        checks the clean copy for a plain X and transactional Y.
+
+Review of the held-store buffer and the skid-store commit
+---------------------------------------------------------
+
+The held-store buffer, which replaced the hold FIFO, and the commit point
+taken in the perform cycle of a store that waited in the skid register beside
+TCOMMIT were reviewed against the requirements, the interface specification
+and the RTL after they were merged. The review worked the cases through by
+reading, and no run was made for it. It found the four cases below, none of
+which loses or corrupts data. The first three are not fixed and stand in the
+known issues of the README. It also worked through the cases that held: an
+event arriving in the cycle of the hold or while the store is in flight, a
+held transactional store at its hart's abort point in and out of the pipe,
+same-line order of held, retried and parked stores, the room count of the
+buffer, loads that overlap held stores, a snoop to a held store's line,
+reset, and for the skid-store commit a snoop, a conflicting access, an
+interrupt, both harts committing and a clean copy in the commit cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HS-1
+     - A copy-B tag allocation that is overdue takes the tag lookup of a
+       transactional store accepted one or two cycles before TCOMMIT, while
+       the commit is not yet pending. The store is held, retried and
+       performed late, so the commit point comes 5 or 6 cycles after
+       TCOMMIT instead of 3.
+     - major, target
+     - None yet. An overdue allocation could close the store port for one
+       cycle and write in the bubble instead of taking a store's lookup.
+     - No test. Listed in the known issues.
+   * - HS-2
+     - In rbh_top_smt2, hart A's transactional store accepted with TCOMMIT
+       to a unique line is held behind hart B's plain store to that line,
+       which was held because it lost its tag lookup. The commit point comes
+       about 7 cycles after TCOMMIT, and more when hart B's store waits for
+       a load.
+     - major, target
+     - None yet. A store could be ordered behind the other hart's held store
+       only when both wait for the line or were accepted in one cycle.
+     - No test. Listed in the known issues.
+   * - HS-3
+     - A held store that is ready to retry never enters the store pipe while
+       woken stores keep arriving: the port closes for the retry, but the
+       wake-up takes S0 in that cycle, and the port opens again. With the
+       other hart streaming store misses, the held store, and its hart's
+       commit, wait without bound.
+     - critical, hang
+     - None yet. In a cycle that the port closed for a retry, the retry could
+       take S0 ahead of the wake-up.
+     - No test. Listed in the known issues.
+   * - HS-4
+     - In the skid-store commit the hart is still live in the commit-point
+       cycle. A conflicting snoop accepted in ``E`` - 3, a conflicting check
+       of the other hart arriving in that cycle, or an interrupt in that
+       cycle aborts the hart, while the specification said that such events
+       see the transaction committed.
+     - minor, spec
+     - The specification now gives the exception in Events and snoops and in
+       the timing of the checks between the harts.
+     - No directed test of the three events in that cycle.

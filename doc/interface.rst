@@ -592,6 +592,14 @@ aborts instead. An interrupt, or any other abort request, arriving in the
 commit-point cycle (``E`` - 1) or later has no effect on the committed
 transaction.
 
+The two-hart build has one exception. When the commit point is taken in the
+perform cycle of a store that waited in the skid register beside its hart's
+TCOMMIT (see `Requests in a skid register`_), the hart is still live in that
+cycle. A conflicting snoop accepted in ``E`` - 3, a conflicting check of the
+other hart that arrives in the commit-point cycle, or an interrupt or other
+abort request arriving in that cycle then cancels the commit, and the
+transaction aborts.
+
 Coherence port
 --------------
 

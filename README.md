@@ -31,9 +31,10 @@ Two tops are built from one source: `rbh_top_st` serves one hart and
   snoops) and data in eight 64-bit banks of ASAP7 SRAM macros.
 - Load pipe with a 3-cycle load-to-use hit, hits under misses, a replay queue
   and forwarding from a 12-entry store merge buffer.
-- Store pipe that performs stores at S2 into the merge buffer, with a hold
-  FIFO for stores that wait for an MSHR, and clean-copy pushes for the first
-  transactional store to a dirty line.
+- Store pipe that performs stores at S2 into the merge buffer, with an
+  8-entry held-store buffer for stores that wait for an MSHR slot, retried
+  on MSHR events and kept in order per line, and clean-copy pushes for the
+  first transactional store to a dirty line.
 - Loads and stores of one hart ordered in L2 and S2, so neither port waits
   for an overlapping access of its hart.
 - 16 MSHRs with up to five parked requests each, whose freed slots are used
@@ -78,10 +79,12 @@ run outside CI.
 | `make unit-<name>` | one unit testbench |
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see Mutation testing) |
+| `make mutants-top` | the 24 planted faults of `dv/mutants/mutants_top.tsv`, each run against the system test and the directed tests of its area (outside CI) |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
-| `make formal` | SymbiYosys proofs and bounded checks of the cache body at proof size, with `FORMAL_RUN=deep` the deep depths and the reach covers (see Formal proofs) |
+| `make formal` | SymbiYosys proofs, bounded checks and reach covers of the cache body at proof size, started from a legal cache state (see Formal proofs) |
 | `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
 | `make model` | Rumur protocol models (installs rumur) |
+| `make model-full` | the message model at three caches and two lines, which runs for hours |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state |
 | `make pnr` | OpenROAD layout of each unit of both tops and its layout checks |
@@ -112,11 +115,13 @@ empty HOME, whose RTL and tests are those of the shipped tree. The run of
 | Byte stores to one doubleword | 1 per cycle | both tops | 1,000 per 1,000 cycles | `make tb-st` and `make tb-smt2`, `store_byte_burst` |
 | Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.726 (dir), 500 per 1,000 cycles (tb), missed | `make dir-st` and `make tb-st`, `store_byte_burst` |
 | Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | 0.718 (dir), 500 per 1,000 cycles (tb), missed | `make dir-smt2` and `make tb-smt2`, `store_byte_burst` |
+| Store hits to other lines beside held stores | 1 store per cycle | rbh_top_st | 149 of 150 cycles with one held store and 149 with two. Port closed 6 and 7 cycles after the refill, one per woken and held store | `make dir-st`, `store_hold_retry_throughput` |
+| Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
 | Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
-| Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3. 4 when the committing hart's store waits in the skid register (missed) | `make tb-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
+| Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
@@ -130,36 +135,39 @@ unit runs, 132 rbh_top_st runs and 114 rbh_top_smt2 runs, with no line or
 branch exclusion. The two mutants that
 survived are waived with their reasons in Mutation testing, section Waivers.
 
-`make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart.
-The clearing of the R and W bits and of the transactional buffer entries at
-the commit and abort points is proved for every depth. The other properties
-are bounded, and no counterexample exists within the CI depths below. A
-bounded depth checks an event only if it exceeds the cycle in which the event
-is first reached plus the time the property allows it. The deep depths are
-run by `make formal FORMAL_RUN=deep` outside CI, and none of its four deep
-tasks has been run to the end (see Formal proofs). The engine times below are
-those of a `make formal` run of 3bc73a2, three tasks at a time beside the
-soak, and add up to 1,779 seconds.
+`make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
+with an unconstrained snoop source. Every task starts from a legal cache state
+instead of from reset: line valid, unique and dirty bits, PLRU bits and the
+directory record are free in the first cycle, held to the rules that the
+single-writer check asserts in every cycle, with no R or W bit, transaction,
+MSHR, buffer or pipeline entry (Formal proofs, section Start state). The
+clearing of the R and W bits and of the transactional buffer entries at the
+commit and abort points is proved for every depth. The other properties are
+bounded. The reach covers run in CI in the same environment, and `make
+formal` fails when a depth is less than the cycle of a property's last event
+plus the time the property allows. The figures below are those of one `make
+formal` run of the formal harness on the RTL before the held-store buffer,
+three tasks at a time on a loaded machine, 2,857 seconds of engine time in
+all. The run inside the final `.ci/run` is described under Measured results.
 
-| Property | Proved or bounded | CI depth | Deep depth | Engine time (s) | Events (first cycle) |
-|---|---|---|---|---|---|
-| Strong isolation, line reads | Bounded | 23 | 32 | 152 | SnpInvalidate of a unique line 21, eviction beat 31 |
-| Strong isolation, data | Bounded | 23 | 32 | 264 | clean-copy beat 25, snoop beat 30, eviction beat 31 |
-| Atomic commit | Bounded | 24 | not needed | 166 | commit with W lines 21 |
-| Abort cleanliness | Bounded | 23 | not needed | 275 | abort with W lines 20 |
-| Single writer or multiple readers | Bounded | 20 | 34 | 241 | refill in E 12, SnpInvalidate of a unique line 21, eviction beat 31 |
-| Bounded snoop response | Bounded | 33 | 40 | 611 | SnpInvalidate of a unique line 21, snoop answered with data 24 |
-| Commit and abort clears | Proved for every depth | unbounded | unbounded | 70 | |
-
-The deep tasks and the reach covers that give the event cycles were run one
-task at a time with `sby` on `dv/formal/rbh_cache.sby`, and `make formal
-FORMAL_RUN=deep` itself has never finished. The snoop and eviction cycles
-were found under narrowed stimulus, so the earliest cycle in the full
-environment can only be earlier.
+| Property | Proved or bounded | CI depth | Engine time (s) | Events (first cycle) |
+|---|---|---|---|---|
+| Strong isolation, line reads | Bounded | 14 | 265 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out | Bounded | 12 | 614 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | Bounded | 9 | 101 | eviction line read 7 |
+| Atomic commit | Bounded | 12 | 118 | commit with W lines 5 |
+| Abort cleanliness | Bounded | 9 | 100 | abort with W lines 5 |
+| Single writer or multiple readers | Bounded | 13 | 534 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | Bounded | 16 | 258 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | Bounded, fails (known) | 19 | 379 | snoop answered with data 2, counterexample in cycle 18 |
+| Commit and abort clears | Proved for every depth | unbounded | 106 | |
+| Reach covers | Cover | 20 | 382 | all 11 events reached |
 
 The Rumur models of `make model` completed without error: the message model
-with 1,035,659 states and the pipeline model in three runs of 128,622,
-152,400 and 575,262 states (interface specification, Protocol models).
+at three caches and one line with 1,035,659 states, and the pipeline model in
+three runs of 128,622, 152,400 and 575,262 states (interface specification,
+Protocol models). The message model at the required two lines (`make
+model-full`) has not finished (see Known issues).
 
 ## Synthesis
 
