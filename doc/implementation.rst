@@ -200,6 +200,32 @@ tree synthesis, in the runs on the RTL of 835e45b given under Layout results.
 A path from a unit input straight to a unit output has about 990 ps for its
 logic and can fail setup at WC by construction.
 
+Floorplan of the arrays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrays are the only unit with RAM macros, 16 ``fakeram7_128x64`` data
+RAMs and 6 ``fakeram7_256x32`` tag RAMs. Every pin of these macros lies on
+one vertical edge, on M4, and the macro blocks M1 to M4. Where the macro
+placer put them, detailed routing did not converge, so
+``syn/arrays_floorplan.tcl`` places them by hand as ``MACRO_PLACEMENT_TCL``:
+
+- The data RAMs stand in two columns of eight, about 38 um in from the left
+  and right die edges, with their pins facing the edge. Each bank has its
+  two ways one above the other, banks 0 to 3 on the left and 4 to 7 on the
+  right.
+- The tag RAMs stand back to back in the middle of the die, way 0 facing
+  left and way 1 facing right, with the load copy at the top and the snoop
+  copy at the bottom.
+- The ports of each data bank (merge-buffer read and write data, line read
+  data and the bank's requests and grants) lie on the die edge beside its
+  two RAMs. The load side, the store tag copy and the upper half of the
+  refill data lie on the top edge, and the other ports on the bottom edge.
+
+The die is fixed at 199.6 um by 216 um (about 26 % utilization), the rows
+keep 4.32 um clear of each RAM on its left and right and 2.16 um above and
+below, and the placement density is 0.45. The other units keep the die
+sized by utilization.
+
 Layout results
 ~~~~~~~~~~~~~~
 

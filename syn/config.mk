@@ -67,8 +67,24 @@ export GDS_ALLOW_EMPTY = fake.*
 # rbh_coh has 1,659 ports, which do not fit on the perimeter of a die at 35 %,
 # so its die is made larger.
 UTILIZATION_rbh_coh = 25
+ifneq ($(UNIT),rbh_arrays)
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),35)
 export PLACE_DENSITY  = 0.55
+endif
+
+# Floorplan of the arrays
+# Detailed routing of the arrays did not converge with the 22 RAMs where the
+# macro placer put them. Their die is fixed at about 26 % utilization, the RAMs
+# are placed in columns by syn/arrays_floorplan.tcl with every pin edge on an
+# open channel, and rows keep 4.32 um clear of each RAM.
+ifeq ($(UNIT),rbh_arrays)
+export DIE_AREA       = 0 0 199.584 216
+export CORE_AREA      = 2.16 2.16 197.424 213.84
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/arrays_floorplan.tcl
+export MACRO_ROWS_HALO_X = 4.32
+export MACRO_ROWS_HALO_Y = 2.16
+export PLACE_DENSITY  = 0.45
+endif
 
 # Repair hold to 5 ps above zero after clock tree synthesis and global
 # routing. The extracted parasitics after detailed routing differ from the
