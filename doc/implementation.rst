@@ -238,7 +238,13 @@ Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
 violations and whose fifth left none, and its router peaked at 11.1 GB.
 rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
 reached 14.0 GB, and after 108 minutes its first three passes had left
-10,218, 2,724 and 2,324 violations, when it was stopped. rbh_snoop took about 6
+10,218, 2,724 and 2,324 violations, when it was stopped. That run used the
+macro placer. With the floorplan of the arrays given above, on the RTL of
+beabc1c, the arrays of both tops finish global routing with no overflow on
+any layer. They use 13.9 % of the routing resources in rbh_top_st and 17.5 %
+in rbh_top_smt2, with setup slacks at WC of +69.8 ps and +54.7 ps and no hold
+violation. The router of rbh_top_st still passed 13 GB early in its first
+pass. rbh_snoop took about 6
 GB and 51 to 54 minutes, and rbh_ldpipe about 2 GB and half an hour.
 Beside one router of the arrays or of a 35,000-cell unit, only one router of
 a unit of about 20,000 cells fits in the 23 GB of the machine. rbh_sig of
