@@ -259,11 +259,14 @@ through little logic, and stopped at the resizer's buffer limit. rbh_coh has
 1,659 ports, which do not fit on the perimeter of a die sized for 35 %, so it
 is floorplanned at 25 %.
 
-rbh_stpipe of rbh_top_st reached global routing on the shipped RTL with
-+0.5 ps of setup slack at WC, and rbh_sig of rbh_top_smt2 with +333.6 ps.
-rbh_mshr of rbh_top_st reached global routing on the RTL of 835e45b, with
-+67.4 ps of setup slack at WC, and its load decisions and its entries have
-changed since, so that result no longer applies.
+rbh_sig of rbh_top_smt2 was laid out on the RTL of beabc1c in 65 minutes of
+flow time, 46 of them in detailed routing, whose passes left 4,432, 518, 285
+and no violations. rbh_mshr of rbh_top_st at 4 entries reached global routing
+on the RTL of beabc1c with +3.1 ps of setup slack at WC, on a path from the
+``abort_point`` input through an entry's slot kill and the store wake-up
+choice into another entry's spent slots (``spent_reg``). Its entries have
+changed since. The runs of rbh_stpipe on the RTL before the store-port split
+no longer apply.
 
 Gate-level simulation
 ---------------------
