@@ -200,6 +200,32 @@ tree synthesis, in the runs on the RTL of 835e45b given under Layout results.
 A path from a unit input straight to a unit output has about 990 ps for its
 logic and can fail setup at WC by construction.
 
+Floorplan of the arrays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrays are the only unit with RAM macros, 16 ``fakeram7_128x64`` data
+RAMs and 6 ``fakeram7_256x32`` tag RAMs. Every pin of these macros lies on
+one vertical edge, on M4, and the macro blocks M1 to M4. Where the macro
+placer put them, detailed routing did not converge, so
+``syn/arrays_floorplan.tcl`` places them by hand as ``MACRO_PLACEMENT_TCL``:
+
+- The data RAMs stand in two columns of eight, about 38 um in from the left
+  and right die edges, with their pins facing the edge. Each bank has its
+  two ways one above the other, banks 0 to 3 on the left and 4 to 7 on the
+  right.
+- The tag RAMs stand back to back in the middle of the die, way 0 facing
+  left and way 1 facing right, with the load copy at the top and the snoop
+  copy at the bottom.
+- The ports of each data bank (merge-buffer read and write data, line read
+  data and the bank's requests and grants) lie on the die edge beside its
+  two RAMs. The load side, the store tag copy and the upper half of the
+  refill data lie on the top edge, and the other ports on the bottom edge.
+
+The die is fixed at 199.6 um by 216 um (about 26 % utilization), the rows
+keep 4.32 um clear of each RAM on its left and right and 2.16 um above and
+below, and the placement density is 0.45. The other units keep the die
+sized by utilization.
+
 Layout results
 ~~~~~~~~~~~~~~
 
@@ -212,7 +238,13 @@ Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
 violations and whose fifth left none, and its router peaked at 11.1 GB.
 rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
 reached 14.0 GB, and after 108 minutes its first three passes had left
-10,218, 2,724 and 2,324 violations, when it was stopped. rbh_snoop took about 6
+10,218, 2,724 and 2,324 violations, when it was stopped. That run used the
+macro placer. With the floorplan of the arrays given above, on the RTL of
+beabc1c, the arrays of both tops finish global routing with no overflow on
+any layer. They use 13.9 % of the routing resources in rbh_top_st and 17.5 %
+in rbh_top_smt2, with setup slacks at WC of +69.8 ps and +54.7 ps and no hold
+violation. The router of rbh_top_st still passed 13 GB early in its first
+pass. rbh_snoop took about 6
 GB and 51 to 54 minutes, and rbh_ldpipe about 2 GB and half an hour.
 Beside one router of the arrays or of a 35,000-cell unit, only one router of
 a unit of about 20,000 cells fits in the 23 GB of the machine. rbh_sig of
@@ -227,11 +259,14 @@ through little logic, and stopped at the resizer's buffer limit. rbh_coh has
 1,659 ports, which do not fit on the perimeter of a die sized for 35 %, so it
 is floorplanned at 25 %.
 
-rbh_stpipe of rbh_top_st reached global routing on the shipped RTL with
-+0.5 ps of setup slack at WC, and rbh_sig of rbh_top_smt2 with +333.6 ps.
-rbh_mshr of rbh_top_st reached global routing on the RTL of 835e45b, with
-+67.4 ps of setup slack at WC, and its load decisions and its entries have
-changed since, so that result no longer applies.
+rbh_sig of rbh_top_smt2 was laid out on the RTL of beabc1c in 65 minutes of
+flow time, 46 of them in detailed routing, whose passes left 4,432, 518, 285
+and no violations. rbh_mshr of rbh_top_st at 4 entries reached global routing
+on the RTL of beabc1c with +3.1 ps of setup slack at WC, on a path from the
+``abort_point`` input through an entry's slot kill and the store wake-up
+choice into another entry's spent slots (``spent_reg``). Its entries have
+changed since. The runs of rbh_stpipe on the RTL before the store-port split
+no longer apply.
 
 Gate-level simulation
 ---------------------
