@@ -99,9 +99,14 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. Every
-figure below comes from one `.ci/run` of 4a796e2 on a clean clone with an
-empty HOME, whose RTL and tests are those of the shipped tree. The run of
-4718e17 gave the same figures.
+figure below comes from one `.ci/run` of 79942f6 on a clean clone with an
+empty HOME, whose RTL and tests are those of the shipped tree. It passed in
+2,626 s (44 minutes) on eight cores, with 8,833 s of user and 545 s of
+system CPU time, while layout runs shared the machine (load average 12.6 at
+the start and 6.0 at the end). An earlier `.ci/run` of 45bf6ec, with the
+same build flow and fewer tests, passed in 4,749 s (79 minutes) on two cores
+(`taskset -c 0,1`), with 8,799 s of CPU time, while other jobs ran on the
+other six cores (Verification flow, section Build time).
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -125,15 +130,15 @@ empty HOME, whose RTL and tests are those of the shipped tree. The run of
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,795 of 1,803), 99.7 % of branches (704 of 706), 97 of 98 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,859 of 1,866), 99.7 % of branches (718 of 720), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
+| Top-level mutants | none set | both tops | 17 of 24 run on eeab5a1: 14 killed, 2 equivalent, 1 survived | `make mutants-top` (outside CI) |
 
-That CI run stopped before its coverage step, because a formal task timed
-out (see Known issues), so `python3 dv/coverage/check.py build`, the
-checker of `make coverage`, was run by hand on its data. It merged the 10
-unit runs, 132 rbh_top_st runs and 114 rbh_top_smt2 runs, with no line or
-branch exclusion. The two mutants that
-survived are waived with their reasons in Mutation testing, section Waivers.
+`make coverage` merged the 10 unit runs and the runs of both tops with no
+line or branch exclusion. The two mutants of `make mutants` that survived are
+waived with their reasons in Mutation testing, section Waivers. In the same
+`.ci/run`, `make formal` passed 18 tasks with one known failure in 1,327 s of
+engine time, three tasks at a time, and every depth took in its events.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
 with an unconstrained snoop source. Every task starts from a legal cache state
@@ -178,15 +183,22 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 4a796e2 | 382,343 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,523 um2 | +451.8 ps | 12 minutes (11.8 CPU minutes) |
-| rbh_top_smt2 | 4a796e2 | 513,907 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,504 um2 | +408.4 ps | 18 minutes (18.1 CPU minutes) |
+| rbh_top_st | 79942f6 | 382,801 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,703 um2 | +390.0 ps | 11 minutes (7.1 CPU minutes) |
+| rbh_top_smt2 | 79942f6 | 512,549 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,322 um2 | +302.4 ps | 25 minutes (12.0 CPU minutes) |
 
-Both tops keep the 260 ps margin. The two syntheses ran side by side while
-the soak and a `make formal` run shared the machine. The RTL of 4a796e2 is
-that of the shipped tree. Against b8cf9db, whose only RTL difference is the
-grant flag of the MSHR entries (16 flops and their gating), rbh_top_st grew
-by 9,066 cells and 875 um2 and rbh_top_smt2 by 10,896 cells and 1,098 um2.
-The cause of that growth has not been looked into.
+Both tops keep the 260 ps margin. The two syntheses ran one after the other
+beside the final `.ci/run` and layout runs. The worst path of rbh_top_st runs
+from `rst_n` into the age register of the store merge buffer. `make gatesim`
+passes on both netlists of 79942f6 (23 checks each, every control output
+known after reset and through the test).
+
+The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
+cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
+adds one flop and a few gates. A generic Yosys synthesis of one entry grows
+from 3,594 to 3,612 cells, the same flow on the entry alone gives 4,574 cells
+before and 4,486 after, and four identical entries in one rbh_mshr map to
+between 4,061 and 4,575 cells, so the growth is the spread of the ABC area
+mapping and not logic that the RTL adds.
 
 ## Soak
 
@@ -208,101 +220,82 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Fourteen unit runs pass `make pnr` (every net routed, no router DRC
-violation, no negative setup or hold slack at WC and BC): rbh_sig, rbh_wbuf,
-rbh_snoop, rbh_ldpipe, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of
-rbh_top_st, and rbh_snoop, rbh_ldpipe, rbh_coh, rbh_csr, rbh_txctl and
-rbh_victim of rbh_top_smt2. The RTL of each of these units is unchanged in
-the shipped tree since its run. The runs that did not finish are listed
-under Known issues.
+Twelve unit runs pass `make pnr` on the RTL of the shipped tree (every net
+routed, no router DRC violation, no negative setup or hold slack at WC and
+BC): rbh_sig, rbh_snoop, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both
+tops. The RTL of each of these units is unchanged in the shipped tree since
+its run, and rbh_txctl has one netlist for both tops. The runs of rbh_wbuf
+and rbh_ldpipe that passed earlier no longer apply, because their RTL has
+changed. The units that do not pass yet are listed under Known issues.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_wbuf | rbh_top_st | e85f9eb | 33,008 | 4,486 um2 | 36.3 % | +86.2 ps | +586.7 ps | +11.9 ps | +0.7 ps | 33,145 | 0 | 145 min |
 | rbh_snoop | rbh_top_st | ab3272a | 20,740 | 2,560 um2 | 40.0 % | +286.2 ps | +667.4 ps | +17.3 ps | +3.7 ps | 21,875 | 0 | 54 min |
 | rbh_snoop | rbh_top_smt2 | ab3272a | 20,395 | 2,656 um2 | 39.3 % | +232.5 ps | +646.6 ps | +19.5 ps | +1.8 ps | 21,535 | 0 | 51 min |
-| rbh_ldpipe | rbh_top_st | ab3272a | 5,804 | 690 um2 | 40.7 % | +478.9 ps | +751.0 ps | +6.7 ps | +1.8 ps | 6,795 | 0 | 31 min |
-| rbh_ldpipe | rbh_top_smt2 | ab3272a | 6,587 | 786 um2 | 41.5 % | +460.4 ps | +738.0 ps | +23.5 ps | +3.1 ps | 7,628 | 0 | 36 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
+| rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
 | rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
 | rbh_coh | rbh_top_smt2 | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 24 min |
 | rbh_csr | rbh_top_st | e85f9eb | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 13 min |
 | rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
-| rbh_txctl | rbh_top_st | e85f9eb | 1,013 | 110 um2 | 44.0 % | +788.2 ps | +901.1 ps | +29.8 ps | +2.1 ps | 1,247 | 0 | 6 min |
-| rbh_txctl | rbh_top_smt2 | e85f9eb | 1,089 | 115 um2 | 46.2 % | +788.7 ps | +899.0 ps | +38.0 ps | +18.9 ps | 1,323 | 0 | 11 min |
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
+| rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
+| rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
-The runs of rbh_coh, rbh_csr, rbh_snoop and rbh_ldpipe used the final
-`syn/config.mk`. The others ran before its hold-repair margin of 5 ps was added, rbh_txctl of rbh_top_smt2
-with a margin of 20 ps and the rest with none, and they pass without it. The
-reason for the margin and for the larger die of rbh_coh are given in
-Synthesis and layout, section Layout results.
-
-`make gatesim` passes on the netlists of both tops from `make synth` at
-4a796e2 (23 checks each, every control output known after reset and through
-the test).
+The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl and rbh_sig of
+rbh_top_smt2 used the final `syn/config.mk`. The others ran before its
+hold-repair margin of 5 ps was added, and they pass without it. The reason
+for the margin, for the larger die of rbh_coh and for the hand-placed macros
+of rbh_arrays is given in Synthesis and layout, section Layout results.
 
 ## Known issues
 
-- `.ci/run` of 4718e17 on a clean clone with an empty HOME passed in
-  2,253 s (37 minutes) on eight cores, past the half-hour aim, with
-  no other job on the machine (load average 0.15 at the start and
-  1.24 at the end). The longest steps were the builds of the tb smt2
-  and dir smt2 testbenches, 1,943 s and 1,730 s, beside the mutant
-  builds. An earlier run of 4a796e2 failed because the formal snoop task
-  timed out at depth 32: sby counts the time limit of a task from its own
-  start, also while it waits for one of the three job slots, and the snoop
-  task had waited 22 minutes. The CI tasks now start longest first with a
-  limit of 3,600 s.
-- `make coverage` checks 98 cover points of `rtl/sva/rbh_cover.sv`. Three
-  points of the test plan are not collected: a clean-copy push with the
-  write-back buffer full, and the two-hart points for each cross-hart abort
-  rule and for a woken request that finds its line invalid. The pair of a
-  nesting abort and an explicit abort in one cycle is excluded in
-  `dv/coverage/cover_exclude.lst`, because both need a command and a hart
-  transfers one command per cycle.
+- The held-store buffer has three open faults, found by the design review
+  after it was merged (Design review, HS-1 to HS-3) and not yet tested. A
+  ready held store can wait without bound while woken stores keep taking the
+  store pipe, because the port closes for the retry but the wake-up enters
+  in that cycle (a hang of that store and of its hart's commit while the
+  other hart streams store misses). A transactional store accepted one or two
+  cycles before TCOMMIT can lose its tag lookup to an overdue allocation and
+  be held, which puts the commit point 5 or 6 cycles after TCOMMIT against
+  the 3-cycle target. In rbh_top_smt2 a store accepted with TCOMMIT can be
+  held behind the other hart's held store to its line, which puts the commit
+  point about 7 cycles after TCOMMIT.
+- A snoop that hits a clean copy in the write-back buffer before the clean
+  copy's line read sends its second data beat 15 cycles after acceptance,
+  against the 14 of the interface specification (formal task `snoop_data`,
+  a known failure, counterexample in cycle 18). The snoop response itself
+  comes in time. Giving the merge-buffer entries that hold back the clean
+  copy's line read the drain priority of a snoop was tried and did not
+  remove the counterexample, so the cause is not yet found. The snoop bound
+  of the simulation checker in `rtl/sva/rbh_cache_sva.sv` accepts a SnpResp
+  one cycle after the 12-cycle limit, so simulation cannot see a late
+  response by one cycle.
 - In rbh_top_smt2 a load that waits one cycle in the load skid register,
   because both harts were accepted in that cycle, responds 4 cycles after
   acceptance instead of the 3 of the load-to-use target. The interface
   specification counts the latency from entry. No test measures a hit load
   from acceptance.
-- In rbh_top_smt2 a transactional store that waits in the store skid
-  register and was accepted with its hart's TCOMMIT puts the commit point
-  4 cycles after the TCOMMIT, against the 3-cycle commit target (dir
-  `smt2_commit_latency_skid`, measured 4). Letting the committing hart's
-  store enter first does not help when that hart's load was accepted in the
-  same cycle, because the store must then enter after the load. A fix needs
-  the load check to see an older store waiting in S1, or a commit point that
-  takes a store performed in its own cycle.
 - Strided 4-byte stores to one bank of different lines need a read and a
   write of one single-port macro each. They run at 0.726 stores per cycle on
   rbh_top_st and 0.718 on rbh_top_smt2 (dir `store_byte_burst`), and at 500
   per 1,000 cycles on both tops (tb `store_byte_burst`).
-- A store that finds the parked-request slots of its line's MSHR full waits
-  in the hold FIFO, and the hold FIFO retries only its head, every 8 cycles.
-  Each retry closes the store port for a cycle, the held store takes a place
-  of the 4-entry FIFO's room for the whole refill, and a store hit that lost
-  its tag read to an allocation goes into the FIFO behind it, with every
-  later store to that line. The port then accepts 36 of 150 store hits with
-  one such store and 79 of 150 with two, and stays closed until 27 and 16
-  cycles after the refill (dir `store_hold_retry_throughput`). The cause
-  was found by reading the RTL, and no fix has been built.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
-  and took 0.9615 stores per cycle (dir `store_wake_throughput`).
+  and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
+  rbh_top_smt2 (dir `store_wake_throughput`).
 - The interface specification leaves free the outcome of a TCOMMIT whose own
   store misses beside the other hart's store to the line. The design
   commits exactly when the other hart's store enters the store pipe first
   (34 of 68 runs of dir smt2 `smt2_pair_commit_miss_commit`).
-- The rule for an access checked in the other hart's commit-point or
-  abort-point cycle is tested in its commit column only (dir smt2
-  `smt2_access_in_commit_cycle`). The abort column, conflicts of both harts
-  in one cycle and a store check in the cycle of a signature hit have no
-  directed test.
-- Dir smt2 `smt2_replayed_load_order` replays a load behind the other hart's
-  store to its doubleword, but only 8 of its 112 runs replay, each for 3
-  cycles, so longer replays are not driven.
+- The exception of the skid-store commit (a conflicting snoop accepted three
+  cycles before the commit event, or an interrupt or conflicting check in
+  the commit-point cycle, aborts the hart) has no directed test. The
+  rbh_txctl unit testbench ties the inputs of that path to zero, so only the
+  top-level tests run it.
+- The directed tests `held_store_order` and `clean_copy_held_load` run on
+  rbh_top_st only.
 - Verilator 5.052 loses the writes through a class handle made by a function
   that is no class method and is called from an `always` block without a
   timing control. The system testbench's entry-order model was such a
@@ -310,58 +303,56 @@ the test).
   the C++ that Verilator generated for every testbench, with and without its
   gate optimization, found no other lost write. Line coverage counts such a
   function as run, so it cannot show the loss.
-- A WriteBackAck that arrives after the WriteBack request and before its data
-  beats is taken as the acknowledgment instead of being dropped as an
-  unexpected message with ERR bit 1 (dir `wb_ack_before_data`). The
-  write-back buffer entry is still freed only after its beats leave, so no
-  data is lost, but the home's own acknowledgment then sets ERR bit 1. The
-  fix is in rbh_wbuf, whose layout it would void, and it has not been made.
-- A DAT-in beat and an UpgradeGrant for one MSHR accepted in the same cycle
-  are both taken. A beat or a second grant from the next cycle on is
-  dropped with ERR set (dir `upgrade_grant_then_data` and
-  `upgrade_grant_twice`). The interface specification gives no order for the
-  same-cycle case.
-- These directed tests have run on rbh_top_st only and are not in the
-  rbh_top_smt2 list: `store_wake_throughput`, `store_hold_retry_throughput`,
-  `proto_err_dat_late_beat`, `miss_refill_interleave`, `wb_ack_before_data`,
-  `upgrade_grant_then_data`, `cover_event_snoop_late` and
-  `cover_abort_pairs`.
 - The formal checks are bounded except for the commit and abort clears. PDR
-  gave no proof of the other properties within 10 to 13 minutes each, and
-  the invariants that k-induction would need are not written. The isolation
-  data check reaches 23 cycles in CI and needs 32, because the first DAT-out
-  beats are a clean copy in cycle 25, a snoop in cycle 30 and an eviction in
-  cycle 31, so no DAT-out beat is checked against the marker. The line-read
-  check also reaches 23 and needs 32.
-- The single-writer check reaches 20 cycles in CI and needs 34. The snoop
-  check reaches 33 cycles in CI and needs 40, because the first snoop
-  answered with data is accepted in cycle 24. CI checks the data bound only
-  for snoops accepted up to cycle 17.
-- `make formal FORMAL_RUN=deep` has never finished. From the measured time
-  per cycle, `snoop_deep` needs about two hours on one loaded core,
-  `isolation_read_deep` and `isolation_data_deep` several hours and
-  `swmr_deep` several days.
-- `make pnr` does not pass for every unit, after three attempts. The runs
-  that did not finish, with the stage each reached on the shipped RTL of its
-  unit:
-  - rbh_arrays of rbh_top_st (29,864 cells and 22 macros after synthesis)
-    was stopped in the fourth pass of detailed routing. The first pass left
-    10,218 violations, the second 2,724 and the third 2,324, with the router
-    at 14.0 GB.
-  - rbh_stpipe of rbh_top_st (38,026 cells after synthesis) finished global
-    routing with +0.5 ps of setup slack at WC, so its detailed route may well
-    end in a setup violation. Its detailed route was not run, because it
-    needs about 11 GB beside that of rbh_arrays.
-  - rbh_sig of rbh_top_smt2 (25,223 cells) finished global routing with
-    +333.6 ps of setup slack at WC and was stopped in the first pass of
-    detailed routing.
-  - rbh_mshr of both tops, and rbh_stpipe, rbh_arrays and rbh_wbuf of
-    rbh_top_smt2, have not been laid out on the shipped RTL.
+  gave no proof of the other properties within 10 to 13 minutes each in
+  earlier runs, and the invariants that k-induction would need are not
+  written. The legal start state frees the line states, PLRU bits and
+  directory record, but the credit counters and the allocation and
+  arbitration pointers start at their reset values. The rule that no valid
+  line holds the marker byte in the start state is argued in Formal proofs
+  and not asserted, because the assertion made the data task about eight
+  times slower per cycle.
+- The message model does not finish at the required three caches and two
+  lines (`make model-full`). The longest run explored 24,980,000 states with
+  10,400,000 still queued after 3,345 s on three threads, with no error, and
+  its queue was still growing. A run that also cut the write-back buffer to
+  one entry and removed the explicit abort grew the same way. Deadlock
+  freedom at two lines is therefore unchecked, and the invariants hold only
+  in the states reached. `make model` runs one line to completion. The
+  pipeline model still has the one-entry hold FIFO with a timed retry and
+  does not model the held-store buffer.
+- Of the 24 top-level mutants of `make mutants-top`, 17 have run (on
+  eeab5a1, before the held-store buffer): 14 killed, 2 equivalent and 1
+  survivor, t02, a replay-queue hold mask that no test kills yet. t17 and
+  t19 passed the system test but their directed runs did not finish, and
+  t20 to t24 have not run, so `make mutants-top` fails. None of them runs in
+  CI, because a first top-level build takes about 21 minutes of one core
+  before any row (Mutation testing).
+- `make pnr` does not pass for every unit. On the RTL of the shipped tree
+  these runs have not finished:
+  - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
+    (Synthesis and layout, section Floorplan of the arrays), finished global
+    routing with no overflow and +69.8 ps of setup slack at WC. Its first
+    pass of detailed routing left 10,241 violations, as many as with the
+    macro placer, and the router needed 14.3 GB. It was still in its second
+    pass when the session ended.
+  - rbh_arrays of rbh_top_smt2 finished global routing with the same
+    floorplan, no overflow and +54.7 ps at WC, and was not detail-routed.
+  - rbh_mshr at 4 entries reached global routing on the RTL before this
+    session's changes to its entries with +3.1 ps of setup slack at WC, on a
+    path from the `abort_point` input through an entry's slot kill and the
+    store wake-up choice into another entry's spent slots. It has not been
+    laid out on the shipped RTL, and the path needs an RTL change before it
+    can keep the 260 ps margin.
+  - rbh_stpipe, now split into rbh_st_port, rbh_st_ccq and rbh_stpipe, has
+    not been laid out since the split. The forwarding path that left +0.5 ps
+    after global routing before was cut by comparing the forwarding address
+    a stage earlier, which is not yet measured in a layout.
+  - rbh_wbuf and rbh_ldpipe of both tops changed this session and have not
+    been laid out again.
 
   No release is tagged, because a release needs every unit to pass.
-- The message model runs three caches with one line, because three caches
-  with two lines do not finish within five minutes (2.05 million states
-  explored and 241,000 still queued at the limit). The pipeline model runs
-  one set with cuts listed in the Protocol models section of the interface
-  specification. On a fully loaded machine its third run took 330 s and
-  exceeded the limit of `make model`.
+- The two-core time of `.ci/run` was measured on 45bf6ec, before this
+  session's new tests, with other jobs on the other cores. The shipped tree
+  adds 29 directed runs and 11 formal tasks, so its two-core time is
+  expected to be longer and has not been measured.
