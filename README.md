@@ -352,7 +352,7 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     been laid out again.
 
   No release is tagged, because a release needs every unit to pass.
-- The two-core time of `.ci/run` was measured on 45bf6ec, before this
-  session's new tests, with other jobs on the other cores. The shipped tree
-  adds 29 directed runs and 11 formal tasks, so its two-core time is
-  expected to be longer and has not been measured.
+- The two-core time of `.ci/run` was measured on 45bf6ec, with other jobs
+  on the other six cores. The shipped tree adds 20 directed runs and 12
+  formal tasks, and its `.ci/run` on eight cores took 9,378 s of CPU time
+  against 8,799 s, about 7 % more. Its two-core time has not been measured.
