@@ -22,12 +22,12 @@ unit on its own with port budgets that do not add up across units. Each full
 top must therefore keep at least 10 % of the period (260 ps) of setup slack
 before placement, as room for wire delay.
 
-The Yosys time of rbh_top_st was 11.8 CPU minutes at 4a796e2. When the ABC
+The Yosys time of rbh_top_st was 7.1 CPU minutes at 79942f6. When the ABC
 area script was adopted at 008dbeb, it took 14 CPU minutes against 27 with
 the speed script, on the RTL of that commit. That older pair is the one given
 in the comment of ``syn/config.mk``.
 
-Both tops meet the clock before placement at 4a796e2 with no failing endpoint
+Both tops meet the clock before placement at 79942f6 with no failing endpoint
 and keep the 260 ps margin. These are the worst paths between units:
 
 .. list-table::
@@ -40,35 +40,37 @@ and keep the 260 ps margin. These are the worst paths between units:
    * - rbh_top_st
      - ``rst_n``
      - store merge buffer age (``u_stpipe/u_smb/age_reg``)
-     - +451.8 ps
+     - +390.0 ps
    * - rbh_top_st
      - hart 0 abort point (``u_txctl.abort_point``)
      - MSHR entry (``spent_reg``)
-     - +489.5 ps
+     - +556.2 ps
    * - rbh_top_st
      - store pipe (``u_stpipe/stblk_dwa``)
      - MSHR entry (``op``)
-     - +605.7 ps
-   * - rbh_top_smt2
-     - ``rst_n``
-     - MSHR entry (``spent_reg``)
-     - +408.4 ps
+     - +670.3 ps
    * - rbh_top_smt2
      - store pipe (``u_stpipe/stblk_dwa``)
-     - MSHR entry (``way_held``)
-     - +454.9 ps
+     - MSHR entry (``upg_mark_reg``)
+     - +302.4 ps
    * - rbh_top_smt2
      - store pipe (``u_stpipe/stblk_dwa``)
      - arrays (``rbits_reg``)
-     - +505.2 ps
+     - +393.4 ps
+
+The load-order block of the store pipe (``stblk_dwa``) now sets the worst
+path of rbh_top_smt2, through the MSHR's check of older stores of the hart.
+It keeps the margin with 42 ps to spare, and it is the first path to pipeline
+if the two-hart build grows.
 
 The store port's open register set the worst path of both tops at fc9e81e,
 from ``rst_n`` and from the load pipe's check address through the S2 outcome
 and the hold count (+228.0 ps on rbh_top_smt2). Its decision now reads only
 flops of the store pipe and the write-back buffer's reservation room, and
 counts every store in S1 and S2 and a possible port store as taking room, so
-the path left the list of the worst paths. The two-hart build keeps 5 hold
-FIFO entries instead of 4, because with 4 the conservative count halved the
+the path left the list of the worst paths. The held-store buffer has 8
+entries, and the port closes when 8 (7 in the two-hart build) could be
+needed, because a smaller buffer with the same conservative count halved the
 store rate of two streaming harts.
 
 The snoop used to set the worst path of both tops, from its P2 line register
@@ -78,7 +80,7 @@ and ``rbh_arrays`` reads the state in P2 through a registered one-hot select.
 The PLRU touches are written a cycle late, and the victim choice reads them
 through the pending touches. The MSHR gates its load decisions with the
 load's valid at the last gate. No snoop path is among the worst paths of
-either top at 4a796e2.
+either top at 79942f6.
 
 Layout
 ------
