@@ -344,10 +344,16 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     store wake-up choice into another entry's spent slots. It has not been
     laid out on the shipped RTL, and the path needs an RTL change before it
     can keep the 260 ps margin.
-  - rbh_stpipe, now split into rbh_st_port, rbh_st_ccq and rbh_stpipe, has
-    not been laid out since the split. The forwarding path that left +0.5 ps
-    after global routing before was cut by comparing the forwarding address
-    a stage earlier, which is not yet measured in a layout.
+  - rbh_stpipe of rbh_top_st, now split into rbh_st_port, rbh_st_ccq and
+    rbh_stpipe, finished global routing on a12c0cd with +0.16 ps of setup
+    slack at WC, on a path from the `st_tag_rdata` input (780 ps budget)
+    into the data registers of the store merge buffer. Comparing the
+    forwarding address a stage earlier removed the forwarding path that set
+    the +0.5 ps of the earlier run, and this path now sets the slack. The
+    unit has 43,749 cells after synthesis (32,398 of them in the merge
+    buffer and 8,429 in the held-store buffer), over the 40,000 cells of one
+    layout run, so it must be laid out as two units. rbh_stpipe of
+    rbh_top_smt2 has not been laid out since the split.
   - rbh_wbuf and rbh_ldpipe of both tops changed this session and have not
     been laid out again.
 
