@@ -220,13 +220,14 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Twelve unit runs pass `make pnr` on the RTL of the shipped tree (every net
+Thirteen unit runs pass `make pnr` on the RTL of the shipped tree (every net
 routed, no router DRC violation, no negative setup or hold slack at WC and
 BC): rbh_sig, rbh_snoop, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both
-tops. The RTL of each of these units is unchanged in the shipped tree since
-its run, and rbh_txctl has one netlist for both tops. The runs of rbh_wbuf
-and rbh_ldpipe that passed earlier no longer apply, because their RTL has
-changed. The units that do not pass yet are listed under Known issues.
+tops, and rbh_ldpipe of rbh_top_st. The RTL of each of these units is
+unchanged in the shipped tree since its run, and rbh_txctl has one netlist
+for both tops. The run of rbh_wbuf that passed earlier no longer applies,
+because its RTL has changed. The units that do not pass yet are listed
+under Known issues.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -240,11 +241,12 @@ changed. The units that do not pass yet are listed under Known issues.
 | rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
+| rbh_ldpipe | rbh_top_st | a12c0cd | 5,827 | 693 um2 | 40.9 % | +478.9 ps | +746.1 ps | +13.7 ps | +2.1 ps | 6,811 | 0 | 21 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
 | rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
-The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl and rbh_sig of
-rbh_top_smt2 used the final `syn/config.mk`. The others ran before its
+The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl, rbh_ldpipe and rbh_sig
+of rbh_top_smt2 used the final `syn/config.mk`. The others ran before its
 hold-repair margin of 5 ps was added, and they pass without it. The reason
 for the margin, for the larger die of rbh_coh and for the hand-placed macros
 of rbh_arrays is given in Synthesis and layout, section Layout results.
@@ -332,10 +334,10 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   these runs have not finished:
   - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
     (Synthesis and layout, section Floorplan of the arrays), finished global
-    routing with no overflow and +69.8 ps of setup slack at WC. Its first
-    pass of detailed routing left 10,241 violations, as many as with the
-    macro placer, and the router needed 14.3 GB. It was still in its second
-    pass when the session ended.
+    routing with no overflow and +69.8 ps of setup slack at WC. Its passes
+    of detailed routing left 10,241, 1,465 and 945 violations, against
+    10,218, 2,724 and 2,324 with the macro placer, with the router at up to
+    17.4 GB. It was in its fourth pass when the run was stopped.
   - rbh_arrays of rbh_top_smt2 finished global routing with the same
     floorplan, no overflow and +54.7 ps at WC, and was not detail-routed.
   - rbh_mshr at 4 entries reached global routing on the RTL before this
@@ -354,8 +356,9 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     buffer and 8,429 in the held-store buffer), over the 40,000 cells of one
     layout run, so it must be laid out as two units. rbh_stpipe of
     rbh_top_smt2 has not been laid out since the split.
-  - rbh_wbuf and rbh_ldpipe of both tops changed this session and have not
-    been laid out again.
+  - rbh_wbuf of both tops and rbh_ldpipe of rbh_top_smt2 changed this
+    session and have not been laid out again. rbh_wbuf of rbh_top_st had
+    +121.1 ps of setup slack at WC after clock tree synthesis on a12c0cd.
 
   No release is tagged, because a release needs every unit to pass.
 - The two-core time of `.ci/run` was measured on 45bf6ec, with other jobs
