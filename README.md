@@ -340,8 +340,8 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     17.4 GB. It was in its fourth pass when the run was stopped.
   - rbh_arrays of rbh_top_smt2 finished global routing with the same
     floorplan, no overflow and +54.7 ps at WC, and was not detail-routed.
-  - rbh_mshr at 4 entries reached global routing on the RTL before this
-    session's changes to its entries with +3.1 ps of setup slack at WC, on a
+  - rbh_mshr at 4 entries reached global routing on the RTL of beabc1c, before the
+    latest changes to its entries, with +3.1 ps of setup slack at WC, on a
     path from the `abort_point` input through an entry's slot kill and the
     store wake-up choice into another entry's spent slots. It has not been
     laid out on the shipped RTL, and the path needs an RTL change before it
@@ -356,8 +356,8 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     buffer and 8,429 in the held-store buffer), over the 40,000 cells of one
     layout run, so it must be laid out as two units. rbh_stpipe of
     rbh_top_smt2 has not been laid out since the split.
-  - rbh_wbuf of both tops and rbh_ldpipe of rbh_top_smt2 changed this
-    session and have not been laid out again. rbh_wbuf of rbh_top_st had
+  - rbh_wbuf of both tops and rbh_ldpipe of rbh_top_smt2 have changed since
+    their last layouts and have not been laid out again. rbh_wbuf of rbh_top_st had
     +121.1 ps of setup slack at WC after clock tree synthesis on a12c0cd.
 
   No release is tagged, because a release needs every unit to pass.
