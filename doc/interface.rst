@@ -247,8 +247,9 @@ plain one.
        (two-hart build), the hart's port-hold register and ``rst_n``. The
        port is open when the merge buffer and the held-store buffer have
        room for every store in flight plus the next ones, counted as if no
-       store in flight had left, and no wake-up or held store waits to enter
-       the pipe while the port could take a store (see `Held stores`_).
+       store in flight had left, and no wake-up, held store or allocation tag
+       write waits for the pipe while the port could take a store (see `Held
+       stores`_).
    * - ``s_cmd_ready``
      - The hart's port-hold register, its transaction state and ``rst_n``.
 
@@ -256,9 +257,12 @@ A load or store whose ready was high is taken ahead of wake-ups, replays and
 held-store retries. A load wake-up or replay that has to wait closes the load
 port for the next cycle. A store wake-up that has to wait closes the store port
 one cycle later, and a held store that is ready to retry closes it for the next
-cycle. In the two-hart build both harts can see ready high in the same cycle
-and both can be accepted. A request that cannot enter its pipe at once then
-waits one cycle in the skid register of its channel (see `Two-hart build`_).
+cycle. An allocation tag write that has waited one cycle for the store pipe's
+tag lookup also closes the store port for the next cycle, and it is written in
+the cycle that the port leaves free. In the two-hart build both harts can see
+ready high in the same cycle and both can be accepted. A request that cannot
+enter its pipe at once then waits one cycle in the skid register of its
+channel (see `Two-hart build`_).
 The store port also stays closed while fewer than three write-back-buffer
 entries are free of reservations, because every transactional store reserves
 one entry in its acceptance cycle for a possible clean copy.
@@ -294,8 +298,8 @@ a snoop line read, a refill write, an eviction or clean-copy line read or an
 allocation, when an older store of its hart to overlapping bytes has not yet
 been performed, when it needs an MSHR or an MSHR slot and none is free, and in
 the two-hart build when it hits the other hart's write-set line. A store that
-hits a line held unique responds 3 cycles after entry unless an
-allocation took its tag lookup. A miss responds after its refill.
+hits a line held unique responds 3 cycles after entry unless it is held (see
+`Held stores`_). A miss responds after its refill.
 
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
@@ -323,10 +327,11 @@ store is held when one of the following applies in its lookup:
 - its line has a miss in progress and that MSHR has no free parked-request
   slot,
 - it misses or finds its line shared and every MSHR is in use,
-- an older held store of either hart to the same line is still held,
+- an older held store to the same line is still held and the store must
+  follow it (see the order table below),
 - an older load of its hart to overlapping bytes waits to replay,
-- an allocation took its tag lookup, or a snoop, a pending clean copy or a
-  conflict with the other hart stops it in that cycle.
+- a snoop, a pending clean copy or a conflict with the other hart stops it
+  in that cycle.
 
 A held store is retried only when the event it waits for has occurred. The
 events are, in the order of the list: a slot of that MSHR frees or the MSHR
@@ -373,9 +378,16 @@ the held stores, the port stores that entered in the two cycles before, and
 one more if the port was open or a store waited in the skid register, came to
 at least 8 (7 in the two-hart build). Apart from that and from the other
 stalls of `Handshakes`_, each retry of a held store closes the port for one
-cycle, in which the retry enters the pipe. With one store hit per cycle to
-other lines, the port therefore closes for one cycle per retry and per store
-wake-up, and for no other reason while the held stores wait for their miss.
+cycle. With one store hit per cycle to other lines, the port therefore closes
+for one cycle per retry, per store wake-up and per allocation of a miss, and
+for no other reason while the held stores wait for their miss.
+
+A retry and a store wake-up that both want a cycle that the port leaves free
+take turns. An allocation tag write that waits takes at most every second of
+those cycles. While held stores are ready to retry, the oldest of them
+therefore enters the store pipe within 12 cycles, and a store wake-up that
+could not enter does so within 13 cycles. Only cycles in which the store
+merge buffer has room count toward both bounds.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~
@@ -1332,7 +1344,7 @@ after the store enters. A conflict found by either check is an abort request of
 the other hart in that cycle, so the abort point follows one cycle later and
 ``m_evt_abort`` two cycles later. A load that is replayed, and a store that is
 retried from the held-store buffer or woken from an MSHR, pass through their
-pipe again and are checked again 2 cycles after they re-enter. An access whose
+pipe again and are checked again 2 cycles after they re-enter. A load whose
 tag lookup was taken by an allocation is checked only in its next pass.
 
 A store whose check of the read and write sets finds a conflict is also

@@ -168,7 +168,9 @@ decision.
 ``commit_pending[h]`` is high from the cycle after an outermost TCOMMIT is
 accepted until the commit or abort point. A store of that hart in S1 with
 ``commit_pending`` set raises ``st_tag_commit_prio``, and no allocation tag
-write takes copy B from it.
+write takes copy B from it. The store pipe keeps every other store's lookup
+as well, because it leaves S1 empty for a copy-B write that waits (see
+`Misses, wake-ups and MSHR slots`_).
 
 ``port_hold[h]`` drops the hart's load and store ready from the acceptance of
 an outermost TCOMMIT (or of any TCOMMIT in the aborted state) until the commit
@@ -187,7 +189,9 @@ RAM ports and arbitration
        tag write, load, victim tag read
    * - Tag copy B
      - allocation tag write that has waited four cycles unless
-       ``st_tag_commit_prio``, store, allocation tag write
+       ``st_tag_commit_prio``, store, allocation tag write. The store pipe
+       empties S1 before the fourth cycle, so the first rule never takes a
+       store's lookup.
    * - Tag copy C
      - snoop, allocation tag write
    * - Data macro (bank ``b``, way ``w``)
@@ -355,9 +359,23 @@ whenever the port is open or the skid register is full. No held store is
 counted as leaving. The port opens when, after all of these, the merge
 buffer and the held-store buffer keep room for the next store, and for one
 more in the two-hart build. It also stays closed for one cycle when a held
-store was eligible to retry, or a store wake-up was refused in the previous
-cycle, while the port could take a store. A refused wake-up therefore enters
-one cycle later than it would with an exact count.
+store was eligible to retry, a store wake-up was refused in the previous
+cycle, or a copy-B tag write waits while S1 is busy (``st_tag_wait`` from
+``rbh_arrays``, which is set once the write has waited a cycle), while the
+port could take a store. A refused wake-up therefore enters one cycle later
+than it would with an exact count.
+
+While a copy-B write waits and S1 is busy, S0 takes no wake-up or retry
+either, so S1 is empty one or two cycles later (two when a store waits in
+the skid register) and the write is granted before it reaches the four
+cycles after which ``rbh_arrays`` would take a store's lookup. A wake-up and
+a retry that both want a free S0 take turns (``retry_turn_reg``). The write
+then needs at most every second free S0 cycle, because the next write cannot
+wait before the third cycle after a grant. A free S0 cycle comes at least
+every third cycle while a retry or wake-up waits, so the oldest eligible held
+store enters within 12 cycles and a refused wake-up within 13.
+``rbh_stpipe_sva`` checks both bounds, counting only cycles in which the
+merge buffer has room.
 
 A store that performs in S2 is counted as a hold push all the same, so the
 held-store buffer needs more entries than an exact count would. With 8
@@ -407,7 +425,8 @@ while it was in flight is not lost either.
 An entry is eligible to retry when it is ready, not in flight, not being
 discarded, every older entry of its line is in flight, and (for a
 transactional store) ``wb_rsv_ok`` is high. The oldest eligible entry enters
-S0 when neither the port nor a wake-up takes S0, and it carries its one-hot
+S0 when the port does not take S0, no copy-B write waits for it, and no
+wake-up has the turn, and it carries its one-hot
 slot through S1 and S2 (``s1_slot_reg``, ``s2_slot_reg``). In S2 a retried
 store with an older entry of its line still held is held again, so a younger
 same-line store that entered right behind an older one never passes it. The

@@ -29,6 +29,7 @@ module rbh_arrays #(
     input  wire [     SET_W-1:0] st_tag_set,
     output wire                  st_tag_gnt,
     output wire [WAYS*TAG_W-1:0] st_tag_rdata,
+    output wire                  st_tag_wait,
 
     // tag copy C, snoop lookup (always granted)
     input  wire                  snp_tag_req,
@@ -193,6 +194,7 @@ module rbh_arrays #(
   assign tw_b_overdue = (tw_b_age_reg == TW_AGE_LIMIT) & ~st_tag_commit_prio;
   assign st_tag_gnt = st_tag_req & ~(tw_req[COPY_B] & tw_b_overdue);
   assign tw_gnt[COPY_B] = tw_req[COPY_B] & (~st_tag_req | tw_b_overdue);
+  assign st_tag_wait = tw_b_age_reg != {AGE_W{1'b0}};
 
   // Age the waiting copy-B write
   always @(posedge clk) begin

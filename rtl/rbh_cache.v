@@ -150,6 +150,7 @@ module rbh_cache #(
   wire [                 SET_W-1:0] st_tag_set;
   wire                              st_tag_gnt;
   wire [            WAYS*TAG_W-1:0] st_tag_rdata;
+  wire                              st_tag_wait;
   wire                              snp_tag_req;
   wire [                 SET_W-1:0] snp_tag_set;
   wire [            WAYS*TAG_W-1:0] snp_tag_rdata;
@@ -475,6 +476,7 @@ module rbh_cache #(
       .st_tag_set        (st_tag_set),
       .st_tag_gnt        (st_tag_gnt),
       .st_tag_rdata      (st_tag_rdata),
+      .st_tag_wait       (st_tag_wait),
       .snp_tag_req       (snp_tag_req),
       .snp_tag_set       (snp_tag_set),
       .snp_tag_rdata     (snp_tag_rdata),
@@ -727,6 +729,7 @@ module rbh_cache #(
       .st_tag_set        (st_tag_set),
       .st_tag_gnt        (st_tag_gnt),
       .st_tag_rdata      (st_tag_rdata),
+      .st_tag_wait       (st_tag_wait),
       .st_st_set         (st_st_set),
       .st_st_valid       (st_st_valid),
       .st_st_unique      (st_st_unique),

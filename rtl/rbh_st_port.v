@@ -28,6 +28,9 @@ module rbh_st_port #(
     input wire [NUM_HARTS-1:0] port_hold,
     input wire [NUM_HARTS-1:0] abort_point,
 
+    // copy-B tag write of an allocation waiting for a free lookup
+    input wire tag_wait,
+
     // write-back buffer reservations
     input  wire wb_rsv_ok,
     input  wire wb_rsv_room,
@@ -181,21 +184,44 @@ module rbh_st_port #(
     end
   endgenerate
 
+  // Leave S0 empty for a waiting tag write
+  // A copy-B tag write that has already waited a cycle gets the next free S1
+  // slot. Wake-ups and retries stay out of S0 while it waits, and the port
+  // closes for one cycle, so the write never has to take an accepted store's
+  // lookup.
+  wire tag_bubble = tag_wait && s1_valid;
+
   // Wake-up acceptance
+  // A wake-up and a held-store retry that both want a free S0 take turns, so
+  // neither can be kept out for long by the other.
+  reg retry_turn_reg;
+  wire retry_want = hold_pick_valid;
   wire [HART_W-1:0] wk_hart = wk_acc[`RBH_ACC_HART];
   wire wk_tx_raw = wk_acc[`RBH_ACC_TX];
   wire wk_tx = wk_tx_raw && sel_hart(tx_active, wk_hart);
   wire wk_drop = wk_tx_raw && !sel_hart(tx_active, wk_hart) && sel_hart(tx_aborted, wk_hart);
-  assign wk_ready = rst_n && !port_take && smb_room && (!wk_tx || wb_rsv_ok);
+  wire s0_free = !port_take && smb_room && !tag_bubble;
+  assign wk_ready = rst_n && s0_free && (!wk_tx || wb_rsv_ok) && !(retry_want && retry_turn_reg);
   wire wake_take = wk_valid && wk_ready;
+  wire wake_want = wk_valid && (!wk_tx || wb_rsv_ok);
   // The store flag is always set on this channel
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_wk_store = wk_acc[`RBH_ACC_STORE];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Held store retry
-  wire retry_want = hold_pick_valid;
-  assign retry_go = rst_n && retry_want && !port_take && !wake_take && smb_room;
+  assign retry_go = rst_n && retry_want && s0_free && !wake_take;
+
+  // Pass the turn to the side that lost S0
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_turn_reg <= 1'b0;
+    end else if (wake_take && retry_want) begin
+      retry_turn_reg <= 1'b1;
+    end else if (retry_go && wake_want) begin
+      retry_turn_reg <= 1'b0;
+    end
+  end
 
   // Select the port store, waiting or direct
   reg     [HART_W-1:0] port_hart;
@@ -303,13 +329,14 @@ module rbh_st_port #(
   // Two harts can both be accepted, so they keep room for one more store.
   localparam EXTRA = (NUM_HARTS > 1) ? 1 : 0;
 
-  // A wake-up refused in the previous cycle and a held store ready to retry
-  // close the port only while it may still take a store, so that a closed
-  // port is not kept closed for a request that has already entered.
+  // A wake-up refused in the previous cycle, a held store ready to retry and a
+  // waiting tag write close the port only while it may still take a store,
+  // so that a closed port is not kept closed for a request that has already
+  // entered.
   reg  wake_wait_reg;
   wire open_next = (smb_claim_next < SMB_ENTRIES - EXTRA) &&
       (hold_claim_next < HOLD_ENTRIES - EXTRA) && wb_rsv_room &&
-      !(port_may && (wake_wait_reg || retry_want));
+      !(port_may && (wake_wait_reg || retry_want || tag_bubble));
 
   // Register a refused wake-up
   always @(posedge clk) begin
@@ -327,7 +354,6 @@ module rbh_st_port #(
       open_reg <= open_next;
     end
   end
-
 
   // Transactional stores entering now
   generate

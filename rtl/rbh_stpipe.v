@@ -63,6 +63,7 @@ module rbh_stpipe #(
     output wire [     SET_W-1:0] st_tag_set,
     input  wire                  st_tag_gnt,
     input  wire [WAYS*TAG_W-1:0] st_tag_rdata,
+    input  wire                  st_tag_wait,
 
     // line state read and store update
     output wire [         SET_W-1:0] st_st_set,
@@ -645,6 +646,7 @@ module rbh_stpipe #(
       .tx_aborted     (tx_aborted),
       .port_hold      (port_hold),
       .abort_point    (abort_point),
+      .tag_wait       (st_tag_wait),
       .wb_rsv_ok      (wb_rsv_ok),
       .wb_rsv_room    (wb_rsv_room),
       .wb_rsv_req     (wb_rsv_req),

@@ -36,6 +36,8 @@ module rbh_cache_sva #(
     input wire [SET_W-1:0] ev_lr_set,
     input wire [WAY_W-1:0] ev_lr_way,
     input wire             tw_gnt_c,
+    input wire             st_tag_req,
+    input wire             st_tag_gnt,
     input wire [SET_W-1:0] tw_set,
     input wire [WAY_W-1:0] tw_way,
     input wire [TAG_W-1:0] tw_tag,
@@ -98,6 +100,10 @@ module rbh_cache_sva #(
   a_evict_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
         ev_lr_req && ev_lr_gnt |-> (ev_lr_line & any_wbits) == '0);
+
+  // Allocation tag writes wait for a free store lookup
+  a_store_lookup_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) st_tag_req |-> st_tag_gnt);
 
   // Per-hart commit and abort
   genvar hart;
@@ -261,6 +267,8 @@ bind rbh_cache rbh_cache_sva #(
     .ev_lr_set      (ev_lr_set),
     .ev_lr_way      (ev_lr_way),
     .tw_gnt_c       (tw_gnt[2]),
+    .st_tag_req     (st_tag_req),
+    .st_tag_gnt     (st_tag_gnt),
     .tw_set         (tw_set),
     .tw_way         (tw_way),
     .tw_tag         (tw_tag),

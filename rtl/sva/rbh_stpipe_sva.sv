@@ -16,7 +16,10 @@ module rbh_stpipe_sva #(
     input wire                  clk,
     input wire                  rst_n,
     input wire                  wake_take,
+    input wire                  wake_want,
     input wire                  retry_go,
+    input wire                  hold_pick_valid,
+    input wire                  smb_room,
     input wire [ NUM_HARTS-1:0] port_take_vec,
     input wire [ NUM_HARTS-1:0] s_st_valid,
     input wire [ NUM_HARTS-1:0] port_direct,
@@ -108,6 +111,38 @@ module rbh_stpipe_sva #(
   // Merge buffer never promised beyond its size
   a_smb_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) smb_claimed <= SMB_ENTRIES);
+
+  // Enter a ready held store and a wake-up within their bounds
+  // Only cycles in which the merge buffer has room count, because both wait
+  // for it. A waiting tag write blocks at most every second free S0 cycle,
+  // and a retry and a wake-up take turns in the others.
+  localparam RETRY_WAIT_MAX = 11;
+  localparam WAKE_WAIT_MAX = 12;
+  reg [3:0] retry_wait_reg;
+  reg [3:0] wake_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || retry_go || !hold_pick_valid) begin
+      retry_wait_reg <= 4'd0;
+    end else if (smb_room && retry_wait_reg != 4'hF) begin
+      retry_wait_reg <= retry_wait_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || wake_take || !wk_valid) begin
+      wake_wait_reg <= 4'd0;
+    end else if (smb_room && wake_want && wake_wait_reg != 4'hF) begin
+      wake_wait_reg <= wake_wait_reg + 4'd1;
+    end
+  end
+
+  a_retry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_pick_valid && smb_room && retry_wait_reg >= RETRY_WAIT_MAX |-> retry_go);
+  a_wake_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_want && smb_room && wake_wait_reg >= WAKE_WAIT_MAX |-> wake_take);
 
   // Held store buffer bounds
   a_hold_bound :
@@ -242,7 +277,10 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .clk           (clk),
     .rst_n         (rst_n),
     .wake_take     (u_port.wake_take),
+    .wake_want     (u_port.wake_want),
     .retry_go      (retry_go),
+    .hold_pick_valid(hold_pick_valid),
+    .smb_room      (u_port.smb_room),
     .port_take_vec (u_port.port_take_vec),
     .s_st_valid    (s_st_valid),
     .port_direct   (u_port.port_direct),

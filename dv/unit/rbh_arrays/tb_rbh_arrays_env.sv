@@ -109,6 +109,7 @@ module tb_rbh_arrays_env #(
   logic                      vt_gnt;
   logic                      st_tag_gnt;
   logic [    WAYS*TAG_W-1:0] st_tag_rdata;
+  logic                      st_tag_wait;
   logic [    WAYS*TAG_W-1:0] snp_tag_rdata;
   logic [               2:0] tw_gnt;
   logic                      ld_bank_gnt;
@@ -168,6 +169,7 @@ module tb_rbh_arrays_env #(
       .st_tag_set        (st_tag_set),
       .st_tag_gnt        (st_tag_gnt),
       .st_tag_rdata      (st_tag_rdata),
+      .st_tag_wait       (st_tag_wait),
       .snp_tag_req       (snp_tag_req),
       .snp_tag_set       (snp_tag_set),
       .snp_tag_rdata     (snp_tag_rdata),
@@ -710,6 +712,8 @@ module tb_rbh_arrays_env #(
           g_ld_tag,
           g_st_tag
           ));
+    check(st_tag_wait === (m_tw_b_wait != 0), $sformatf(
+          "copy-B write wait %b, model waited %0d cycles", st_tag_wait, m_tw_b_wait));
     check(
         {snp_lr_gnt, ev_lr_gnt, cc_lr_gnt, rf_gnt, ld_bank_gnt, smb_rd_gnt, smb_wr_gnt} ===
               {g_snp_lr, g_ev_lr, g_cc_lr, g_rf, g_ld_bank, g_smb_rd, g_smb_wr},

@@ -51,7 +51,7 @@ module tb_rbh_stpipe;
   logic [NUM_HARTS-1:0] tx_active, tx_aborted, port_hold, commit_pending, commit_point;
   logic [NUM_HARTS-1:0] abort_point, st_tx_busy, uc_det, xhart_det;
   line_t uc_line, xhart_line;
-  logic st_tag_req, st_tag_commit_prio, st_tag_gnt;
+  logic st_tag_req, st_tag_commit_prio, st_tag_gnt, st_tag_wait;
   logic [SET_W-1:0] st_tag_set, st_st_set, st_upd_set;
   logic [WAYS*TAG_W-1:0] st_tag_rdata;
   logic [WAYS-1:0] st_st_valid, st_st_unique, st_st_dirty;
@@ -149,6 +149,7 @@ module tb_rbh_stpipe;
       .st_tag_set        (st_tag_set),
       .st_tag_gnt        (st_tag_gnt),
       .st_tag_rdata      (st_tag_rdata),
+      .st_tag_wait       (st_tag_wait),
       .st_st_set         (st_st_set),
       .st_st_valid       (st_st_valid),
       .st_st_unique      (st_st_unique),
@@ -315,6 +316,7 @@ module tb_rbh_stpipe;
   logic [WAYS*TAG_W-1:0] tag_rdata_q;
   logic [BANKS*64-1:0] smb_rdata_q;
   bit tag_gnt_rand;
+  bit tag_wait_rand;
   bit [BANKS-1:0] bank_free_rand;
   bit [BANKS-1:0] rd_free_rand;
   bit cc_gnt_rand;
@@ -322,6 +324,7 @@ module tb_rbh_stpipe;
   assign st_tag_rdata = tag_rdata_q;
   assign smb_rdata = smb_rdata_q;
   assign st_tag_gnt = st_tag_req && (tag_gnt_rand || st_tag_commit_prio);
+  assign st_tag_wait = tag_wait_rand;
   assign cc_lr_gnt = cc_lr_req && cc_gnt_rand;
 
   // Grant merge-buffer operations per macro, the write first on a shared way
@@ -1305,6 +1308,7 @@ module tb_rbh_stpipe;
 
   task automatic randomize_grants();
     tag_gnt_rand = ($urandom_range(0, 99) < p_tag_gnt);
+    tag_wait_rand = ($urandom_range(0, 99) >= p_tag_gnt);
     for (int b = 0; b < BANKS; b++) begin
       bank_free_rand[b] = ($urandom_range(0, 99) < p_bank);
       rd_free_rand[b] = ($urandom_range(0, 99) < p_bank);
