@@ -351,9 +351,16 @@ The following table gives how a held store is ordered.
 
    * - Request
      - Order against the held store
-   * - Later store of either hart to the same line
-     - Performed after it. Stores of one line leave the buffer in their
-       order of entry.
+   * - Later store of its hart to the same line
+     - Performed after it. The stores of one hart to one line leave the
+       buffer in their order of entry.
+   * - Later store of the other hart to the same line
+     - Performed after it when the two stores were accepted in one cycle,
+       and when the later store misses or finds the line shared while the
+       held store waits for a free MSHR slot or a free MSHR. In any other
+       case the order follows the cycles in which the two are performed (see
+       `Accesses of different harts`_), so a later store that hits a line
+       held unique can be performed first.
    * - Later store to another line
      - Not delayed. It may be performed first.
    * - Later load of its hart to overlapping bytes

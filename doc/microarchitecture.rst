@@ -389,9 +389,24 @@ Held-store buffer
 never blocks the stores behind it. Each entry records its store, what it
 waits for (``RBH_HOLD_WAIT_*``), a ready flag, an in-flight flag, a row of an
 age matrix (the entries that are older) and a row of a same-line matrix (the
-older entries of its line). A column clears when its slot frees, so a new
-entry takes any free slot. A store in S2 from the port that matches the line
-of a held entry is held behind it.
+older entries of its line that it must follow). A column clears when its slot
+frees, so a new entry takes any free slot.
+
+A store in S2 from the port is held behind a held entry of its line in these
+cases, and the entry goes into its same-line row when it is pushed:
+
+- the entry is of the same hart,
+- the entry was pushed in the previous cycle and the S2 store waited beside
+  it in the skid register (``pair_reg``, ``s2_late_reg``),
+- the entry waits for ``SLOT`` or ``MSHR`` and the S2 store misses or finds
+  its line shared (``need_line``).
+
+Any other held entry of the line belongs to the other hart and is passed, so
+a store that hits a unique line is performed at once, and the two harts'
+stores to the line are ordered by their perform cycles. The last case keeps
+a held store that waits for an MSHR slot or an MSHR from losing each freed
+one to newer misses of the other hart. It needs the tag compare, so it is
+kept out of ``perform``, which never holds for a store that needs its line.
 
 .. list-table::
    :header-rows: 1
@@ -401,8 +416,8 @@ of a held entry is held behind it.
      - Held when, in S2
      - Ready when
    * - ``NONE``
-     - The line has older held stores, the tag read was lost, or a snoop,
-       clean copy or cross-hart check stopped it
+     - The line has older held stores that it follows, the tag read was
+       lost, or a snoop, clean copy or cross-hart check stopped it
      - At once. The same-line row still holds it back.
    * - ``SLOT``
      - ``stm_match`` without ``stm_park``. The entry records

@@ -10,7 +10,7 @@ module rbh_st_hold #(
     input wire clk,
     input wire rst_n,
 
-    // new held store from S2
+    // new held store from S2, the store in S2 when push_valid is low
     input wire                   push_valid,
     input wire [`RBH_HART_W-1:0] push_hart,
     input wire                   push_tx,
@@ -18,6 +18,7 @@ module rbh_st_hold #(
     input wire [ `RBH_DWA_W-1:0] push_dwa,
     input wire [  `RBH_BE_W-1:0] push_be,
     input wire [`RBH_DATA_W-1:0] push_data,
+    input wire                   push_pair,
 
     // retried store back from S2, either freed or waiting again
     input wire [DEPTH-1:0] done_slot,
@@ -54,7 +55,10 @@ module rbh_st_hold #(
 
     // same-line lookup from S2 and older same-line stores per slot
     input  wire [`RBH_LINE_W-1:0] line_q,
+    input  wire                   line_late,
+    input  wire                   line_need,
     output wire                   line_hit,
+    output wire                   line_wait_hit,
     output wire [      DEPTH-1:0] slot_behind,
 
     // same-hart overlap check from the load pipe
@@ -73,6 +77,7 @@ module rbh_st_hold #(
   reg  [          DEPTH-1:0] dead_reg;
   reg  [          DEPTH-1:0] flight_reg;
   reg  [          DEPTH-1:0] ready_reg;
+  reg  [          DEPTH-1:0] pair_reg;
   reg  [`RBH_HOLD_WAIT_W-1:0] wait_reg  [0:DEPTH-1];
   reg  [          MSHRS-1:0] mshr_reg   [0:DEPTH-1];
   reg  [          DEPTH-1:0] older_reg  [0:DEPTH-1];
@@ -86,6 +91,8 @@ module rbh_st_hold #(
 
   wire [          DEPTH-1:0] present = live_reg & ~dead_reg;
   wire [          DEPTH-1:0] line_match;
+  wire [          DEPTH-1:0] line_order;
+  wire [          DEPTH-1:0] line_wait;
   wire [          DEPTH-1:0] chk_match;
   wire [          DEPTH-1:0] kill;
   wire [          DEPTH-1:0] event_seen;
@@ -121,6 +128,9 @@ module rbh_st_hold #(
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_cmp
       assign line_match[i] = present[i] && (dwa_reg[i][`RBH_DWA_W-1:LINE_LSB] == line_q);
+      assign line_order[i] = line_match[i] && ((hart_reg[i] == push_hart) || (line_late && pair_reg[i]));
+      assign line_wait[i] = line_match[i] && !line_order[i] &&
+          ((wait_reg[i] == `RBH_HOLD_WAIT_SLOT) || (wait_reg[i] == `RBH_HOLD_WAIT_MSHR));
       assign chk_match[i] = present[i] && chk_valid && (hart_reg[i] == chk_hart) &&
           (dwa_reg[i] == chk_dwa) && |(be_reg[i] & chk_be);
       assign kill[i] = present[i] && tx_reg[i] && abort_point[hart_reg[i]];
@@ -154,6 +164,15 @@ module rbh_st_hold #(
 
   wire [DEPTH-1:0] push_slot = push_valid ? push_oh : {DEPTH{1'b0}};
   wire [DEPTH-1:0] launch_slot = launch ? first : {DEPTH{1'b0}};
+
+  // Mark a store whose skid partner follows it one cycle later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_reg <= {DEPTH{1'b0}};
+    end else begin
+      pair_reg <= push_pair ? push_slot : {DEPTH{1'b0}};
+    end
+  end
 
   // A killed store in flight is freed when it leaves S2, so that its slot is
   // never reused while the pipe still carries its number.
@@ -207,7 +226,7 @@ module rbh_st_hold #(
         if (push_slot[i] || again_slot[i]) mshr_reg[i] <= wait_mshr;
       end
 
-      // Record older entries, and older ones of the same line
+      // Record older entries, and the older ones of the line it must follow
       for (j = 0; j < DEPTH; j = j + 1) begin : g_age
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -215,7 +234,7 @@ module rbh_st_hold #(
             behind_reg[i][j] <= 1'b0;
           end else if (push_slot[i]) begin
             older_reg[i][j]  <= live_reg[j] && !free_now[j];
-            behind_reg[i][j] <= line_match[j] && !free_now[j];
+            behind_reg[i][j] <= (line_order[j] || (line_need && line_wait[j])) && !free_now[j];
           end else if (free_now[j]) begin
             older_reg[i][j]  <= 1'b0;
             behind_reg[i][j] <= 1'b0;
@@ -268,7 +287,8 @@ module rbh_st_hold #(
   assign pick_be = sel_be;
   assign pick_data = sel_data;
   assign count = live_count;
-  assign line_hit = |line_match;
+  assign line_hit = |line_order;
+  assign line_wait_hit = |line_wait;
   assign chk_hit = chk_match;
   assign slot_live = live_reg;
   assign slot_push = push_slot;

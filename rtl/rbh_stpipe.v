@@ -309,6 +309,7 @@ module rbh_stpipe #(
   wire [        DATA_W-1:0] hold_pick_data;
   wire [    HOLD_CNT_W-1:0] hold_count;
   wire                      hold_line_hit;
+  wire                      hold_line_wait;
   wire [  HOLD_ENTRIES-1:0] hold_behind;
   wire [  HOLD_ENTRIES-1:0] hold_chk_hit;
   wire [     `RBH_BE_W-1:0] smb_fwd_mask;
@@ -421,7 +422,9 @@ module rbh_stpipe #(
   wire s2_kill_now = s2_kill_reg || (s2_tx_reg && sel_hart(abort_point, s2_hart_reg));
   wire s2_live = s2_valid_reg && !s2_kill_now && !s2_uc_reg;
   wire s2_eval = s2_live && s2_tag_ok_reg;
-  wire fifo_block = s2_retry_reg ? |(s2_slot_reg & hold_behind) : (!s2_wake_reg && hold_line_hit);
+  wire need_line = !s2_hit || !s2_unique;
+  wire fifo_order = s2_retry_reg ? |(s2_slot_reg & hold_behind) : (!s2_wake_reg && hold_line_hit);
+  wire fifo_block = fifo_order || (!s2_retry_reg && !s2_wake_reg && hold_line_wait && need_line);
   wire order_block = stblk_hit;
   wire collide = s2_xdet && stq_det;
   wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
@@ -434,8 +437,10 @@ module rbh_stpipe #(
   wire own_line_lost = !s2_tx_reg && s2_w_own && sel_hart(abort_point, s2_hart_reg);
   wire can_perform = s2_eval && |match_oh && match_unique && !match_xw && !cc_block &&
       !collide && !own_line_lost;
+  // A store that can perform never needs its line, so the order behind the
+  // other hart's stores that wait for the line is left off the tag path here.
   wire perform = !snoop_meet && can_perform &&
-      (s2_wake_reg || (!fifo_block && !order_block && !stm_match));
+      (s2_wake_reg || (!fifo_order && !order_block && !stm_match));
   wire park = present && stm_park;
   wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
   wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
@@ -443,7 +448,6 @@ module rbh_stpipe #(
   // Name the event a held store waits for
   // A store behind older held stores of its line waits for them alone, and a
   // store that lost its tag read or met a passing hazard may go again at once.
-  wire need_line = !s2_hit || !s2_unique;
   wire [`RBH_HOLD_WAIT_W-1:0] hold_wait = fifo_block ? `RBH_HOLD_WAIT_NONE :
       order_block ? `RBH_HOLD_WAIT_LOAD : (present && stm_match) ? `RBH_HOLD_WAIT_SLOT :
       (present && need_line) ? `RBH_HOLD_WAIT_MSHR : `RBH_HOLD_WAIT_NONE;
@@ -798,6 +802,7 @@ module rbh_stpipe #(
       .push_dwa   (s2_dwa_reg),
       .push_be    (s2_be_reg),
       .push_data  (s2_data_reg),
+      .push_pair  (s1_late_reg),
       .done_slot  (hold_done),
       .again_slot (hold_again),
       .wait_kind  (hold_wait),
@@ -821,7 +826,10 @@ module rbh_stpipe #(
       .slot_push  (hold_push_slot),
       .slot_pop   (hold_pop_slot),
       .line_q     (s2_line),
+      .line_late  (s2_late_reg),
+      .line_need  (need_line),
       .line_hit   (hold_line_hit),
+      .line_wait_hit(hold_line_wait),
       .slot_behind(hold_behind),
       .chk_valid  (ldchk_valid),
       .chk_hart   (ldchk_hart),
