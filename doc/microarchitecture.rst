@@ -230,6 +230,55 @@ and ``*_drain_busy`` stays high until they have written.
 Store merge buffer
 ------------------
 
+The merge buffer (``rbh_st_smb``) is a unit of its own beside the store pipe
+in ``rbh_cache``, and it is laid out on its own. The store pipe fills it at S2
+and reads back its occupancy, the drain state of the clean-copy line and the
+forwarded bytes. These are the store pipe's ports to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``smb_fill_valid``
+     - out
+     - the store in S2 performs (``st_upd_valid``)
+   * - ``smb_fill_set``, ``smb_fill_way``, ``smb_fill_dw``
+     - out
+     - set, hit way and doubleword of the store
+   * - ``smb_fill_be``, ``smb_fill_data``
+     - out
+     - byte enables and data of the store
+   * - ``smb_fill_hart``, ``smb_fill_tx``
+     - out
+     - hart and transactional flag of the store
+   * - ``smb_fill_wset``
+     - out
+     - the line is in the write set of the store's hart
+   * - ``smb_fill_hold``
+     - out
+     - the entry waits for a clean-copy read of its line
+   * - ``smb_used``
+     - in
+     - valid entries, for the reservation at S0
+   * - ``smb_cc_set``, ``smb_cc_way``
+     - out
+     - line of the oldest queued clean copy
+   * - ``smb_cc_busy``
+     - in
+     - entries older than that clean copy still hold bytes of its line
+   * - ``smb_cc_pop``
+     - out
+     - the line read of that clean copy is granted, which releases the held
+       entries of its line
+   * - ``smb_fwd_mask``, ``smb_fwd_data``
+     - in
+     - bytes forwarded to the load in L2, below the bytes of S2
+
+The bank requests, the line drains and the forwarding address go between the
+merge buffer and the arrays, the snoop, the MSHRs and the load pipe directly.
+
 Entries are reserved at S0 and filled at S2, so S2 never waits for one. An
 entry holds set, way, doubleword, byte mask, data, hart, a transactional flag
 and a hold flag. A transactional store never merges into an entry without the
@@ -248,8 +297,8 @@ left for L2.
 
 A merge-buffer entry may point at a way whose line has become invalid only
 while a line read of that way is still pending, and no way is refilled while
-an entry still points at it. The store pipe's checker asserts both whenever a
-store in S2 reads the state of an entry's set. Each exit point meets this
+an entry still points at it. The merge-buffer line checker of the cache body
+asserts both whenever a store in S2 reads the state of an entry's set. Each exit point meets this
 rule as follows:
 
 - An eviction and a snoop that takes data drain the entries of the line

@@ -106,6 +106,7 @@ module rbh_cache #(
   localparam TAG_W = `RBH_LINE_W - SET_W;
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
+  localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;
@@ -176,6 +177,21 @@ module rbh_cache #(
   wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way;
   wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata;
   wire [            `RBH_BANKS-1:0] smb_wr_gnt;
+  wire                              smb_fill_valid;
+  wire [                 SET_W-1:0] smb_fill_set;
+  wire [                 WAY_W-1:0] smb_fill_way;
+  wire [         `RBH_DW_IDX_W-1:0] smb_fill_dw;
+  wire [             `RBH_BE_W-1:0] smb_fill_be;
+  wire [           `RBH_DATA_W-1:0] smb_fill_data;
+  wire [           `RBH_HART_W-1:0] smb_fill_hart;
+  wire                              smb_fill_tx;
+  wire                              smb_fill_wset;
+  wire                              smb_fill_hold;
+  wire [             SMB_CNT_W-1:0] smb_used;
+  wire [                 SET_W-1:0] smb_cc_set;
+  wire [                 WAY_W-1:0] smb_cc_way;
+  wire                              smb_cc_busy;
+  wire                              smb_cc_pop;
   wire                              snp_lr_req;
   wire [                 SET_W-1:0] snp_lr_set;
   wire [                 WAY_W-1:0] snp_lr_way;
@@ -288,6 +304,8 @@ module rbh_cache #(
   wire [                  WAYS-1:0] fwd_way_oh;
   wire [             `RBH_BE_W-1:0] fwd_mask;
   wire [           `RBH_DATA_W-1:0] fwd_data;
+  wire [             `RBH_BE_W-1:0] smb_fwd_mask;
+  wire [           `RBH_DATA_W-1:0] smb_fwd_data;
   wire                              l2_hit_valid;
   wire [                 SET_W-1:0] l2_hit_set;
   wire [                 WAY_W-1:0] l2_hit_way;
@@ -683,7 +701,7 @@ module rbh_cache #(
       .stblk_hit    (stblk_hit)
   );
 
-  // store pipe and store merge buffer
+  // store pipe
   rbh_stpipe #(
       .NUM_HARTS   (NUM_HARTS),
       .SETS        (SETS),
@@ -712,7 +730,6 @@ module rbh_cache #(
       .tx_aborted        (tx_aborted),
       .port_hold         (port_hold),
       .commit_pending    (commit_pending),
-      .commit_point      (commit_point),
       .commit_early      (commit_early),
       .abort_point       (abort_point),
       .st_tx_busy        (st_tx_busy),
@@ -737,17 +754,21 @@ module rbh_cache #(
       .st_upd_set        (st_upd_set),
       .st_upd_way        (st_upd_way),
       .st_upd_wset       (st_upd_wset),
-      .smb_aged          (smb_aged),
-      .smb_rd_req        (smb_rd_req),
-      .smb_rd_set        (smb_rd_set),
-      .smb_rd_way        (smb_rd_way),
-      .smb_rd_gnt        (smb_rd_gnt),
-      .smb_rdata         (smb_rdata),
-      .smb_wr_req        (smb_wr_req),
-      .smb_wr_set        (smb_wr_set),
-      .smb_wr_way        (smb_wr_way),
-      .smb_wdata         (smb_wdata),
-      .smb_wr_gnt        (smb_wr_gnt),
+      .smb_fill_valid    (smb_fill_valid),
+      .smb_fill_set      (smb_fill_set),
+      .smb_fill_way      (smb_fill_way),
+      .smb_fill_dw       (smb_fill_dw),
+      .smb_fill_be       (smb_fill_be),
+      .smb_fill_data     (smb_fill_data),
+      .smb_fill_hart     (smb_fill_hart),
+      .smb_fill_tx       (smb_fill_tx),
+      .smb_fill_wset     (smb_fill_wset),
+      .smb_fill_hold     (smb_fill_hold),
+      .smb_used          (smb_used),
+      .smb_cc_set        (smb_cc_set),
+      .smb_cc_way        (smb_cc_way),
+      .smb_cc_busy       (smb_cc_busy),
+      .smb_cc_pop        (smb_cc_pop),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -770,10 +791,8 @@ module rbh_cache #(
       .stblk_slot        (stblk_slot),
       .stblk_direct      (stblk_direct),
       .stblk_hit         (stblk_hit),
-      .fwd_valid         (fwd_valid),
-      .fwd_set           (fwd_set),
-      .fwd_dw            (fwd_dw),
-      .fwd_way_oh        (fwd_way_oh),
+      .smb_fwd_mask      (smb_fwd_mask),
+      .smb_fwd_data      (smb_fwd_data),
       .fwd_mask          (fwd_mask),
       .fwd_data          (fwd_data),
       .l2_hit_valid      (l2_hit_valid),
@@ -785,14 +804,6 @@ module rbh_cache #(
       .snp_p2_inv        (p2_hit_inv),
       .snp_p2_set        (p2_hit_set),
       .snp_p2_way        (p2_hit_way),
-      .snp_drain_valid   (snp_drain_valid),
-      .snp_drain_set     (snp_drain_set),
-      .snp_drain_way     (snp_drain_way),
-      .snp_drain_busy    (snp_drain_busy),
-      .ev_drain_valid    (ev_drain_valid),
-      .ev_drain_set      (ev_drain_set),
-      .ev_drain_way      (ev_drain_way),
-      .ev_drain_busy     (ev_drain_busy),
       .vic_set           (vic_set),
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
@@ -830,6 +841,63 @@ module rbh_cache #(
       .stq_valid         (stq_valid),
       .stq_line          (stq_line),
       .stq_hit           (stq_hit)
+  );
+
+  // store merge buffer
+  rbh_st_smb #(
+      .NUM_HARTS(NUM_HARTS),
+      .WAYS     (WAYS),
+      .SET_W    (SET_W),
+      .WAY_W    (WAY_W),
+      .ENTRIES  (SMB_ENTRIES)
+  ) u_smb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_valid     (smb_fill_valid),
+      .fill_set       (smb_fill_set),
+      .fill_way       (smb_fill_way),
+      .fill_dw        (smb_fill_dw),
+      .fill_be        (smb_fill_be),
+      .fill_data      (smb_fill_data),
+      .fill_hart      (smb_fill_hart),
+      .fill_tx        (smb_fill_tx),
+      .fill_wset      (smb_fill_wset),
+      .fill_hold      (smb_fill_hold),
+      .used_count     (smb_used),
+      .smb_aged       (smb_aged),
+      .smb_rd_req     (smb_rd_req),
+      .smb_rd_set     (smb_rd_set),
+      .smb_rd_way     (smb_rd_way),
+      .smb_rd_gnt     (smb_rd_gnt),
+      .smb_rdata      (smb_rdata),
+      .smb_wr_req     (smb_wr_req),
+      .smb_wr_set     (smb_wr_set),
+      .smb_wr_way     (smb_wr_way),
+      .smb_wdata      (smb_wdata),
+      .smb_wr_gnt     (smb_wr_gnt),
+      .fwd_valid      (fwd_valid),
+      .fwd_set        (fwd_set),
+      .fwd_dw         (fwd_dw),
+      .fwd_way_oh     (fwd_way_oh),
+      .fwd_hart       (ldchk_hart),
+      .fwd_mask       (smb_fwd_mask),
+      .fwd_data       (smb_fwd_data),
+      .snp_drain_valid(snp_drain_valid),
+      .snp_drain_set  (snp_drain_set),
+      .snp_drain_way  (snp_drain_way),
+      .snp_drain_busy (snp_drain_busy),
+      .ev_drain_valid (ev_drain_valid),
+      .ev_drain_set   (ev_drain_set),
+      .ev_drain_way   (ev_drain_way),
+      .ev_drain_busy  (ev_drain_busy),
+      .cc_set         (smb_cc_set),
+      .cc_way         (smb_cc_way),
+      .cc_busy        (smb_cc_busy),
+      .hold_clr_valid (smb_cc_pop),
+      .hold_clr_set   (smb_cc_set),
+      .hold_clr_way   (smb_cc_way),
+      .commit_point   (commit_point),
+      .abort_point    (abort_point)
   );
 
   // miss handling

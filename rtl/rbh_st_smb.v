@@ -7,8 +7,8 @@ module rbh_st_smb #(
     parameter SET_W     = 7,
     parameter WAY_W     = 3,
     parameter ENTRIES   = `RBH_SMB_DEF,
-    parameter AGE_LIMIT = 6,
-    parameter AGE_W     = 3,
+    parameter AGE_LIMIT = 14,
+    parameter AGE_W     = 4,
     parameter CNT_W     = $clog2(ENTRIES + 1)
 ) (
     input wire clk,

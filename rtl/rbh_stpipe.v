@@ -13,7 +13,8 @@ module rbh_stpipe #(
     parameter WAY_W        = $clog2(WAYS),
     parameter TAG_W        = `RBH_LINE_W - SET_W,
     parameter MSHR_W       = $clog2(MSHRS),
-    parameter WBUF_W       = $clog2(WBUF)
+    parameter WBUF_W       = $clog2(WBUF),
+    parameter SMB_CNT_W    = $clog2(SMB_ENTRIES + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,7 +45,6 @@ module rbh_stpipe #(
     input  wire [NUM_HARTS-1:0] tx_aborted,
     input  wire [NUM_HARTS-1:0] port_hold,
     input  wire [NUM_HARTS-1:0] commit_pending,
-    input  wire [NUM_HARTS-1:0] commit_point,
     input  wire [NUM_HARTS-1:0] commit_early,
     input  wire [NUM_HARTS-1:0] abort_point,
     output wire [NUM_HARTS-1:0] st_tx_busy,
@@ -76,18 +76,22 @@ module rbh_stpipe #(
     output wire [         WAY_W-1:0] st_upd_way,
     output wire [     NUM_HARTS-1:0] st_upd_wset,
 
-    // store merge buffer bank operations
-    output wire [            `RBH_BANKS-1:0] smb_aged,
-    output wire [            `RBH_BANKS-1:0] smb_rd_req,
-    output wire [      `RBH_BANKS*SET_W-1:0] smb_rd_set,
-    output wire [      `RBH_BANKS*WAY_W-1:0] smb_rd_way,
-    input  wire [            `RBH_BANKS-1:0] smb_rd_gnt,
-    input  wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_rdata,
-    output wire [            `RBH_BANKS-1:0] smb_wr_req,
-    output wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set,
-    output wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way,
-    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
-    input  wire [            `RBH_BANKS-1:0] smb_wr_gnt,
+    // store merge buffer fill, occupancy and clean-copy head
+    output wire                     smb_fill_valid,
+    output wire [        SET_W-1:0] smb_fill_set,
+    output wire [        WAY_W-1:0] smb_fill_way,
+    output wire [`RBH_DW_IDX_W-1:0] smb_fill_dw,
+    output wire [    `RBH_BE_W-1:0] smb_fill_be,
+    output wire [  `RBH_DATA_W-1:0] smb_fill_data,
+    output wire [  `RBH_HART_W-1:0] smb_fill_hart,
+    output wire                     smb_fill_tx,
+    output wire                     smb_fill_wset,
+    output wire                     smb_fill_hold,
+    input  wire [    SMB_CNT_W-1:0] smb_used,
+    output wire [        SET_W-1:0] smb_cc_set,
+    output wire [        WAY_W-1:0] smb_cc_way,
+    input  wire                     smb_cc_busy,
+    output wire                     smb_cc_pop,
 
     // clean-copy line read
     output wire             cc_lr_req,
@@ -96,51 +100,39 @@ module rbh_stpipe #(
     input  wire             cc_lr_gnt,
 
     // load pipe checks
-    input  wire                     ldchk_valid,
-    input  wire                     ldchk_fresh,
-    input  wire                     ldchk_late,
-    input  wire [  `RBH_HART_W-1:0] ldchk_hart,
-    input  wire [   `RBH_DWA_W-1:0] ldchk_dwa,
-    input  wire [    `RBH_BE_W-1:0] ldchk_be,
-    input  wire [ HOLD_ENTRIES-1:0] ldchk_hold,
-    output wire                     ldchk_hit,
-    output wire [ HOLD_ENTRIES-1:0] hold_live,
-    output wire [ HOLD_ENTRIES-1:0] hold_push_slot,
-    output wire [ HOLD_ENTRIES-1:0] hold_pop_slot,
-    output wire                     stblk_valid,
-    output wire [  `RBH_HART_W-1:0] stblk_hart,
-    output wire [   `RBH_DWA_W-1:0] stblk_dwa,
-    output wire [    `RBH_BE_W-1:0] stblk_be,
-    output wire [ HOLD_ENTRIES-1:0] stblk_slot,
-    output wire                     stblk_direct,
-    input  wire                     stblk_hit,
-    input  wire                     fwd_valid,
-    input  wire [        SET_W-1:0] fwd_set,
-    input  wire [`RBH_DW_IDX_W-1:0] fwd_dw,
-    input  wire [         WAYS-1:0] fwd_way_oh,
-    output wire [    `RBH_BE_W-1:0] fwd_mask,
-    output wire [  `RBH_DATA_W-1:0] fwd_data,
-    input  wire                     l2_hit_valid,
-    input  wire [        SET_W-1:0] l2_hit_set,
-    input  wire [        WAY_W-1:0] l2_hit_way,
-    input  wire                     l2_hit_tx,
-    input  wire [  `RBH_HART_W-1:0] l2_hit_hart,
+    input  wire                    ldchk_valid,
+    input  wire                    ldchk_fresh,
+    input  wire                    ldchk_late,
+    input  wire [ `RBH_HART_W-1:0] ldchk_hart,
+    input  wire [  `RBH_DWA_W-1:0] ldchk_dwa,
+    input  wire [   `RBH_BE_W-1:0] ldchk_be,
+    input  wire [HOLD_ENTRIES-1:0] ldchk_hold,
+    output wire                    ldchk_hit,
+    output wire [HOLD_ENTRIES-1:0] hold_live,
+    output wire [HOLD_ENTRIES-1:0] hold_push_slot,
+    output wire [HOLD_ENTRIES-1:0] hold_pop_slot,
+    output wire                    stblk_valid,
+    output wire [ `RBH_HART_W-1:0] stblk_hart,
+    output wire [  `RBH_DWA_W-1:0] stblk_dwa,
+    output wire [   `RBH_BE_W-1:0] stblk_be,
+    output wire [HOLD_ENTRIES-1:0] stblk_slot,
+    output wire                    stblk_direct,
+    input  wire                    stblk_hit,
+    input  wire [   `RBH_BE_W-1:0] smb_fwd_mask,
+    input  wire [ `RBH_DATA_W-1:0] smb_fwd_data,
+    output wire [   `RBH_BE_W-1:0] fwd_mask,
+    output wire [ `RBH_DATA_W-1:0] fwd_data,
+    input  wire                    l2_hit_valid,
+    input  wire [       SET_W-1:0] l2_hit_set,
+    input  wire [       WAY_W-1:0] l2_hit_way,
+    input  wire                    l2_hit_tx,
+    input  wire [ `RBH_HART_W-1:0] l2_hit_hart,
 
     // snoop in P2, ordered ahead of a same-line store in S2
     input wire             snp_p2_hit,
     input wire             snp_p2_inv,
     input wire [SET_W-1:0] snp_p2_set,
     input wire [WAY_W-1:0] snp_p2_way,
-
-    // line drains ahead of snoop and eviction line reads (comb)
-    input  wire             snp_drain_valid,
-    input  wire [SET_W-1:0] snp_drain_set,
-    input  wire [WAY_W-1:0] snp_drain_way,
-    output wire             snp_drain_busy,
-    input  wire             ev_drain_valid,
-    input  wire [SET_W-1:0] ev_drain_set,
-    input  wire [WAY_W-1:0] ev_drain_way,
-    output wire             ev_drain_busy,
 
     // ways locked by pending clean-copy reads (comb)
     input  wire [SET_W-1:0] vic_set,
@@ -204,11 +196,8 @@ module rbh_stpipe #(
   localparam LINE_LSB = `RBH_LINE_OFF_W - DW_W;
   localparam SET_LSB = LINE_LSB;
   localparam TAG_LSB = LINE_LSB + SET_W;
-  localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
   localparam HOLD_CNT_W = $clog2(HOLD_ENTRIES + 1);
   localparam CC_ENTRIES = 4;
-  localparam SMB_AGE_LIMIT = 14;
-  localparam SMB_AGE_W = 4;
 
   `include "rbh_sel_hart.vh"
 
@@ -296,8 +285,6 @@ module rbh_stpipe #(
   reg  [               2:0] s3_wk_slot_reg;
 
   // Submodule outputs
-  wire [     SMB_CNT_W-1:0] smb_used;
-  wire                      smb_cc_busy;
   wire                      hold_pick_valid;
   wire [  HOLD_ENTRIES-1:0] hold_pick_slot;
   wire [        HART_W-1:0] hold_pick_hart;
@@ -310,8 +297,6 @@ module rbh_stpipe #(
   wire                      hold_line_hit;
   wire [  HOLD_ENTRIES-1:0] hold_behind;
   wire [  HOLD_ENTRIES-1:0] hold_chk_hit;
-  wire [     `RBH_BE_W-1:0] smb_fwd_mask;
-  wire [   `RBH_DATA_W-1:0] smb_fwd_data;
   wire [     NUM_HARTS-1:0] hold_tx_busy;
   wire                      port_skid_valid;
   wire                      retry_go;
@@ -330,9 +315,6 @@ module rbh_stpipe #(
   wire [        DATA_W-1:0] s0_data;
   wire                      cc_line_pend;
   wire                      cc_full;
-  wire [         SET_W-1:0] cc_head_set;
-  wire [         WAY_W-1:0] cc_head_way;
-  wire                      cc_pop;
 
   genvar h;
 
@@ -701,9 +683,9 @@ module rbh_stpipe #(
       .line_pend   (cc_line_pend),
       .full        (cc_full),
       .head_busy   (smb_cc_busy),
-      .head_set    (cc_head_set),
-      .head_way    (cc_head_way),
-      .head_pop    (cc_pop),
+      .head_set    (smb_cc_set),
+      .head_way    (smb_cc_way),
+      .head_pop    (smb_cc_pop),
       .cc_lr_req   (cc_lr_req),
       .cc_lr_set   (cc_lr_set),
       .cc_lr_way   (cc_lr_way),
@@ -714,64 +696,17 @@ module rbh_stpipe #(
       .cc_lock_mask(cc_lock_mask)
   );
 
-  // Store merge buffer
-  rbh_st_smb #(
-      .NUM_HARTS(NUM_HARTS),
-      .WAYS     (WAYS),
-      .SET_W    (SET_W),
-      .WAY_W    (WAY_W),
-      .ENTRIES  (SMB_ENTRIES),
-      .AGE_LIMIT(SMB_AGE_LIMIT),
-      .AGE_W    (SMB_AGE_W)
-  ) u_smb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fill_valid     (perform),
-      .fill_set       (s2_set),
-      .fill_way       (s2_way),
-      .fill_dw        (s2_dw),
-      .fill_be        (s2_be_reg),
-      .fill_data      (s2_data_reg),
-      .fill_hart      (s2_hart_reg),
-      .fill_tx        (s2_tx_reg),
-      .fill_wset      (s2_w_own),
-      .fill_hold      (cc_need || cc_line_pend),
-      .used_count     (smb_used),
-      .smb_aged       (smb_aged),
-      .smb_rd_req     (smb_rd_req),
-      .smb_rd_set     (smb_rd_set),
-      .smb_rd_way     (smb_rd_way),
-      .smb_rd_gnt     (smb_rd_gnt),
-      .smb_rdata      (smb_rdata),
-      .smb_wr_req     (smb_wr_req),
-      .smb_wr_set     (smb_wr_set),
-      .smb_wr_way     (smb_wr_way),
-      .smb_wdata      (smb_wdata),
-      .smb_wr_gnt     (smb_wr_gnt),
-      .fwd_valid      (fwd_valid),
-      .fwd_set        (fwd_set),
-      .fwd_dw         (fwd_dw),
-      .fwd_way_oh     (fwd_way_oh),
-      .fwd_hart       (ldchk_hart),
-      .fwd_mask       (smb_fwd_mask),
-      .fwd_data       (smb_fwd_data),
-      .snp_drain_valid(snp_drain_valid),
-      .snp_drain_set  (snp_drain_set),
-      .snp_drain_way  (snp_drain_way),
-      .snp_drain_busy (snp_drain_busy),
-      .ev_drain_valid (ev_drain_valid),
-      .ev_drain_set   (ev_drain_set),
-      .ev_drain_way   (ev_drain_way),
-      .ev_drain_busy  (ev_drain_busy),
-      .cc_set         (cc_head_set),
-      .cc_way         (cc_head_way),
-      .cc_busy        (smb_cc_busy),
-      .hold_clr_valid (cc_pop),
-      .hold_clr_set   (cc_head_set),
-      .hold_clr_way   (cc_head_way),
-      .commit_point   (commit_point),
-      .abort_point    (abort_point)
-  );
+  // Merge buffer fill
+  assign smb_fill_valid = perform;
+  assign smb_fill_set   = s2_set;
+  assign smb_fill_way   = s2_way;
+  assign smb_fill_dw    = s2_dw;
+  assign smb_fill_be    = s2_be_reg;
+  assign smb_fill_data  = s2_data_reg;
+  assign smb_fill_hart  = s2_hart_reg;
+  assign smb_fill_tx    = s2_tx_reg;
+  assign smb_fill_wset  = s2_w_own;
+  assign smb_fill_hold  = cc_need || cc_line_pend;
 
   // Find loads that stopped waiting to replay
   // A load that passes L2 unblocked may still park or replay for another

@@ -6,6 +6,7 @@ rtl/sva/rbh_mshr_sva.sv
 rtl/sva/rbh_sig_sva.sv
 rtl/sva/rbh_snoop_sva.sv
 rtl/sva/rbh_st_smb_sva.sv
+rtl/sva/rbh_st_line_sva.sv
 rtl/sva/rbh_stpipe_sva.sv
 rtl/sva/rbh_txctl_sva.sv
 rtl/sva/rbh_victim_sva.sv

@@ -24,8 +24,8 @@ synth: check-flow
 	done
 
 # Lay out each unit of each top, then report and check it
-UNITS     ?= rbh_stpipe rbh_wbuf rbh_mshr rbh_arrays rbh_sig rbh_snoop rbh_ldpipe \
-             rbh_coh rbh_csr rbh_txctl rbh_victim
+UNITS     ?= rbh_stpipe rbh_st_smb rbh_wbuf rbh_mshr rbh_arrays rbh_sig rbh_snoop \
+             rbh_ldpipe rbh_coh rbh_csr rbh_txctl rbh_victim
 
 pnr: check-flow
 	@status=0; for top in $(TOPS); do for unit in $(UNITS); do \

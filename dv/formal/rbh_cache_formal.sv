@@ -276,8 +276,8 @@ module rbh_cache_formal (
   wire [LINE_IDX_W-2:0] snoop_read_slot = {u_cache.snp_lr_set, u_cache.snp_lr_way};
   wire evict_read = u_cache.ev_lr_req && u_cache.ev_lr_gnt;
   wire [LINE_IDX_W-2:0] evict_read_slot = {u_cache.ev_lr_set, u_cache.ev_lr_way};
-  wire [3:0] smb_valid = u_cache.u_stpipe.u_smb.valid_reg;
-  wire [3:0] smb_tx = u_cache.u_stpipe.u_smb.tx_reg;
+  wire [3:0] smb_valid = u_cache.u_smb.valid_reg;
+  wire [3:0] smb_tx = u_cache.u_smb.tx_reg;
   wire [3:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
   wire [3:0] hold_tx = u_cache.u_stpipe.u_hold.tx_reg;
   wire [WBUF-1:0] wbuf_valid = u_cache.u_wbuf.valid_reg;

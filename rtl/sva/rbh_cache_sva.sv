@@ -271,9 +271,9 @@ bind rbh_cache rbh_cache_sva #(
     .upg_upd_valid  (upg_upd_valid),
     .upg_upd_set    (upg_upd_set),
     .upg_upd_way    (upg_upd_way),
-    .smb_valid      (u_stpipe.u_smb.valid_reg),
-    .smb_tx         (u_stpipe.u_smb.tx_reg),
-    .smb_hart       (u_stpipe.u_smb.hart_reg),
+    .smb_valid      (u_smb.valid_reg),
+    .smb_tx         (u_smb.tx_reg),
+    .smb_hart       (u_smb.hart_reg),
     .hold_live      (u_stpipe.u_hold.live_reg),
     .hold_dead      (u_stpipe.u_hold.dead_reg),
     .hold_tx        (u_stpipe.u_hold.tx_reg),
@@ -288,4 +288,31 @@ bind rbh_cache rbh_cache_sva #(
     .m_rsp_crd      (m_rsp_crd),
     .m_dat_valid    (m_dat_valid),
     .m_dat_crd      (m_dat_crd)
+);
+
+bind rbh_cache rbh_st_line_sva #(
+    .SMB_ENTRIES(SMB_ENTRIES),
+    .WAYS       (WAYS),
+    .SET_W      (SET_W),
+    .WAY_W      (WAY_W),
+    .TAG_W      (TAG_W)
+) u_st_line_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .smb_valid    (u_smb.valid_reg),
+    .smb_fill_new (u_smb.fill_new),
+    .smb_set      (u_smb.set_reg),
+    .smb_way      (u_smb.way_reg),
+    .s2_set       (u_stpipe.s2_set),
+    .s2_tag       (u_stpipe.s2_tag),
+    .s2_tag_ok_reg(u_stpipe.s2_tag_ok_reg),
+    .st_st_valid  (st_st_valid),
+    .st_tag_rdata (st_tag_rdata),
+    .snp_p2_hit   (p2_hit_valid),
+    .snp_p2_inv   (p2_hit_inv),
+    .snp_p2_set   (p2_hit_set),
+    .snp_p2_way   (p2_hit_way),
+    .cc_valid     (u_stpipe.u_ccq.valid_reg),
+    .cc_set       (u_stpipe.u_ccq.set_reg),
+    .cc_way       (u_stpipe.u_ccq.way_reg)
 );

@@ -227,11 +227,11 @@ module rbh_cover #(
     smb_mixed = 1'b0;
     for (first = 0; first < SMB_ENTRIES; first = first + 1) begin
       for (second = 0; second < SMB_ENTRIES; second = second + 1) begin
-        if (u_stpipe.u_smb.valid_reg[first] && u_stpipe.u_smb.valid_reg[second] &&
-            !u_stpipe.u_smb.tx_reg[first] && u_stpipe.u_smb.tx_reg[second] &&
-            u_stpipe.u_smb.set_reg[first] == u_stpipe.u_smb.set_reg[second] &&
-            u_stpipe.u_smb.way_reg[first] == u_stpipe.u_smb.way_reg[second] &&
-            u_stpipe.u_smb.dw_reg[first] == u_stpipe.u_smb.dw_reg[second]) begin
+        if (u_smb.valid_reg[first] && u_smb.valid_reg[second] &&
+            !u_smb.tx_reg[first] && u_smb.tx_reg[second] &&
+            u_smb.set_reg[first] == u_smb.set_reg[second] &&
+            u_smb.way_reg[first] == u_smb.way_reg[second] &&
+            u_smb.dw_reg[first] == u_smb.dw_reg[second]) begin
           smb_mixed = 1'b1;
         end
       end

@@ -63,6 +63,15 @@ module tb_rbh_stpipe;
   logic [BANKS*SET_W-1:0] smb_rd_set, smb_wr_set;
   logic [BANKS*WAY_W-1:0] smb_rd_way, smb_wr_way;
   logic [BANKS*64-1:0] smb_wdata, smb_rdata;
+  logic smb_fill_valid, smb_fill_tx, smb_fill_wset, smb_fill_hold;
+  logic [SET_W-1:0] smb_fill_set, smb_cc_set;
+  logic [WAY_W-1:0] smb_fill_way, smb_cc_way;
+  logic [2:0] smb_fill_dw;
+  logic [7:0] smb_fill_be, smb_fwd_mask;
+  logic [63:0] smb_fill_data, smb_fwd_data;
+  logic [HART_W-1:0] smb_fill_hart;
+  logic [$clog2(SMB_ENTRIES+1)-1:0] smb_used;
+  logic smb_cc_busy, smb_cc_pop;
   logic cc_lr_req, cc_lr_gnt;
   logic [SET_W-1:0] cc_lr_set;
   logic [WAY_W-1:0] cc_lr_way;
@@ -134,7 +143,6 @@ module tb_rbh_stpipe;
       .tx_aborted        (tx_aborted),
       .port_hold         (port_hold),
       .commit_pending    (commit_pending),
-      .commit_point      (commit_point),
       .commit_early      (commit_point),
       .abort_point       (abort_point),
       .st_tx_busy        (st_tx_busy),
@@ -159,17 +167,21 @@ module tb_rbh_stpipe;
       .st_upd_set        (st_upd_set),
       .st_upd_way        (st_upd_way),
       .st_upd_wset       (st_upd_wset),
-      .smb_aged          (smb_aged),
-      .smb_rd_req        (smb_rd_req),
-      .smb_rd_set        (smb_rd_set),
-      .smb_rd_way        (smb_rd_way),
-      .smb_rd_gnt        (smb_rd_gnt),
-      .smb_rdata         (smb_rdata),
-      .smb_wr_req        (smb_wr_req),
-      .smb_wr_set        (smb_wr_set),
-      .smb_wr_way        (smb_wr_way),
-      .smb_wdata         (smb_wdata),
-      .smb_wr_gnt        (smb_wr_gnt),
+      .smb_fill_valid    (smb_fill_valid),
+      .smb_fill_set      (smb_fill_set),
+      .smb_fill_way      (smb_fill_way),
+      .smb_fill_dw       (smb_fill_dw),
+      .smb_fill_be       (smb_fill_be),
+      .smb_fill_data     (smb_fill_data),
+      .smb_fill_hart     (smb_fill_hart),
+      .smb_fill_tx       (smb_fill_tx),
+      .smb_fill_wset     (smb_fill_wset),
+      .smb_fill_hold     (smb_fill_hold),
+      .smb_used          (smb_used),
+      .smb_cc_set        (smb_cc_set),
+      .smb_cc_way        (smb_cc_way),
+      .smb_cc_busy       (smb_cc_busy),
+      .smb_cc_pop        (smb_cc_pop),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -192,10 +204,8 @@ module tb_rbh_stpipe;
       .stblk_slot        (),
       .stblk_direct      (),
       .stblk_hit         (1'b0),
-      .fwd_valid         (fwd_valid),
-      .fwd_set           (fwd_set),
-      .fwd_dw            (fwd_dw),
-      .fwd_way_oh        (fwd_way_oh),
+      .smb_fwd_mask      (smb_fwd_mask),
+      .smb_fwd_data      (smb_fwd_data),
       .fwd_mask          (fwd_mask),
       .fwd_data          (fwd_data),
       .l2_hit_valid      (l2_hit_valid),
@@ -207,14 +217,6 @@ module tb_rbh_stpipe;
       .snp_p2_inv        (snp_p2_inv),
       .snp_p2_set        (snp_p2_set),
       .snp_p2_way        (snp_p2_way),
-      .snp_drain_valid   (snp_drain_valid),
-      .snp_drain_set     (snp_drain_set),
-      .snp_drain_way     (snp_drain_way),
-      .snp_drain_busy    (snp_drain_busy),
-      .ev_drain_valid    (ev_drain_valid),
-      .ev_drain_set      (ev_drain_set),
-      .ev_drain_way      (ev_drain_way),
-      .ev_drain_busy     (ev_drain_busy),
       .vic_set           (vic_set),
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
@@ -251,6 +253,89 @@ module tb_rbh_stpipe;
       .stq_valid         (stq_valid),
       .stq_line          (stq_line),
       .stq_hit           (stq_hit)
+  );
+
+  rbh_st_smb #(
+      .NUM_HARTS(NUM_HARTS),
+      .WAYS     (WAYS),
+      .SET_W    (SET_W),
+      .WAY_W    (WAY_W),
+      .ENTRIES  (SMB_ENTRIES)
+  ) u_smb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_valid     (smb_fill_valid),
+      .fill_set       (smb_fill_set),
+      .fill_way       (smb_fill_way),
+      .fill_dw        (smb_fill_dw),
+      .fill_be        (smb_fill_be),
+      .fill_data      (smb_fill_data),
+      .fill_hart      (smb_fill_hart),
+      .fill_tx        (smb_fill_tx),
+      .fill_wset      (smb_fill_wset),
+      .fill_hold      (smb_fill_hold),
+      .used_count     (smb_used),
+      .smb_aged       (smb_aged),
+      .smb_rd_req     (smb_rd_req),
+      .smb_rd_set     (smb_rd_set),
+      .smb_rd_way     (smb_rd_way),
+      .smb_rd_gnt     (smb_rd_gnt),
+      .smb_rdata      (smb_rdata),
+      .smb_wr_req     (smb_wr_req),
+      .smb_wr_set     (smb_wr_set),
+      .smb_wr_way     (smb_wr_way),
+      .smb_wdata      (smb_wdata),
+      .smb_wr_gnt     (smb_wr_gnt),
+      .fwd_valid      (fwd_valid),
+      .fwd_set        (fwd_set),
+      .fwd_dw         (fwd_dw),
+      .fwd_way_oh     (fwd_way_oh),
+      .fwd_hart       (ldchk_hart),
+      .fwd_mask       (smb_fwd_mask),
+      .fwd_data       (smb_fwd_data),
+      .snp_drain_valid(snp_drain_valid),
+      .snp_drain_set  (snp_drain_set),
+      .snp_drain_way  (snp_drain_way),
+      .snp_drain_busy (snp_drain_busy),
+      .ev_drain_valid (ev_drain_valid),
+      .ev_drain_set   (ev_drain_set),
+      .ev_drain_way   (ev_drain_way),
+      .ev_drain_busy  (ev_drain_busy),
+      .cc_set         (smb_cc_set),
+      .cc_way         (smb_cc_way),
+      .cc_busy        (smb_cc_busy),
+      .hold_clr_valid (smb_cc_pop),
+      .hold_clr_set   (smb_cc_set),
+      .hold_clr_way   (smb_cc_way),
+      .commit_point   (commit_point),
+      .abort_point    (abort_point)
+  );
+
+  rbh_st_line_sva #(
+      .SMB_ENTRIES(SMB_ENTRIES),
+      .WAYS       (WAYS),
+      .SET_W      (SET_W),
+      .WAY_W      (WAY_W),
+      .TAG_W      (TAG_W)
+  ) u_st_line_sva (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .smb_valid    (u_smb.valid_reg),
+      .smb_fill_new (u_smb.fill_new),
+      .smb_set      (u_smb.set_reg),
+      .smb_way      (u_smb.way_reg),
+      .s2_set       (dut.s2_set),
+      .s2_tag       (dut.s2_tag),
+      .s2_tag_ok_reg(dut.s2_tag_ok_reg),
+      .st_st_valid  (st_st_valid),
+      .st_tag_rdata (st_tag_rdata),
+      .snp_p2_hit   (snp_p2_hit),
+      .snp_p2_inv   (snp_p2_inv),
+      .snp_p2_set   (snp_p2_set),
+      .snp_p2_way   (snp_p2_way),
+      .cc_valid     (dut.u_ccq.valid_reg),
+      .cc_set       (dut.u_ccq.set_reg),
+      .cc_way       (dut.u_ccq.way_reg)
   );
 
   always #5 clk = ~clk;
@@ -1320,13 +1405,13 @@ module tb_rbh_stpipe;
   task automatic count_smb_meets();
     for (int i = 0; i < SMB_ENTRIES; i++) begin
       for (int j = 0; j < SMB_ENTRIES; j++) begin
-        if (i == j || !dut.u_smb.valid_reg[i] || !dut.u_smb.valid_reg[j]) continue;
-        if (dut.u_smb.set_reg[i] != dut.u_smb.set_reg[j] ||
-            dut.u_smb.way_reg[i] != dut.u_smb.way_reg[j] ||
-            dut.u_smb.dw_reg[i] != dut.u_smb.dw_reg[j])
+        if (i == j || !u_smb.valid_reg[i] || !u_smb.valid_reg[j]) continue;
+        if (u_smb.set_reg[i] != u_smb.set_reg[j] ||
+            u_smb.way_reg[i] != u_smb.way_reg[j] ||
+            u_smb.dw_reg[i] != u_smb.dw_reg[j])
           continue;
-        if (dut.u_smb.hart_reg[i] != dut.u_smb.hart_reg[j]) xhart_dw_meets++;
-        if (dut.u_smb.dep_reg[i][j] && dut.u_smb.wr_done[j]) same_dw_writes++;
+        if (u_smb.hart_reg[i] != u_smb.hart_reg[j]) xhart_dw_meets++;
+        if (u_smb.dep_reg[i][j] && u_smb.wr_done[j]) same_dw_writes++;
       end
     end
   endtask
