@@ -107,6 +107,7 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] fill_same_dw;
   wire [      ENTRIES-1:0] fill_match;
   wire [      ENTRIES-1:0] fwd_hit;
+  wire [      ENTRIES-1:0] fwd_seen;
   wire [      ENTRIES-1:0] snp_hit;
   wire [      ENTRIES-1:0] ev_hit;
   wire [      ENTRIES-1:0] cc_hit;
@@ -125,7 +126,7 @@ module rbh_st_smb #(
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_decode
       wire [WAYS-1:0] way_oh = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[i];
-      wire hart_ok = (NUM_HARTS == 1) || !tx_reg[i] || (hart_reg[i] == fwd_hart);
+      assign fwd_seen[i] = (NUM_HARTS == 1) || !tx_reg[i] || (hart_reg[i] == fwd_hart);
 
       assign blocked[i] = |(dep_reg[i] & valid_reg);
       assign aged[i] = (age_reg[i] == AGE_LIMIT[AGE_W-1:0]);
@@ -147,7 +148,7 @@ module rbh_st_smb #(
           (tx_reg[i] == fill_tx) && (hold_reg[i] == fill_hold) &&
           (!fill_tx || (hart_reg[i] == fill_hart));
 
-      assign fwd_hit[i] = fwd_valid && valid_reg[i] && hart_ok && fwd_addr_reg[i] &&
+      assign fwd_hit[i] = fwd_valid && valid_reg[i] && fwd_seen[i] && fwd_addr_reg[i] &&
           |(way_oh & fwd_way_oh);
 
       // A plain store on a line of its own hart's write set has an undefined
@@ -349,6 +350,10 @@ module rbh_st_smb #(
   endgenerate
 
   // Forward the youngest bytes
+  // The youngest entry is chosen by the doubleword order of the entries
+  // (dep_reg) rather than among the hits. Every hit holds the load's
+  // doubleword, so the two choices agree, and the late way match stays off
+  // the choice.
   generate
     for (k = 0; k < BE_W; k = k + 1) begin : g_fwd
       wire    [ENTRIES-1:0] has_byte;
@@ -360,11 +365,11 @@ module rbh_st_smb #(
         assign has_byte[i] = fwd_hit[i] && mask_reg[i][k];
       end
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_young
-        wire [ENTRIES-1:0] younger;
+        wire [ENTRIES-1:0] later;
         for (b = 0; b < ENTRIES; b = b + 1) begin : g_col
-          assign younger[b] = older_reg[b][i];
+          assign later[b] = dep_reg[b][i] && valid_reg[b] && fwd_seen[b] && mask_reg[b][k];
         end
-        assign youngest[i] = has_byte[i] && !(|(has_byte & younger));
+        assign youngest[i] = has_byte[i] && !(|later);
       end
 
       always @(*) begin

@@ -2,7 +2,10 @@
 `include "rbh_defs.vh"
 
 module rbh_st_smb_sva #(
-    parameter ENTRIES = 8
+    parameter ENTRIES = 8,
+    parameter SET_W   = 7,
+    parameter WAY_W   = 3,
+    parameter DW_W    = 3
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -17,7 +20,12 @@ module rbh_st_smb_sva #(
     input wire [ENTRIES-1:0] aged,
     input wire [ENTRIES-1:0] denied,
     input wire               fill_valid,
-    input wire               fill_tx
+    input wire               fill_tx,
+    input wire [  SET_W-1:0] set_reg  [0:ENTRIES-1],
+    input wire [  WAY_W-1:0] way_reg  [0:ENTRIES-1],
+    input wire [   DW_W-1:0] dw_reg   [0:ENTRIES-1],
+    input wire [ENTRIES-1:0] older_reg[0:ENTRIES-1],
+    input wire [ENTRIES-1:0] dep_reg  [0:ENTRIES-1]
 );
 
   genvar i;
@@ -43,6 +51,23 @@ module rbh_st_smb_sva #(
     end
   endgenerate
 
+  // The doubleword order names exactly the older entries of each doubleword
+  // Load forwarding picks the youngest entry by this order.
+  genvar j;
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_order
+      for (j = 0; j < ENTRIES; j = j + 1) begin : g_pair
+        if (i != j) begin : g_other
+          wire same_dw = set_reg[i] == set_reg[j] && way_reg[i] == way_reg[j] &&
+              dw_reg[i] == dw_reg[j];
+          a_dw_order :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              (valid_reg[i] && valid_reg[j]) |-> (dep_reg[i][j] == (same_dw && older_reg[i][j])));
+        end
+      end
+    end
+  endgenerate
+
   // A fill lands in exactly one entry, and a new one only in a free slot
   a_fill_one :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> $onehot(fill_into));
@@ -52,7 +77,10 @@ module rbh_st_smb_sva #(
 endmodule
 
 bind rbh_st_smb rbh_st_smb_sva #(
-    .ENTRIES(ENTRIES)
+    .ENTRIES(ENTRIES),
+    .SET_W  (SET_W),
+    .WAY_W  (WAY_W),
+    .DW_W   (DW_W)
 ) u_smb_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -67,5 +95,10 @@ bind rbh_st_smb rbh_st_smb_sva #(
     .aged      (aged),
     .denied    (denied),
     .fill_valid(fill_valid),
-    .fill_tx   (fill_tx)
+    .fill_tx   (fill_tx),
+    .set_reg   (set_reg),
+    .way_reg   (way_reg),
+    .dw_reg    (dw_reg),
+    .older_reg (older_reg),
+    .dep_reg   (dep_reg)
 );
