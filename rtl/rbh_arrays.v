@@ -263,11 +263,12 @@ module rbh_arrays #(
   wire [ WAYS-1:0] lr_way_dec;
 
   assign snp_lr_gnt = snp_lr_req;
-  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_req;
-  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_req & ~ev_lr_req;
+  // A snoop may wait for a clean copy, so its read goes ahead of an eviction
+  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_req;
+  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_req & ~cc_lr_req;
   assign lr_gnt = snp_lr_gnt | ev_lr_gnt | cc_lr_gnt;
-  assign lr_set = snp_lr_req ? snp_lr_set : (ev_lr_req ? ev_lr_set : cc_lr_set);
-  assign lr_way = snp_lr_req ? snp_lr_way : (ev_lr_req ? ev_lr_way : cc_lr_way);
+  assign lr_set = snp_lr_req ? snp_lr_set : (cc_lr_req ? cc_lr_set : ev_lr_set);
+  assign lr_way = snp_lr_req ? snp_lr_way : (cc_lr_req ? cc_lr_way : ev_lr_way);
   assign lr_way_dec = WAY_ONE << lr_way;
 
   // Grant the refill beat

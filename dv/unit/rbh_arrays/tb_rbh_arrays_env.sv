@@ -447,10 +447,10 @@ module tb_rbh_arrays_env #(
     end else if (rf_req) begin
       g_rf = 1;
       for (int b = 0; b < HALF; b++) owner[rf_beat*HALF+b][rf_way] = REFILL;
-    end else if (ev_lr_req) begin
-      g_ev_lr = 1;
     end else if (cc_lr_req) begin
       g_cc_lr = 1;
+    end else if (ev_lr_req) begin
+      g_ev_lr = 1;
     end
     if (g_snp_lr || g_ev_lr || g_cc_lr) begin
       int lr_way = g_snp_lr ? snp_lr_way : g_ev_lr ? ev_lr_way : cc_lr_way;
