@@ -191,7 +191,7 @@ RAM ports and arbitration
    * - Tag copy C
      - snoop, allocation tag write
    * - Data macro (bank ``b``, way ``w``)
-     - snoop line read, refill beat, eviction or clean-copy line read, aged
+     - snoop line read, refill beat, clean-copy or eviction line read, aged
        merge-buffer write, aged merge-buffer read, load, other merge-buffer
        write, other merge-buffer read
 
@@ -211,7 +211,9 @@ load, so a store stream that leaves banks free never delays a load.
 
 A line read occupies all eight banks of one way for one cycle, and its 512
 bits appear on ``line_rdata`` in the next cycle. Only one line read is granted
-per cycle (snoop, then eviction, then clean copy). The unit whose read was
+per cycle (snoop, then clean copy, then eviction). A snoop can wait for the
+data of a clean copy, so the clean-copy read goes ahead of an eviction. The
+unit whose read was
 granted captures ``line_rdata``: the snoop pipe into its response slot, and the
 wbuf for eviction and clean-copy reads on the capture strobe
 (``wbe_cap_*``, ``cc_cap_*``) that the MSHR or the store pipe asserts in that
@@ -224,8 +226,18 @@ no refill overwrites the data before the snoop has taken it.
 
 A line read is requested only when the store merge buffer holds no entry for
 that set and way that must be written first. The requester drives
-``*_drain_*`` with the line, the buffer raises the priority of those entries,
-and ``*_drain_busy`` stays high until they have written.
+``*_drain_*`` with the line, and ``*_drain_busy`` stays high until those
+entries have written. The snoop pipe drives one drain for each response slot
+(``snp_drain_*`` carries one set, way, valid and busy bit per slot), so every
+snoop that waits for a line read has its line drained at once, and the oldest
+slot whose line has drained reads it in the next grant. The clean-copy queue
+drains the line at its head in the same way.
+
+The entries of a drained line are urgent. On a bank that holds an urgent
+entry, the merge buffer picks its read and its write among the urgent entries
+of the first class present (snoop drains, then the clean copy, which a snoop
+may wait for, then evictions) and marks the bank aged, so neither a load nor
+an older entry of another line on the same macro can hold the drain back.
 
 Store merge buffer
 ------------------
@@ -237,8 +249,10 @@ transactional flag, and a plain store never merges into a transactional one.
 Transactional entries of a hart become plain at its commit point and are
 discarded at its abort point. A clean-copy push drains only the entries of its
 line that are older than the push. Entries created after the push carry the
-hold flag until the clean-copy read is done. Entries for one doubleword write
-in creation order.
+hold flag until the clean-copy read is done. A held entry may already read its
+doubleword, but it writes only after the hold clears, so a snoop that waits
+behind the clean copy finds only the write left. Entries for one doubleword
+write in creation order.
 
 The load pipe sends the forwarding address (``fwd_set``, ``fwd_dw``) from L1,
 one cycle ahead of ``fwd_valid`` and ``fwd_way_oh``. The merge buffer

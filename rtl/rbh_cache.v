@@ -303,10 +303,10 @@ module rbh_cache #(
   wire                              p2_hit_inv;
   wire [                 SET_W-1:0] p2_hit_set;
   wire [                 WAY_W-1:0] p2_hit_way;
-  wire                              snp_drain_valid;
-  wire [                 SET_W-1:0] snp_drain_set;
-  wire [                 WAY_W-1:0] snp_drain_way;
-  wire                              snp_drain_busy;
+  wire [           SNP_CREDITS-1:0] snp_drain_valid;
+  wire [     SNP_CREDITS*SET_W-1:0] snp_drain_set;
+  wire [     SNP_CREDITS*WAY_W-1:0] snp_drain_way;
+  wire [           SNP_CREDITS-1:0] snp_drain_busy;
   wire                              ev_drain_valid;
   wire [                 SET_W-1:0] ev_drain_set;
   wire [                 WAY_W-1:0] ev_drain_way;
@@ -691,7 +691,8 @@ module rbh_cache #(
       .MSHRS       (MSHRS),
       .WBUF        (WBUF),
       .SMB_ENTRIES (SMB_ENTRIES),
-      .HOLD_ENTRIES(HOLD_ENTRIES)
+      .HOLD_ENTRIES(HOLD_ENTRIES),
+      .SNP_CREDITS (SNP_CREDITS)
   ) u_stpipe (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -57,11 +57,11 @@ module rbh_snoop #(
     output wire [SET_W-1:0] p2_hit_set,
     output wire [WAY_W-1:0] p2_hit_way,
 
-    // line read for snoop data, after the store merge buffer drains the line
-    output wire                      snp_drain_valid,
-    output wire [         SET_W-1:0] snp_drain_set,
-    output wire [         WAY_W-1:0] snp_drain_way,
-    input  wire                      snp_drain_busy,
+    // line reads for snoop data, each after the store merge buffer drains its line
+    output wire [      SNP_CREDITS-1:0] snp_drain_valid,
+    output wire [SNP_CREDITS*SET_W-1:0] snp_drain_set,
+    output wire [SNP_CREDITS*WAY_W-1:0] snp_drain_way,
+    input  wire [      SNP_CREDITS-1:0] snp_drain_busy,
     output wire                      snp_lr_req,
     output wire [         SET_W-1:0] snp_lr_set,
     output wire [         WAY_W-1:0] snp_lr_way,
@@ -326,35 +326,32 @@ module rbh_snoop #(
     end
   endfunction
 
-  // Line read engine
-  reg               lr_active_reg;
-  reg  [SLOT_W-1:0] lr_slot_reg;
-  reg  [ SET_W-1:0] lr_set_reg;
-  reg  [ WAY_W-1:0] lr_way_reg;
+  // Line reads
+  // Every slot that waits for a line read has its line drained at once, and
+  // the oldest slot whose line has drained reads it. A second snoop would
+  // otherwise start its drain only after the first line read.
   reg               cap_valid_reg;
   reg  [SLOT_W-1:0] cap_slot_reg;
 
-  wire              lr_done;
-  wire              lr_free;
+  wire [ SLOTS-1:0] lr_ready;
   wire [ SLOTS-1:0] lr_pick;
-  wire              lr_from_slot;
-  wire              lr_from_p2;
+  wire              lr_done;
   reg  [SLOT_W-1:0] lr_pick_slot;
   reg  [ SET_W-1:0] lr_pick_set;
   reg  [ WAY_W-1:0] lr_pick_way;
 
-  assign snp_drain_valid = lr_active_reg;
-  assign snp_drain_set   = lr_set_reg;
-  assign snp_drain_way   = lr_way_reg;
-  assign snp_lr_req      = lr_active_reg & ~snp_drain_busy;
-  assign snp_lr_set      = lr_set_reg;
-  assign snp_lr_way      = lr_way_reg;
-  assign lr_done         = snp_lr_req & snp_lr_gnt;
+  genvar drain;
 
-  assign lr_free         = ~lr_active_reg | lr_done;
-  assign lr_pick         = oldest(lr_wait_reg);
-  assign lr_from_slot    = lr_free & (|lr_wait_reg);
-  assign lr_from_p2      = lr_free & ~(|lr_wait_reg) & p2_valid_reg & answer_array;
+  generate
+    for (drain = 0; drain < SLOTS; drain = drain + 1) begin : g_drain
+      assign snp_drain_valid[drain] = lr_wait_reg[drain];
+      assign snp_drain_set[drain*SET_W+:SET_W] = slot_set_reg[drain];
+      assign snp_drain_way[drain*WAY_W+:WAY_W] = slot_way_reg[drain];
+    end
+  endgenerate
+
+  assign lr_ready = lr_wait_reg & ~snp_drain_busy;
+  assign lr_pick = oldest(lr_ready);
 
   always @* begin : b_lr_pick
     integer i;
@@ -371,27 +368,21 @@ module rbh_snoop #(
     end
   end
 
+  assign snp_lr_req = |lr_ready;
+  assign snp_lr_set = lr_pick_set;
+  assign snp_lr_way = lr_pick_way;
+  assign lr_done    = snp_lr_req & snp_lr_gnt;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      lr_active_reg <= 1'b0;
       cap_valid_reg <= 1'b0;
     end else begin
-      lr_active_reg <= lr_from_slot | lr_from_p2 | (lr_active_reg & ~lr_done);
       cap_valid_reg <= lr_done;
     end
   end
 
   always @(posedge clk) begin
-    if (lr_from_slot) begin
-      lr_slot_reg <= lr_pick_slot;
-      lr_set_reg  <= lr_pick_set;
-      lr_way_reg  <= lr_pick_way;
-    end else if (lr_from_p2) begin
-      lr_slot_reg <= p2_slot_reg;
-      lr_set_reg  <= p2_set;
-      lr_way_reg  <= hit_way;
-    end
-    cap_slot_reg <= lr_slot_reg;
+    cap_slot_reg <= lr_pick_slot;
   end
 
   // Wbuf data read
@@ -491,9 +482,6 @@ module rbh_snoop #(
     integer i;
 
     lock_mask = {WAYS{1'b0}};
-    if (lr_active_reg && lr_set_reg == vic_set) begin
-      lock_mask[lr_way_reg] = 1'b1;
-    end
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (lr_wait_reg[i] && slot_set_reg[i] == vic_set) begin
         lock_mask[slot_way_reg[i]] = 1'b1;
@@ -555,7 +543,7 @@ module rbh_snoop #(
           dat_reg[i]     <= answer_array | answer_wbuf;
           ready_reg[i]   <= p2_wb_ready;
           beat_reg[i]    <= 1'b0;
-          lr_wait_reg[i] <= answer_array & ~lr_from_p2;
+          lr_wait_reg[i] <= answer_array;
           wb_wait_reg[i] <= answer_wbuf & ~p2_wb_ready;
         end
 
@@ -564,8 +552,8 @@ module rbh_snoop #(
           rsp_reg[i] <= 1'b0;
         end
 
-        // Hand the line read to the engine
-        if (lr_pick[i] && lr_from_slot) begin
+        // Retire the line read
+        if (lr_pick[i] && lr_done) begin
           lr_wait_reg[i] <= 1'b0;
         end
 

@@ -27,6 +27,7 @@ module rbh_st_ccq #(
 
     // line read, gated by the merge buffer's drain of the head line
     input  wire              head_busy,
+    output wire              head_valid,
     output wire [ SET_W-1:0] head_set,
     output wire [ WAY_W-1:0] head_way,
     output wire              head_pop,
@@ -68,8 +69,9 @@ module rbh_st_ccq #(
   assign full = (count_reg == ENTRIES[CNT_W-1:0]);
 
   // Read the head line
-  wire head_valid = valid_reg[rd_ptr_reg];
   wire pop = head_valid && cc_lr_gnt;
+
+  assign head_valid = valid_reg[rd_ptr_reg];
 
   assign head_set = set_reg[rd_ptr_reg];
   assign head_way = way_reg[rd_ptr_reg];

@@ -9,6 +9,7 @@ module rbh_st_smb #(
     parameter ENTRIES   = `RBH_SMB_DEF,
     parameter AGE_LIMIT = 6,
     parameter AGE_W     = 3,
+    parameter SNP_SLOTS = `RBH_SNP_CREDITS_DEF,
     parameter CNT_W     = $clog2(ENTRIES + 1)
 ) (
     input wire clk,
@@ -51,16 +52,17 @@ module rbh_st_smb #(
     output wire [  `RBH_DATA_W-1:0] fwd_data,
 
     // line drains
-    input  wire             snp_drain_valid,
-    input  wire [SET_W-1:0] snp_drain_set,
-    input  wire [WAY_W-1:0] snp_drain_way,
-    output wire             snp_drain_busy,
+    input  wire [      SNP_SLOTS-1:0] snp_drain_valid,
+    input  wire [SNP_SLOTS*SET_W-1:0] snp_drain_set,
+    input  wire [SNP_SLOTS*WAY_W-1:0] snp_drain_way,
+    output wire [      SNP_SLOTS-1:0] snp_drain_busy,
     input  wire             ev_drain_valid,
     input  wire [SET_W-1:0] ev_drain_set,
     input  wire [WAY_W-1:0] ev_drain_way,
     output wire             ev_drain_busy,
 
     // clean-copy drain and hold release
+    input  wire             cc_valid,
     input  wire [SET_W-1:0] cc_set,
     input  wire [WAY_W-1:0] cc_way,
     output wire             cc_busy,
@@ -108,6 +110,7 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] fill_match;
   wire [      ENTRIES-1:0] fwd_hit;
   wire [      ENTRIES-1:0] snp_hit;
+  wire [SNP_SLOTS*ENTRIES-1:0] snp_slot_hit;
   wire [      ENTRIES-1:0] ev_hit;
   wire [      ENTRIES-1:0] cc_hit;
   wire [      ENTRIES-1:0] clr_hit;
@@ -120,7 +123,21 @@ module rbh_st_smb #(
   wire [ENTRIES*BANKS-1:0] rd_sel;
   wire [ENTRIES*BANKS-1:0] wr_sel;
 
-  genvar i, b, k;
+  genvar i, b, k, d;
+
+  // Match the entries against every snoop drain
+  wire [SNP_SLOTS*ENTRIES-1:0] drain_match;
+
+  generate
+    for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_snp_drain
+      for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+        assign drain_match[d*ENTRIES+i] = valid_reg[i] && snp_drain_valid[d] &&
+            (set_reg[i] == snp_drain_set[d*SET_W+:SET_W]) &&
+            (way_reg[i] == snp_drain_way[d*WAY_W+:WAY_W]);
+      end
+      assign snp_drain_busy[d] = |drain_match[d*ENTRIES+:ENTRIES];
+    end
+  endgenerate
 
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_decode
@@ -129,17 +146,22 @@ module rbh_st_smb #(
 
       assign blocked[i] = |(dep_reg[i] & valid_reg);
       assign aged[i] = (age_reg[i] == AGE_LIMIT[AGE_W-1:0]);
-      assign snp_hit[i] = valid_reg[i] && snp_drain_valid &&
-          (set_reg[i] == snp_drain_set) && (way_reg[i] == snp_drain_way);
+      for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_slot
+        assign snp_slot_hit[i*SNP_SLOTS+d] = drain_match[d*ENTRIES+i];
+      end
+      assign snp_hit[i] = |snp_slot_hit[i*SNP_SLOTS+:SNP_SLOTS];
       assign ev_hit[i] = valid_reg[i] && ev_drain_valid &&
           (set_reg[i] == ev_drain_set) && (way_reg[i] == ev_drain_way);
-      assign urgent[i] = snp_hit[i] || ev_hit[i];
-      assign cc_hit[i] = valid_reg[i] && !hold_reg[i] &&
+      assign cc_hit[i] = valid_reg[i] && !hold_reg[i] && cc_valid &&
           (set_reg[i] == cc_set) && (way_reg[i] == cc_way);
+      assign urgent[i] = snp_hit[i] || ev_hit[i] || cc_hit[i];
       assign clr_hit[i] = hold_clr_valid &&
           (set_reg[i] == hold_clr_set) && (way_reg[i] == hold_clr_way);
-      assign cand[i] = valid_reg[i] && !hold_reg[i] && !rdp_reg[i] && !blocked[i];
       assign full[i] = (mask_reg[i] == FULL_MASK);
+
+      // A held entry may read its doubleword before the clean-copy read of
+      // its line, so that only its write is left once the hold clears.
+      assign cand[i] = valid_reg[i] && !rdp_reg[i] && !blocked[i] && !(hold_reg[i] && full[i]);
 
       assign fill_same_dw[i] = valid_reg[i] && (set_reg[i] == fill_set) &&
           (way_reg[i] == fill_way) && (dw_reg[i] == fill_dw);
@@ -159,9 +181,18 @@ module rbh_st_smb #(
   endgenerate
 
   // Pick the oldest partial entry to read and the oldest full entry to write
+  // While a drained line has an entry on the bank, only entries of drained
+  // lines are picked, snoop drains first, then the clean copy that a snoop
+  // may wait for, then evictions. An older entry of another line could
+  // otherwise take the bank, or the macro of the drained line, for several
+  // cycles and push the snoop data past its bound.
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire    [ENTRIES-1:0] bank_cand;
+      wire    [ENTRIES-1:0] bank_snp;
+      wire    [ENTRIES-1:0] bank_cc;
+      wire    [ENTRIES-1:0] bank_ev;
+      wire    [ENTRIES-1:0] pool;
       wire    [ENTRIES-1:0] rd_cand;
       wire    [ENTRIES-1:0] wr_cand;
       wire    [ENTRIES-1:0] rd_pick;
@@ -177,8 +208,13 @@ module rbh_st_smb #(
 
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
         assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
-        assign rd_cand[i] = bank_cand[i] && !full[i];
-        assign wr_cand[i] = bank_cand[i] && full[i];
+        assign bank_snp[i] = bank_cand[i] && snp_hit[i];
+        assign bank_cc[i] = bank_cand[i] && cc_hit[i];
+        assign bank_ev[i] = bank_cand[i] && ev_hit[i];
+        assign pool[i] = |bank_snp ? bank_snp[i] : |bank_cc ? bank_cc[i] :
+            |bank_ev ? bank_ev[i] : bank_cand[i];
+        assign rd_cand[i] = pool[i] && !full[i];
+        assign wr_cand[i] = pool[i] && full[i];
         assign rd_pick[i] = rd_cand[i] && !(|(rd_cand & older_reg[i]));
         assign wr_pick[i] = wr_cand[i] && !(|(wr_cand & older_reg[i]));
         assign rd_sel[i*BANKS+b] = rd_pick[i];
@@ -389,7 +425,6 @@ module rbh_st_smb #(
 
   assign used_count = count;
 
-  assign snp_drain_busy = |snp_hit;
   assign ev_drain_busy = |ev_hit;
   assign cc_busy = |cc_hit;
 

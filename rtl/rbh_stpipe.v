@@ -9,6 +9,7 @@ module rbh_stpipe #(
     parameter WBUF         = `RBH_WBUF_DEF,
     parameter SMB_ENTRIES  = `RBH_SMB_DEF,
     parameter HOLD_ENTRIES = 8,
+    parameter SNP_CREDITS  = `RBH_SNP_CREDITS_DEF,
     parameter SET_W        = $clog2(SETS),
     parameter WAY_W        = $clog2(WAYS),
     parameter TAG_W        = `RBH_LINE_W - SET_W,
@@ -133,10 +134,10 @@ module rbh_stpipe #(
     input wire [WAY_W-1:0] snp_p2_way,
 
     // line drains ahead of snoop and eviction line reads (comb)
-    input  wire             snp_drain_valid,
-    input  wire [SET_W-1:0] snp_drain_set,
-    input  wire [WAY_W-1:0] snp_drain_way,
-    output wire             snp_drain_busy,
+    input  wire [      SNP_CREDITS-1:0] snp_drain_valid,
+    input  wire [SNP_CREDITS*SET_W-1:0] snp_drain_set,
+    input  wire [SNP_CREDITS*WAY_W-1:0] snp_drain_way,
+    output wire [      SNP_CREDITS-1:0] snp_drain_busy,
     input  wire             ev_drain_valid,
     input  wire [SET_W-1:0] ev_drain_set,
     input  wire [WAY_W-1:0] ev_drain_way,
@@ -330,6 +331,7 @@ module rbh_stpipe #(
   wire [        DATA_W-1:0] s0_data;
   wire                      cc_line_pend;
   wire                      cc_full;
+  wire                      cc_head_valid;
   wire [         SET_W-1:0] cc_head_set;
   wire [         WAY_W-1:0] cc_head_way;
   wire                      cc_pop;
@@ -701,6 +703,7 @@ module rbh_stpipe #(
       .line_pend   (cc_line_pend),
       .full        (cc_full),
       .head_busy   (smb_cc_busy),
+      .head_valid  (cc_head_valid),
       .head_set    (cc_head_set),
       .head_way    (cc_head_way),
       .head_pop    (cc_pop),
@@ -722,7 +725,8 @@ module rbh_stpipe #(
       .WAY_W    (WAY_W),
       .ENTRIES  (SMB_ENTRIES),
       .AGE_LIMIT(SMB_AGE_LIMIT),
-      .AGE_W    (SMB_AGE_W)
+      .AGE_W    (SMB_AGE_W),
+      .SNP_SLOTS(SNP_CREDITS)
   ) u_smb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -763,6 +767,7 @@ module rbh_stpipe #(
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
       .ev_drain_busy  (ev_drain_busy),
+      .cc_valid       (cc_head_valid),
       .cc_set         (cc_head_set),
       .cc_way         (cc_head_way),
       .cc_busy        (smb_cc_busy),

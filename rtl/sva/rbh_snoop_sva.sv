@@ -19,9 +19,12 @@ module rbh_snoop_sva #(
     input logic [ `RBH_SNP_ID_W-1:0] srsp_id,
     input logic [     `RBH_ST_W-1:0] srsp_state,
     input logic                      srsp_data,
-    input logic                      snp_drain_valid,
-    input logic [         SET_W-1:0] snp_drain_set,
-    input logic [         WAY_W-1:0] snp_drain_way,
+    input logic [       SNP_CREDITS-1:0] snp_drain_valid,
+    input logic [ SNP_CREDITS*SET_W-1:0] snp_drain_set,
+    input logic [ SNP_CREDITS*WAY_W-1:0] snp_drain_way,
+    input logic [       SNP_CREDITS-1:0] snp_drain_busy,
+    input logic [         SET_W-1:0] snp_lr_set,
+    input logic [         WAY_W-1:0] snp_lr_way,
     input logic                      snp_lr_req,
     input logic                      snp_lr_gnt,
     input logic [    WAYS*TAG_W-1:0] snp_tag_rdata,
@@ -103,17 +106,34 @@ module rbh_snoop_sva #(
       cap_valid_reg |-> busy_reg[cap_slot_reg] && dat_reg[cap_slot_reg] &&
       !ready_reg[cap_slot_reg]);
 
-  a_drain_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_drain_valid && !(snp_lr_req && snp_lr_gnt) |=> snp_drain_valid &&
-      $stable(
-      snp_drain_set
-  ) && $stable(
-      snp_drain_way
-  ));
+  // Drains
+  // Two waiting slots never name one way, so a line read names its slot.
+  logic [SNP_CREDITS-1:0] lr_slot;
+
+  always_comb begin
+    for (int k = 0; k < SNP_CREDITS; k++) begin
+      lr_slot[k] = snp_drain_valid[k] && snp_drain_set[k*SET_W+:SET_W] == snp_lr_set &&
+          snp_drain_way[k*WAY_W+:WAY_W] == snp_lr_way;
+    end
+  end
+
+  a_lr_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_lr_req |-> $onehot(lr_slot));
 
   a_lr_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_lr_req |-> snp_drain_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_lr_req |-> (lr_slot & snp_drain_busy) == '0);
+
+  genvar d;
+  generate
+    for (d = 0; d < SNP_CREDITS; d++) begin : g_drain
+      a_drain_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_drain_valid[d] && !(snp_lr_req && snp_lr_gnt && lr_slot[d]) |=>
+          snp_drain_valid[d] && $stable(snp_drain_set[d*SET_W+:SET_W]) &&
+          $stable(snp_drain_way[d*WAY_W+:WAY_W]));
+    end
+  endgenerate
 
   // Isolation of the write set
   a_no_live_w_array_data :
@@ -183,6 +203,9 @@ bind rbh_snoop rbh_snoop_sva #(
     .snp_drain_valid  (snp_drain_valid),
     .snp_drain_set    (snp_drain_set),
     .snp_drain_way    (snp_drain_way),
+    .snp_drain_busy   (snp_drain_busy),
+    .snp_lr_set       (snp_lr_set),
+    .snp_lr_way       (snp_lr_way),
     .snp_lr_req       (snp_lr_req),
     .snp_lr_gnt       (snp_lr_gnt),
     .snp_tag_rdata    (snp_tag_rdata),

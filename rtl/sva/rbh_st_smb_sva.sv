@@ -28,10 +28,12 @@ module rbh_st_smb_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (fill_into[i] && !fill_new[i]) |-> (valid_reg[i] && (tx_reg[i] == fill_tx)));
 
-      // Held entries and younger same-doubleword entries stay off the banks
+      // Younger same-doubleword entries stay off the banks, held entries only read
       a_hold_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (wr_done[i] || rd_start[i]) |-> (valid_reg[i] && !hold_reg[i] && !blocked[i]));
+          (wr_done[i] || rd_start[i]) |-> (valid_reg[i] && !blocked[i]));
+      a_hold_no_write :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_done[i] |-> !hold_reg[i]);
 
       // Age rises only after a refused bank request and restarts on a grant
       a_age_denied :

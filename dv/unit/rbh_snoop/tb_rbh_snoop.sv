@@ -67,10 +67,10 @@ module tb_rbh_snoop #(
   logic                      p2_hit_inv;
   logic [         SET_W-1:0] p2_hit_set;
   logic [         WAY_W-1:0] p2_hit_way;
-  logic                      snp_drain_valid;
-  logic [         SET_W-1:0] snp_drain_set;
-  logic [         WAY_W-1:0] snp_drain_way;
-  logic                      snp_drain_busy;
+  logic [       SNP_CREDITS-1:0] snp_drain_valid;
+  logic [ SNP_CREDITS*SET_W-1:0] snp_drain_set;
+  logic [ SNP_CREDITS*WAY_W-1:0] snp_drain_way;
+  logic [       SNP_CREDITS-1:0] snp_drain_busy;
   logic                      snp_lr_req;
   logic [         SET_W-1:0] snp_lr_set;
   logic [         WAY_W-1:0] snp_lr_way;
@@ -291,7 +291,7 @@ module tb_rbh_snoop #(
   int last_dat_stall = -100;
   bit [LINE_BITS-1:0] lr_data_nxt;
   bit lr_data_valid;
-  int drain_wait = 0;
+  int drain_wait[SNP_CREDITS];
 
   function automatic bit [`RBH_LINE_W-1:0] line_addr(int line);
     int s = line / POOL_TAGS;
@@ -421,8 +421,11 @@ module tb_rbh_snoop #(
 
     // Line read data and drain
     line_rdata = lr_data_valid ? lr_data_nxt : random_line_data();
-    snp_drain_busy = snp_drain_valid && snp_drain_set < POOL_SETS &&
-        cur[snp_drain_set][snp_drain_way].pend;
+    for (int k = 0; k < SNP_CREDITS; k++) begin
+      int ds = snp_drain_set[k*SET_W+:SET_W];
+      int dw = snp_drain_way[k*WAY_W+:WAY_W];
+      snp_drain_busy[k] = snp_drain_valid[k] && ds < POOL_SETS && cur[ds][dw].pend;
+    end
     snp_lr_gnt = 1;
 
     // Transactions and the load pipe
@@ -699,12 +702,18 @@ module tb_rbh_snoop #(
     if (lr_data_valid) lr_data_nxt = cur[snp_lr_set][snp_lr_way].data;
 
     // Store merge buffer writes, within three cycles of a drain request
-    drain_wait = snp_drain_busy ? drain_wait + 1 : 0;
+    for (int k = 0; k < SNP_CREDITS; k++) begin
+      drain_wait[k] = snp_drain_busy[k] ? drain_wait[k] + 1 : 0;
+    end
     for (int s = 0; s < POOL_SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        bit drained = snp_drain_valid && snp_drain_set == s && snp_drain_way == w && (chance(
-            50
-        ) || drain_wait >= 2);
+        bit drained = 0;
+        for (int k = 0; k < SNP_CREDITS; k++) begin
+          if (snp_drain_valid[k] && snp_drain_set[k*SET_W+:SET_W] == s &&
+              snp_drain_way[k*WAY_W+:WAY_W] == w && (chance(50) || drain_wait[k] >= 2)) begin
+            drained = 1;
+          end
+        end
         if (cur[s][w].pend && (drained || chance(3))) begin
           nxt[s][w].data = cur[s][w].pend_data;
           nxt[s][w].pend = 0;
@@ -913,7 +922,7 @@ module tb_rbh_snoop #(
   // Check the outputs that must stay low in reset
   task automatic check_reset_outputs();
     check(
-        !srsp_valid && !sdat_valid && !snp_lr_req && !snp_drain_valid && conf_det == 0 &&
+        !srsp_valid && !sdat_valid && !snp_lr_req && snp_drain_valid == 0 && conf_det == 0 &&
               !snp_upd_valid && !slot_release && !proto_err && !snl_valid,
         "outputs quiet in reset");
   endtask
@@ -1007,7 +1016,8 @@ module tb_rbh_snoop #(
     snp_st_dirty = '0;
     snp_st_r = '0;
     snp_st_w = '0;
-    snp_drain_busy = 0;
+    snp_drain_busy = '0;
+    for (int k = 0; k < SNP_CREDITS; k++) drain_wait[k] = 0;
     snp_lr_gnt = 0;
     line_rdata = '0;
     l2_hit_valid = 0;

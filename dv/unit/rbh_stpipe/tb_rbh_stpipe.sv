@@ -113,7 +113,8 @@ module tb_rbh_stpipe;
       .MSHRS       (MSHRS),
       .WBUF        (WBUF),
       .SMB_ENTRIES (SMB_ENTRIES),
-      .HOLD_ENTRIES(HOLD_ENTRIES)
+      .HOLD_ENTRIES(HOLD_ENTRIES),
+      .SNP_CREDITS (1)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
