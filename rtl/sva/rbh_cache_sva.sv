@@ -64,13 +64,18 @@ module rbh_cache_sva #(
     input wire                      m_rsp_valid,
     input wire [`RBH_RSPO_OP_W-1:0] m_rsp_op,
     input wire [ `RBH_SNP_ID_W-1:0] m_rsp_id,
+    input wire                      m_rsp_data,
     input wire                      m_rsp_crd,
     input wire                      m_dat_valid,
+    input wire                      m_dat_src,
+    input wire [ `RBH_SNP_ID_W-1:0] m_dat_id,
+    input wire                      m_dat_beat,
     input wire                      m_dat_crd
 );
 
   localparam SNP_IDS = 1 << `RBH_SNP_ID_W;
   localparam SNP_BOUND = 12;
+  localparam SNP_DATA_BOUND = 14;
   localparam AGE_W = 4;
   localparam CRD_W = 5;
 
@@ -198,7 +203,10 @@ module rbh_cache_sva #(
   end
 
   // Bounded snoop response
+  // The age counts the cycles since acceptance, so a snoop still open at age
+  // SNP_BOUND must drive its SnpResp in that cycle.
   reg [SNP_IDS-1:0] snp_open;
+  reg [SNP_IDS-1:0] snp_dat_open;
   reg [SNP_IDS-1:0] snp_starved;
   reg [AGE_W-1:0] snp_age[0:SNP_IDS-1];
   integer id;
@@ -206,16 +214,26 @@ module rbh_cache_sva #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snp_open <= '0;
+      snp_dat_open <= '0;
     end else begin
       for (id = 0; id < SNP_IDS; id = id + 1) begin
         if (s_snp_valid && s_snp_id == id[`RBH_SNP_ID_W-1:0]) begin
           snp_open[id] <= 1'b1;
-          snp_age[id] <= '0;
+          snp_dat_open[id] <= 1'b1;
+          snp_age[id] <= AGE_W'(1);
           snp_starved[id] <= !credits_ok;
         end else begin
-          if (m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == id[`RBH_SNP_ID_W-1:0])
+          if (m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == id[`RBH_SNP_ID_W-1:0]) begin
             snp_open[id] <= 1'b0;
-          if (snp_drop && snp_drop_id == id[`RBH_SNP_ID_W-1:0]) snp_open[id] <= 1'b0;
+            if (!m_rsp_data) snp_dat_open[id] <= 1'b0;
+          end
+          if (m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP && m_dat_beat &&
+              m_dat_id == id[`RBH_SNP_ID_W-1:0])
+            snp_dat_open[id] <= 1'b0;
+          if (snp_drop && snp_drop_id == id[`RBH_SNP_ID_W-1:0]) begin
+            snp_open[id] <= 1'b0;
+            snp_dat_open[id] <= 1'b0;
+          end
           if (snp_age[id] != '1) snp_age[id] <= snp_age[id] + 1'b1;
           if (!credits_ok) snp_starved[id] <= 1'b1;
         end
@@ -231,6 +249,12 @@ module rbh_cache_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
             snp_open[sid] && !snp_starved[sid] && credits_ok && snp_age[sid] >= SNP_BOUND |->
             m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP && m_rsp_id == sid);
+
+      // A snoop answered without data closes with its SnpResp
+      a_snoop_data_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+            snp_dat_open[sid] && !snp_starved[sid] && credits_ok && snp_age[sid] >= SNP_DATA_BOUND |->
+            m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP && m_dat_beat && m_dat_id == sid);
     end
   endgenerate
 
@@ -285,7 +309,11 @@ bind rbh_cache rbh_cache_sva #(
     .m_rsp_valid    (m_rsp_valid),
     .m_rsp_op       (m_rsp_op),
     .m_rsp_id       (m_rsp_id),
+    .m_rsp_data     (m_rsp_data),
     .m_rsp_crd      (m_rsp_crd),
     .m_dat_valid    (m_dat_valid),
+    .m_dat_src      (m_dat_src),
+    .m_dat_id       (m_dat_id),
+    .m_dat_beat     (m_dat_beat),
     .m_dat_crd      (m_dat_crd)
 );
