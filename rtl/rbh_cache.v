@@ -191,6 +191,7 @@ module rbh_cache #(
   wire [             SMB_CNT_W-1:0] smb_used;
   wire [                 SET_W-1:0] smb_cc_set;
   wire [                 WAY_W-1:0] smb_cc_way;
+  wire                              smb_cc_valid;
   wire                              smb_cc_busy;
   wire                              smb_cc_pop;
   wire                              snp_lr_req;
@@ -322,10 +323,10 @@ module rbh_cache #(
   wire                              p2_hit_inv;
   wire [                 SET_W-1:0] p2_hit_set;
   wire [                 WAY_W-1:0] p2_hit_way;
-  wire                              snp_drain_valid;
-  wire [                 SET_W-1:0] snp_drain_set;
-  wire [                 WAY_W-1:0] snp_drain_way;
-  wire                              snp_drain_busy;
+  wire [           SNP_CREDITS-1:0] snp_drain_valid;
+  wire [     SNP_CREDITS*SET_W-1:0] snp_drain_set;
+  wire [     SNP_CREDITS*WAY_W-1:0] snp_drain_way;
+  wire [           SNP_CREDITS-1:0] snp_drain_busy;
   wire                              ev_drain_valid;
   wire [                 SET_W-1:0] ev_drain_set;
   wire [                 WAY_W-1:0] ev_drain_way;
@@ -770,6 +771,7 @@ module rbh_cache #(
       .smb_used          (smb_used),
       .smb_cc_set        (smb_cc_set),
       .smb_cc_way        (smb_cc_way),
+      .smb_cc_valid      (smb_cc_valid),
       .smb_cc_busy       (smb_cc_busy),
       .smb_cc_pop        (smb_cc_pop),
       .cc_lr_req         (cc_lr_req),
@@ -852,7 +854,8 @@ module rbh_cache #(
       .WAYS     (WAYS),
       .SET_W    (SET_W),
       .WAY_W    (WAY_W),
-      .ENTRIES  (SMB_ENTRIES)
+      .ENTRIES  (SMB_ENTRIES),
+      .SNP_SLOTS(SNP_CREDITS)
   ) u_smb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -893,6 +896,7 @@ module rbh_cache #(
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
       .ev_drain_busy  (ev_drain_busy),
+      .cc_valid       (smb_cc_valid),
       .cc_set         (smb_cc_set),
       .cc_way         (smb_cc_way),
       .cc_busy        (smb_cc_busy),

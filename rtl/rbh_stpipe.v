@@ -91,6 +91,7 @@ module rbh_stpipe #(
     input  wire [    SMB_CNT_W-1:0] smb_used,
     output wire [        SET_W-1:0] smb_cc_set,
     output wire [        WAY_W-1:0] smb_cc_way,
+    output wire                     smb_cc_valid,
     input  wire                     smb_cc_busy,
     output wire                     smb_cc_pop,
 
@@ -689,6 +690,7 @@ module rbh_stpipe #(
       .line_pend   (cc_line_pend),
       .full        (cc_full),
       .head_busy   (smb_cc_busy),
+      .head_valid  (smb_cc_valid),
       .head_set    (smb_cc_set),
       .head_way    (smb_cc_way),
       .head_pop    (smb_cc_pop),

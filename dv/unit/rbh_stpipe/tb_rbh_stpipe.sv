@@ -66,6 +66,7 @@ module tb_rbh_stpipe;
   logic smb_fill_valid, smb_fill_tx, smb_fill_wset, smb_fill_hold;
   logic [SET_W-1:0] smb_fill_set, smb_cc_set;
   logic [WAY_W-1:0] smb_fill_way, smb_cc_way;
+  logic smb_cc_valid;
   logic [2:0] smb_fill_dw;
   logic [7:0] smb_fill_be, smb_fwd_mask;
   logic [63:0] smb_fill_data, smb_fwd_data;
@@ -181,6 +182,7 @@ module tb_rbh_stpipe;
       .smb_used          (smb_used),
       .smb_cc_set        (smb_cc_set),
       .smb_cc_way        (smb_cc_way),
+      .smb_cc_valid      (smb_cc_valid),
       .smb_cc_busy       (smb_cc_busy),
       .smb_cc_pop        (smb_cc_pop),
       .cc_lr_req         (cc_lr_req),
@@ -261,7 +263,8 @@ module tb_rbh_stpipe;
       .WAYS     (WAYS),
       .SET_W    (SET_W),
       .WAY_W    (WAY_W),
-      .ENTRIES  (SMB_ENTRIES)
+      .ENTRIES  (SMB_ENTRIES),
+      .SNP_SLOTS(1)
   ) u_smb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -302,6 +305,7 @@ module tb_rbh_stpipe;
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
       .ev_drain_busy  (ev_drain_busy),
+      .cc_valid       (smb_cc_valid),
       .cc_set         (smb_cc_set),
       .cc_way         (smb_cc_way),
       .cc_busy        (smb_cc_busy),
