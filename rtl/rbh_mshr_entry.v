@@ -139,7 +139,8 @@ module rbh_mshr_entry #(
   reg [SLOTS-1:0] spent_next;
 
   reg [SLOTS-1:0] released;
-  reg [SLOTS-1:0] released_next;
+  reg [SLOTS-1:0] released_kept;
+  reg [SLOTS-1:0] fly_kept;
   reg [SLOTS-1:0] wakeable;
   reg [SLOTS-1:0] slot_abort;
   reg [SLOTS-1:0] store_before;
@@ -217,13 +218,6 @@ module rbh_mshr_entry #(
     older_next = older_reg;
 
     for (k = 0; k < SLOTS; k = k + 1) begin
-      if (ld_issue && ld_issue_slot == k[2:0]) begin
-        fly_next[k] = 1'b1;
-      end
-      if (st_issue && st_issue_slot == k[2:0]) begin
-        fly_next[k] = 1'b1;
-      end
-
       if (live_reg[k] && slot_abort[k] && (!fly_reg[k] || (st_drop && st_drop_slot == k[2:0])))
       begin
         live_next[k] = 1'b0;
@@ -257,6 +251,20 @@ module rbh_mshr_entry #(
       end
     end
 
+    // Mark woken slots in flight
+    // No other update of this cycle touches a woken slot, because it is live,
+    // not in flight, and not discarded. The phase change reads fly_kept and
+    // the issue strobes, which keeps the wake-up choice off its path.
+    fly_kept = fly_next;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (ld_issue && ld_issue_slot == k[2:0]) begin
+        fly_next[k] = 1'b1;
+      end
+      if (st_issue && st_issue_slot == k[2:0]) begin
+        fly_next[k] = 1'b1;
+      end
+    end
+
     // Order a new request behind every live one, and a load behind a store
     // parked in the same cycle
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -286,6 +294,8 @@ module rbh_mshr_entry #(
   end
 
   // Find wake-up candidates
+  // Discarded slots stay candidates here, because abort_point arrives late.
+  // The wake-up unit cancels such a pick after its round robin.
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       store_before[k] = live_reg[k] && slot_store[k];
@@ -298,7 +308,7 @@ module rbh_mshr_entry #(
     end
 
     for (k = 0; k < SLOTS; k = k + 1) begin
-      wakeable[k] = phase_reg == PH_WAKE && released[k] && !slot_abort[k];
+      wakeable[k] = phase_reg == PH_WAKE && released[k];
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (older_reg[j*SLOTS+k] && live_reg[j] && conflict(j, k)) begin
           wakeable[k] = 1'b0;
@@ -366,7 +376,9 @@ module rbh_mshr_entry #(
     tags_ok_next  = tags_ok_reg;
 
     // Late stores turn a read into ReadUnique or mark an Upgrade
-    if (park_st && !create) begin
+    // The create strobe is left out, because it waits for the load's valid
+    // and an idle entry, the only kind created, ignores a parked store here.
+    if (park_st) begin
       case (phase_reg)
         PH_ALLOC, PH_REQ: begin
           if (op_reg == `RBH_REQ_READ_SHARED) begin
@@ -411,7 +423,7 @@ module rbh_mshr_entry #(
           store_before_next[k] = 1'b1;
         end
       end
-      released_next[k] = live_next[k] && !fly_next[k] &&
+      released_kept[k] = live_next[k] && !fly_kept[k] &&
           !(need_upg_next && store_before_next[k]) && !rereq_next;
     end
 
@@ -478,7 +490,8 @@ module rbh_mshr_entry #(
         end
       end
       PH_WAKE: begin
-        if (fly_next == {SLOTS{1'b0}} && released_next == {SLOTS{1'b0}}) begin
+        if (!ld_issue && !st_issue && fly_kept == {SLOTS{1'b0}} &&
+            released_kept == {SLOTS{1'b0}}) begin
           phase_next = PH_ACK;
         end
       end

@@ -64,6 +64,8 @@ module rbh_mshr_wake #(
   reg     [MSHR_W-1:0] ld_pick;
   reg     [MSHR_W-1:0] st_pick;
   reg                  st_cut;
+  reg                  ld_kill;
+  reg                  st_kill;
   integer              i;
   integer              h;
 
@@ -96,8 +98,28 @@ module rbh_mshr_wake #(
 
   wire st_free = !st_valid_reg || wks_ready || st_cut;
 
-  assign ld_issue = |ld_cand;
-  assign st_issue = st_free && |st_cand;
+  wire [ACC_W-1:0] ld_pick_acc = ld_cand_acc[ld_pick*ACC_W+:ACC_W];
+  wire [ACC_W-1:0] st_pick_acc = st_cand_acc[st_pick*ACC_W+:ACC_W];
+
+  // Cancel a pick that its hart's abort point discards
+  // The entries offer discarded requests as candidates, so that abort_point
+  // does not pass through the age and round-robin choices. A cancelled pick
+  // wakes nothing in that cycle.
+  always @* begin
+    ld_kill = 1'b0;
+    st_kill = 1'b0;
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (ld_pick_acc[`RBH_ACC_TX] && ld_pick_acc[`RBH_ACC_HART] == h[0] && abort_point[h]) begin
+        ld_kill = 1'b1;
+      end
+      if (st_pick_acc[`RBH_ACC_TX] && st_pick_acc[`RBH_ACC_HART] == h[0] && abort_point[h]) begin
+        st_kill = 1'b1;
+      end
+    end
+  end
+
+  assign ld_issue = |ld_cand && !ld_kill;
+  assign st_issue = st_free && |st_cand && !st_kill;
 
   // Wake-up registers
   always @(posedge clk) begin
@@ -123,13 +145,13 @@ module rbh_mshr_wake #(
   always @(posedge clk) begin
     if (ld_issue) begin
       ld_line_reg <= entry_line[ld_pick*LINE_W+:LINE_W];
-      ld_acc_reg  <= ld_cand_acc[ld_pick*ACC_W+:ACC_W];
+      ld_acc_reg  <= ld_pick_acc;
       ld_id_reg   <= ld_pick;
       ld_slot_reg <= ld_cand_slot[ld_pick*3+:3];
     end
     if (st_issue) begin
       st_line_reg <= entry_line[st_pick*LINE_W+:LINE_W];
-      st_acc_reg  <= st_cand_acc[st_pick*ACC_W+:ACC_W];
+      st_acc_reg  <= st_pick_acc;
       st_id_reg   <= st_pick;
       st_slot_reg <= st_cand_slot[st_pick*3+:3];
     end
