@@ -453,10 +453,16 @@ stays unused until CompAck, which bounds the requests served by one response.
 
 Each pipe has a wake-up register, loaded with the oldest wakeable request of
 the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and a
-request is in flight from the cycle it is picked. The load pipe takes every
-wake-up (``wkl_valid``) ahead of the replay queue, either in the cycle it is
-offered or, when a port load was promised that cycle, later from its skid
-register (two entries deep in the two-hart build). The store pipe accepts one
+request is in flight from the cycle it is picked. The age and round-robin
+choices do not read ``abort_point``, because it arrives late in the cycle. In
+the abort-point cycle an entry can therefore offer a transactional request of
+the aborting hart, which the abort discards. Such a pick is cancelled after
+the round robin, and that pipe gets no wake-up in the cycle.
+
+The load pipe takes every wake-up (``wkl_valid``) ahead of the replay queue,
+either in the cycle it is offered or, when a port load was promised that
+cycle, later from its skid register (two entries deep in the two-hart build).
+The store pipe accepts one
 when ``wks_ready`` is high, which guarantees a merge-buffer entry, and the
 register holds it until then. A transactional store waiting in that register
 is dropped at the abort point of its hart, because it could otherwise reach

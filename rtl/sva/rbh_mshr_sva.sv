@@ -2,6 +2,7 @@
 `include "rbh_defs.vh"
 
 module rbh_mshr_sva #(
+    parameter NUM_HARTS = 1,
     parameter MSHRS     = `RBH_MSHRS_DEF,
     parameter RFB_BEATS = `RBH_RFB_BEATS_DEF,
     parameter MSHR_W    = $clog2(MSHRS),
@@ -32,8 +33,10 @@ module rbh_mshr_sva #(
     input wire                           rfd_release,
     input wire [              MSHRS-1:0] exp_grant,
     input wire [              MSHRS-1:0] exp_data,
+    input wire [          NUM_HARTS-1:0] abort_point,
     input wire                           wkl_valid,
     input wire [             MSHR_W-1:0] wkl_id,
+    input wire [         `RBH_ACC_W-1:0] wkl_acc,
     input wire [                    2:0] wkl_slot,
     input wire                           wklf_valid,
     input wire [             MSHR_W-1:0] wklf_id,
@@ -41,6 +44,7 @@ module rbh_mshr_sva #(
     input wire                           wks_valid,
     input wire                           wks_ready,
     input wire [             MSHR_W-1:0] wks_id,
+    input wire [         `RBH_ACC_W-1:0] wks_acc,
     input wire [                    2:0] wks_slot,
     input wire                           wksf_valid,
     input wire [             MSHR_W-1:0] wksf_id,
@@ -52,13 +56,17 @@ module rbh_mshr_sva #(
 
   localparam LINE_W = `RBH_LINE_W;
 
-  reg     [MSHRS-1:0] ack_owed_reg;
-  reg                 duplicate;
-  reg     [ MSHR_W:0] skip_reg     [MSHRS];
-  reg                 starved;
-  integer             i;
-  integer             j;
-  integer             k;
+  reg     [    MSHRS-1:0] ack_owed_reg;
+  reg                     duplicate;
+  reg     [     MSHR_W:0] skip_reg        [MSHRS];
+  reg                     starved;
+  reg     [NUM_HARTS-1:0] aborted_reg;
+  reg                     load_discarded;
+  reg                     store_discarded;
+  integer                 i;
+  integer                 j;
+  integer                 k;
+  integer                 h;
 
   // Find two live entries for one line
   always @* begin
@@ -113,6 +121,28 @@ module rbh_mshr_sva #(
     end
   end
 
+  // Find wake-ups of requests discarded at the last abort point
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborted_reg <= {NUM_HARTS{1'b0}};
+    end else begin
+      aborted_reg <= abort_point;
+    end
+  end
+
+  always @* begin
+    load_discarded  = 1'b0;
+    store_discarded = 1'b0;
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      if (aborted_reg[h] && wkl_acc[`RBH_ACC_TX] && wkl_acc[`RBH_ACC_HART] == h[0]) begin
+        load_discarded = 1'b1;
+      end
+      if (aborted_reg[h] && wks_acc[`RBH_ACC_TX] && wks_acc[`RBH_ACC_HART] == h[0]) begin
+        store_discarded = 1'b1;
+      end
+    end
+  end
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> rst_n || (!mreq_valid && !mack_valid && !wkl_valid && !wks_valid));
@@ -148,6 +178,12 @@ module rbh_mshr_sva #(
   a_one_wake_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
         wkl_valid && wks_valid && wks_ready |-> wkl_id != wks_id || wkl_slot != wks_slot);
+
+  a_no_load_wake_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wkl_valid && load_discarded));
+
+  a_no_store_wake_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wks_valid && store_discarded));
 
   // Coherence transactions
   a_compack_owed :
@@ -196,6 +232,7 @@ module rbh_mshr_sva #(
 endmodule
 
 bind rbh_mshr rbh_mshr_sva #(
+    .NUM_HARTS(NUM_HARTS),
     .MSHRS    (MSHRS),
     .RFB_BEATS(RFB_BEATS)
 ) u_rbh_mshr_sva (
@@ -224,8 +261,10 @@ bind rbh_mshr rbh_mshr_sva #(
     .rfd_release    (rfd_release),
     .exp_grant      (exp_grant),
     .exp_data       (exp_data),
+    .abort_point    (abort_point),
     .wkl_valid      (wkl_valid),
     .wkl_id         (wkl_id),
+    .wkl_acc        (wkl_acc),
     .wkl_slot       (wkl_slot),
     .wklf_valid     (wklf_valid),
     .wklf_id        (wklf_id),
@@ -233,6 +272,7 @@ bind rbh_mshr rbh_mshr_sva #(
     .wks_valid      (wks_valid),
     .wks_ready      (wks_ready),
     .wks_id         (wks_id),
+    .wks_acc        (wks_acc),
     .wks_slot       (wks_slot),
     .wksf_valid     (wksf_valid),
     .wksf_id        (wksf_id),
