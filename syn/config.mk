@@ -93,6 +93,15 @@ endif
 # rbh_coh and rbh_csr and stopped at the resizer's buffer limit.
 export HOLD_SLACK_MARGIN = 5
 
+# Repair setup of the MSHR unit to 260 ps above zero after clock tree
+# synthesis and global routing. Its park acknowledgments and eviction strobes
+# run from the line inputs straight to outputs, with about 990 ps for their
+# logic, and they ended placement with about 255 ps of slack, against the
+# 260 ps that the full-top timing keeps as room for wire delay.
+ifeq ($(UNIT),rbh_mshr)
+export SETUP_SLACK_MARGIN = 260
+endif
+
 # Keep the large units as their own modules so that ABC maps them one at a time
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
