@@ -40,6 +40,8 @@ module tb_rbh_txctl;
   logic [NUM_SRC-1:0] det;
   logic [LINE_W-1:0] det_line[NUM_SRC];
   logic st_tx_busy;
+  logic st_late_only;
+  logic st_late_now;
   logic mshr_tx_busy;
 
   wire s_cmd_ready;
@@ -77,8 +79,8 @@ module tb_rbh_txctl;
       .st_uc_det     (det[SRC_STUC]),
       .st_uc_line    (det_line[SRC_STUC]),
       .st_tx_busy    (st_tx_busy),
-      .st_late_only  (1'b0),
-      .st_late_now   (1'b0),
+      .st_late_only  (st_late_only),
+      .st_late_now   (st_late_now),
       .mshr_tx_busy  (mshr_tx_busy),
       .tx_active     (tx_active),
       .tx_aborted    (tx_aborted),
@@ -170,6 +172,7 @@ module tb_rbh_txctl;
   bit m_commit_pt;
   bit m_evt_abort_q;
   bit m_evt_commit_q;
+  bit m_late;
   bit [CAUSE_W-1:0] m_pt_cause;
   bit [CODE_W-1:0] m_pt_code;
   bit [LINE_W-1:0] m_pt_line;
@@ -193,10 +196,23 @@ module tb_rbh_txctl;
     m_commit_pt = 0;
     m_evt_abort_q = 0;
     m_evt_commit_q = 0;
+    m_late = 0;
   endtask
 
   function automatic bit model_ready();
     return (m_state == M_ABORTED) || !m_hold;
+  endfunction
+
+  // Commit in the perform cycle of a store that waited beside TCOMMIT
+  // The commit point is taken in the same cycle as st_late_now, and only when
+  // no abort request arrives in that cycle.
+  function automatic bit model_late_commit();
+    bit fire;
+    fire = s_cmd_valid && model_ready();
+    if (!m_late || !st_late_now || m_commit_pt || m_abort_pt || m_state != M_ACTIVE) return 0;
+    if (irq || det != 0) return 0;
+    if (fire && (s_cmd_op == TABORT || (s_cmd_op == TBEGIN && m_depth == MAX_DEPTH))) return 0;
+    return 1;
   endfunction
 
   // Keep the lowest cause, the later call winning a tie
@@ -225,8 +241,8 @@ module tb_rbh_txctl;
     check(port_hold === m_hold, $sformatf("port_hold %b, model %b", port_hold, m_hold));
     check(abort_point === m_abort_pt, $sformatf("abort_point %b, model %b", abort_point, m_abort_pt
           ));
-    check(commit_point === m_commit_pt, $sformatf(
-          "commit_point %b, model %b", commit_point, m_commit_pt));
+    check(commit_point === (m_commit_pt || model_late_commit()), $sformatf(
+          "commit_point %b, model %b", commit_point, m_commit_pt || model_late_commit()));
     check(m_evt_abort === m_evt_abort_q, $sformatf(
           "m_evt_abort %b, model %b", m_evt_abort, m_evt_abort_q));
     check(m_evt_commit === m_evt_commit_q, $sformatf(
@@ -245,13 +261,15 @@ module tb_rbh_txctl;
     bit any_det;
     bit outer;
     bit commit_next;
+    bit late;
     mstate_e next_state;
     int next_depth;
     bit next_pending;
     bit next_hold;
 
     fire = s_cmd_valid && model_ready();
-    in_tx = (m_state == M_ACTIVE) && !m_abort_pt && !m_commit_pt;
+    late = model_late_commit();
+    in_tx = (m_state == M_ACTIVE) && !m_abort_pt && !m_commit_pt && !late;
     any_det = |det;
 
     // Abort requests of this cycle
@@ -277,7 +295,7 @@ module tb_rbh_txctl;
     // Commit decision for the next cycle
     outer = in_tx && fire && s_cmd_op == TCOMMIT && m_depth == 1;
     commit_next = ((m_pending && !m_commit_pt && !m_abort_pt) || outer) && !st_tx_busy &&
-        !mshr_tx_busy && !any_det && !irq && best_cause == 0;
+        !mshr_tx_busy && !any_det && !irq && best_cause == 0 && !late;
 
     // State after this cycle
     next_state = m_state;
@@ -289,7 +307,7 @@ module tb_rbh_txctl;
       next_depth   = 0;
       next_pending = 0;
       if (fire && s_cmd_op == TCOMMIT) next_hold = 1;
-    end else if (m_commit_pt) begin
+    end else if (m_commit_pt || late) begin
       next_state = M_IDLE;
       next_depth = 0;
       next_pending = 0;
@@ -330,16 +348,17 @@ module tb_rbh_txctl;
 
     // Events follow their points by one cycle
     m_evt_abort_q  = m_abort_pt;
-    m_evt_commit_q = m_commit_pt;
+    m_evt_commit_q = m_commit_pt || late;
     if (m_abort_pt) begin
       m_ev_cause = m_pt_cause;
       m_ev_code  = m_pt_code;
       m_ev_line  = m_pt_line;
       cov_cause[m_pt_cause]++;
     end
-    if (m_commit_pt) cov_commits++;
+    if (m_commit_pt || late) cov_commits++;
     if (next_depth > cov_max_depth) cov_max_depth = next_depth;
 
+    m_late = m_pending && !m_commit_pt && !m_abort_pt && !late && st_late_only && !mshr_tx_busy;
     m_abort_pt = best_cause != 0;
     m_pt_cause = best_cause;
     m_pt_code = best_code;
@@ -379,6 +398,8 @@ module tb_rbh_txctl;
     det = '0;
     for (int i = 0; i < NUM_SRC; i++) det_line[i] = '0;
     st_tx_busy   = 0;
+    st_late_only = 0;
+    st_late_now  = 0;
     mshr_tx_busy = 0;
   endtask
 
@@ -1029,6 +1050,74 @@ module tb_rbh_txctl;
     end_test();
   endtask
 
+  // Commit of a store that waited beside TCOMMIT
+  // Cycle 0 accepts TCOMMIT, the store sits in S1 in cycle 2 and performs in
+  // cycle 3, which becomes the commit point. An abort request in that cycle
+  // aborts the hart instead.
+  localparam int LATE_NONE = 0;
+  localparam int LATE_IRQ = 1;
+  localparam int LATE_SNOOP = 2;
+  localparam int LATE_LOAD = 3;
+  localparam int LATE_STORE = 4;
+  localparam int LATE_HELD = 5;
+  localparam int LATE_MISS = 6;
+
+  string late_names[7] = '{"no event", "interrupt", "snoop conflict", "load conflict", "store conflict",
+                           "store held", "miss outstanding"};
+
+  task automatic run_late_commit(input int kind, input int at, input int expect_commit, input int expect_abort);
+    int commit_cycle;
+    int abort_cycle;
+    logic [LINE_W-1:0] line;
+    logic [2:0] cause;
+    line = rnd_line();
+    cause = kind == LATE_IRQ ? INTERRUPT : CONFLICT;
+    commit_cycle = -1;
+    abort_cycle = -1;
+    do_reset();
+    open_depth(1);
+    for (int c = 0; c <= 10; c++) begin
+      s_cmd_valid = (c == 0);
+      s_cmd_op = TCOMMIT;
+      st_tx_busy = kind == LATE_HELD ? c <= 5 : c <= 2;
+      st_late_only = (c == 2);
+      st_late_now = (c == 3) && kind != LATE_HELD;
+      mshr_tx_busy = kind == LATE_MISS && c <= 2;
+      irq = kind == LATE_IRQ && c == at;
+      det = '0;
+      if (c == at && kind == LATE_SNOOP) set_source(SRC_SNP, line);
+      if (c == at && kind == LATE_LOAD) set_source(SRC_LDX, line);
+      if (c == at && kind == LATE_STORE) set_source(SRC_STX, line);
+      #1;
+      if (commit_point && commit_cycle < 0) commit_cycle = c;
+      if (abort_point && abort_cycle < 0) abort_cycle = c;
+      if (m_evt_abort)
+        check(m_evt_cause == cause && m_evt_line == (kind == LATE_IRQ ? '0 : line), $sformatf(
+              "%s: abort cause %0d line %h, expected %0d %h", late_names[kind], m_evt_cause, m_evt_line, cause,
+              kind == LATE_IRQ ? '0 : line));
+      check(!(m_evt_commit && m_evt_abort), "commit and abort events together");
+      @(posedge clk);
+      #1;
+    end
+    quiet_inputs();
+    check(commit_cycle == expect_commit && abort_cycle == expect_abort, $sformatf(
+          "%s in cycle %0d: commit point %0d, abort point %0d, expected %0d and %0d", late_names[kind], at,
+          commit_cycle, abort_cycle, expect_commit, expect_abort));
+  endtask
+
+  task automatic test_late_commit();
+    begin_test("commit in the perform cycle of a waiting store");
+    run_late_commit(LATE_NONE, 0, 3, -1);
+    for (int kind = LATE_IRQ; kind <= LATE_STORE; kind++) begin
+      run_late_commit(kind, 2, -1, 3);
+      run_late_commit(kind, 3, -1, 4);
+      run_late_commit(kind, 4, 3, -1);
+    end
+    run_late_commit(LATE_HELD, 0, 7, -1);
+    run_late_commit(LATE_MISS, 0, 4, -1);
+    end_test();
+  endtask
+
   // Random traffic against the model on fixed seeds
   task automatic test_random(input int unsigned seed, input int cycles);
     int phase;
@@ -1104,6 +1193,7 @@ module tb_rbh_txctl;
     test_port_hold();
     test_dr8();
     test_commit_timing();
+    test_late_commit();
     test_random(32'h0000_0001, 20000);
     test_random(32'h1357_9bdf, 20000);
     test_random(32'hdead_beef, 20000);
