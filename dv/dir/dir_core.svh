@@ -99,6 +99,17 @@ bit          check_hit_latency = 1'b0;
 int          ld_wait[NH][32];
 int          st_wait[NH][32];
 
+// TCOMMIT presented a fixed number of cycles after a chosen store is accepted
+// The core may send TCOMMIT only after its last store was accepted, and a
+// test cannot plan that cycle while stores of the design can close the port.
+// With follow_store set, the next queued store of that hart, queued for a far
+// cycle, is presented together with the TCOMMIT.
+int          follow_ticket = 0;
+int          follow_hart = 0;
+int          follow_gap = 1;
+int          follow_command = 0;
+bit          follow_store = 1'b0;
+
 function automatic bit hart_live(int h);
   return hart_state[h] == HS_ACTIVE || hart_state[h] == HS_COMMITTING;
 endfunction
@@ -188,6 +199,11 @@ function automatic void store_accepted(int h);
   bit live = hart_live(h);
   acc_cycle[a.ticket] = cyc;
   st_accepted[h]++;
+  if (a.ticket == follow_ticket) begin
+    follow_command = command(follow_hart, `RBH_CMD_TCOMMIT, 0, cyc + follow_gap);
+    if (follow_store && st_queue[follow_hart].size() != 0) st_queue[follow_hart][0].at = cyc + follow_gap;
+    drive_next(follow_hart);
+  end
   if (trace) $display("[%0d] hart %0d store dw %h be %h data %h tx %0d uc %0d", cyc, h, dw, a.be, a.data, a.tx, a.uc);
   touched[a.addr[43:6]] = 1'b1;
   if (a.tx && hart_state[h] == HS_ABORTED) begin

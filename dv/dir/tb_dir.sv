@@ -186,6 +186,7 @@ module tb_dir;
   `include "dir_tests_review.svh"
   `include "dir_tests_open.svh"
   `include "dir_tests_mutants.svh"
+  `include "dir_tests_hold.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -290,6 +291,8 @@ module tb_dir;
   `DIR_TEST(upgrade_grant_with_data)
   `DIR_TEST(held_store_order)
   `DIR_TEST(clean_copy_held_load)
+  `DIR_TEST(hold_commit_allocation)
+  `DIR_TEST(hold_retry_wake_storm)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
@@ -316,6 +319,8 @@ module tb_dir;
   `DIR_TEST(smt2_replayed_load_order)
   `DIR_TEST(smt2_pair_commit_miss_commit)
   `DIR_TEST(smt2_access_in_commit_cycle)
+  `DIR_TEST(smt2_hold_commit_other_store)
+  `DIR_TEST(smt2_skid_commit_events)
 `else
   initial begin
     wait (started);
@@ -326,7 +331,8 @@ module tb_dir;
                           "smt2_pair_commit_window", "smt2_pair_last_slot", "smt2_pair_both_read",
                           "smt2_pair_commit_miss", "smt2_skid_uncacheable",
                           "smt2_load_passes_parked_store", "smt2_replayed_load_order",
-                          "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle"}) begin
+                          "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle",
+                          "smt2_hold_commit_other_store", "smt2_skid_commit_events"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
