@@ -371,7 +371,7 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - major, target
      - None yet. An overdue allocation could close the store port for one
        cycle and write in the bubble instead of taking a store's lookup.
-     - No test. Listed in the known issues.
+     - ``hold_commit_allocation`` in dir st and smt2, a known failure.
    * - HS-2
      - In rbh_top_smt2, hart A's transactional store accepted with TCOMMIT
        to a unique line is held behind hart B's plain store to that line,
@@ -381,7 +381,7 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - major, target
      - None yet. A store could be ordered behind the other hart's held store
        only when both wait for the line or were accepted in one cycle.
-     - No test. Listed in the known issues.
+     - ``smt2_hold_commit_other_store`` in dir smt2, a known failure.
    * - HS-3
      - A held store that is ready to retry never enters the store pipe while
        woken stores keep arriving: the port closes for the retry, but the
@@ -391,7 +391,7 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - critical, hang
      - None yet. In a cycle that the port closed for a retry, the retry could
        take S0 ahead of the wake-up.
-     - No test. Listed in the known issues.
+     - ``hold_retry_wake_storm`` in dir st and smt2, a known failure.
    * - HS-4
      - In the skid-store commit the hart is still live in the commit-point
        cycle. A conflicting snoop accepted in ``E`` - 3, a conflicting check
@@ -401,4 +401,5 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - minor, spec
      - The specification now gives the exception in Events and snoops and in
        the timing of the checks between the harts.
-     - No directed test of the three events in that cycle.
+     - ``smt2_skid_commit_events`` in dir smt2, and the skid-commit case of
+       the rbh_txctl unit testbench.

@@ -675,6 +675,77 @@ Two-hart build
      - The stores respond in entry order after the refill. A transactional
        second store pushes a clean copy holding the first store's bytes.
 
+Held stores and commit points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The held-store tests check data and order against the reference model and
+the commit point against the commit bound. Where the testbench needs TCOMMIT
+a fixed number of cycles after a store, it presents TCOMMIT relative to the
+cycle in which that store was accepted, because the store port may close
+before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``hold_commit_allocation``
+     - Twelve transactional store hits, one per cycle, with TCOMMIT 1 or 2
+       cycles after the last one, while a plain load miss to another set is
+       accepted from 8 cycles before the stream to its last store, so that
+       its allocation meets every store of the stream.
+     - Commit point at most 3 cycles after TCOMMIT in every run. At least
+       one run of each gap shows the allocation in the stream (a store
+       accepted later than planned or answered later than 3 cycles).
+       Memory and loads match the reference model.
+   * - ``hold_retry_wake_storm``
+     - The stream hart parks 25 stores in five held misses and then streams
+       275 store misses, five stores a line. Hart 0's store is held behind
+       its load that finds no MSHR slot, or for a slot of its line's MSHR,
+       and may retry 12 or 24 cycles into the stream. rbh_top_st runs the
+       plain stores only, because a single hart cannot stream behind its own
+       TCOMMIT.
+     - The held store answers within 32 cycles of the cycle from which it
+       may retry (the response of its load, or of the first woken store of
+       its line). A transactional store held behind its load lets the commit
+       point come at most 3 cycles after TCOMMIT. The stream still runs 64
+       cycles after that cycle. A hang ends at the wait limit.
+   * - ``smt2_hold_commit_other_store``
+     - Hart B streams ten plain store hits ending with a store to a line held
+       M in no hart's set, after its own load of those bytes, and a plain load
+       miss is swept through the stream. One or two cycles after hart B's
+       store to the line is accepted, hart A presents TCOMMIT with a
+       transactional store to it. Both harts take each role.
+     - Commit point at most 3 cycles after TCOMMIT when hart A commits. The
+       clean copy and the line hold the two stores in the order of their
+       responses. At least one run has hart B's store held when hart A's
+       store is accepted.
+   * - ``smt2_skid_commit_events``
+     - A transactional store of either hart waits in the skid register beside
+       its TCOMMIT (cycle T), so its perform cycle T + 3 is the commit point.
+       A SnpShared to a write-set line or a SnpInvalidate to a read-set line
+       is accepted in T to T + 3, a load of the other hart to a write-set
+       line enters in T to T + 2, or ``irq`` is high in T + 2 to T + 4.
+     - An abort (cause conflict with the line, or interrupt) exactly when the
+       snoop is accepted by T + 1 (E - 3), the load enters by T + 1, or
+       ``irq`` is high by T + 3, and the waiting store then gets no
+       response. Otherwise ``m_evt_commit`` comes in T + 4 and the snoop and
+       the load return the committed data.
+   * - ``held_store_order``
+     - A load finds every slot of its line's MSHR taken and replays, a store
+       to its doubleword follows it, and the refill comes 5 to 16 cycles
+       after the store (both builds).
+     - The load returns the data from before the store and the store is
+       performed after it. Memory matches the reference model.
+   * - ``clean_copy_held_load``
+     - A transactional store pushes the clean copy of a dirty line, a second
+       one to the line is held behind it, and loads of the second store's
+       bytes follow 1 to 8 cycles later (both builds).
+     - The loads return the held store's bytes, and the commit and memory
+       match the reference model.
+
 Races with commands, registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
