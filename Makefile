@@ -77,9 +77,12 @@ mutants: unit
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 # Run the planted test bugs of the top-level table against the tests of their areas
+# MUTANTS_TOP names the rows, all of them by default.
+MUTANTS_TOP ?= all
+
 mutants-top:
 	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
-	  sh dv/mutants/run.sh all
+	  MUTANT_CCACHE=$(CCACHE_DIR) sh dv/mutants/run.sh $(MUTANTS_TOP)
 
 # Merge the coverage of the test runs and check lines, branches and cover points
 coverage: test

@@ -61,6 +61,12 @@ if [ -n "${COVERAGE:-}" ]; then
   mkdir -p "$obj/coverage"
 fi
 
+# Switch off the DFG optimization when asked (DFG=0)
+# It numbers its temporaries across the whole model, so a mutant copy built
+# with it differs from the unmutated build in nearly every generated file.
+dfg=""
+[ "${DFG:-1}" = 0 ] && dfg=-fno-dfg
+
 # Keep every generated file a compile job of its own
 # A plain -j also sets the number of output groups, which pastes the whole
 # testbench into that many files of tens of megabytes each. The passes of
@@ -68,7 +74,7 @@ fi
 # loaded machine.
 echo "top: build $bench $variant testbench"
 start=$(date +%s)
-if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument \
+if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument $dfg \
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \

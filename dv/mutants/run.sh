@@ -16,8 +16,9 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 root=$(pwd)
 
-# Tests of the areas of a top-level table
+# Tests of the areas of a top-level table, and the suites to run them on
 areatests=${MUTANT_AREA_TESTS:-dv/mutants/tests_top.lst}
+only=${MUTANT_SUITES:-}
 
 # Let a row of a top-level table recompile only the C++ files that its
 # fault changes. The precompiled header is left out because ccache misses
@@ -26,7 +27,9 @@ areatests=${MUTANT_AREA_TESTS:-dv/mutants/tests_top.lst}
 if [ -z "${MUTANT_CCACHE+set}" ] && [ -z "${CCACHE_DIR:-}" ] && command -v ccache > /dev/null 2>&1; then
   MUTANT_CCACHE=$build/ccache
 fi
+export MUTANT_CCACHE
 topflags=$cflags
+dfg=${MUTANT_DFG:-0}
 if [ -n "${MUTANT_CCACHE:-}" ]; then
   export CCACHE_DIR=$MUTANT_CCACHE CCACHE_BASEDIR=$build CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime,pch_defines
@@ -146,6 +149,47 @@ run_row() {
   echo "mutant: $id $verdict $test $file${killer:+ by $killer}, build ${build_seconds} s, test ${test_seconds} s"
 }
 
+# Build and run one top-level suite in a copy
+# Every compile of the copy is logged, so that the hits of the compiler
+# cache can be counted for each suite.
+suite_build() {
+  (cd "$1/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" DFG="$dfg" \
+    CCACHE_STATSLOG="$1/ccache-$2-$3.log" sh dv/run_suite.sh "$1/obj" "$2" "$3")
+  if [ -f "$1/ccache-$2-$3.log" ]; then
+    hits=$(grep -Ec '^(direct|preprocessed)_cache_hit$' "$1/ccache-$2-$3.log")
+    misses=$(grep -c '^cache_miss$' "$1/ccache-$2-$3.log")
+    echo "top: $2 $3 compiler cache $hits hits, $misses misses"
+  fi
+}
+
+# Run the area tests of one suite on an unmutated copy
+# The copy sits at the depth of a row's copy, so that its objects fill the
+# compiler cache for the rows. A verdict counts only where these tests pass.
+run_base() {
+  suite=$1
+  bench=${suite%-*}
+  variant=${suite#*-}
+  dir=$build/base-$suite
+  case "$bench" in
+    tb) list=dv/tests/tests_$variant.lst ;;
+    *) list=dv/$bench/tests_$variant.lst ;;
+  esac
+  rm -rf "$dir"
+  mkdir -p "$dir/tree"
+  cp -R rtl dv "$dir/tree/"
+  awk -v suite="$suite" '$2 == suite && !seen[$3 " " $4]++ { print $3, $4 }' "$areatests" > "$dir/tree/$list"
+  echo "mutant: base $suite $(wc -l < "$dir/tree/$list") tests"
+  suite_build "$dir" "$bench" "$variant" > "$dir/run.log" 2>&1
+  grep -E "^top: (built $bench $variant|$bench $variant (compiler cache|[0-9]+ passed))" "$dir/run.log" | sed "s/^top:/mutant: base/"
+  if grep -q "^top: $bench $variant [0-9]* passed, 0 failed, 0 known failures, 0 unexpected" "$dir/run.log"; then
+    echo "mutant: base $suite PASS"
+    return 0
+  fi
+  grep "^top: $bench $variant .* FAIL" "$dir/run.log" | sed 's/^top:/mutant: base/'
+  echo "mutant: base $suite FAIL"
+  return 1
+}
+
 # Run a row against the top-level tests of its area, suite by suite
 # Each suite is built in the copy with its list cut down to the area's
 # tests. The first suite with a failing test kills the row, and a test that
@@ -154,7 +198,8 @@ run_area() {
   id=$1
   area=$2
   dir=$build/$id
-  suites=$(awk -v area="$area" '$1 == area && !seen[$2]++ { print $2 }' "$areatests")
+  suites=$(awk -v area="$area" -v only=" $only " '
+    $1 == area && (only == "  " || index(only, " " $2 " ")) && !seen[$2]++ { print $2 }' "$areatests")
   if [ -z "$suites" ]; then
     echo "mutant: $id area $area has no tests in $areatests" > "$dir/run.log"
     area_verdict=NORESULT
@@ -172,8 +217,7 @@ run_area() {
     awk -v area="$area" -v suite="$suite" '$1 == area && $2 == suite { print $3, $4 }' "$areatests" \
       > "$dir/tree/$list"
     echo "mutant: $id $suite $(wc -l < "$dir/tree/$list") tests" >> "$dir/run.log"
-    (cd "$dir/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" \
-      sh dv/run_suite.sh "$dir/obj" "$bench" "$variant") >> "$dir/run.log" 2>&1
+    suite_build "$dir" "$bench" "$variant" >> "$dir/run.log" 2>&1
     if grep -q "^top: $bench $variant build FAILED" "$dir/run.log"; then
       area_verdict=NOBUILD
       return
@@ -198,6 +242,10 @@ run_area() {
 if [ "${1:-}" = "--row" ]; then
   run_row "$2"
   exit 0
+fi
+if [ "${1:-}" = "--base" ]; then
+  run_base "$2"
+  exit $?
 fi
 
 # Show each applied row without building
@@ -247,6 +295,22 @@ order=$(for id in $rows; do
   esac
   echo "$size $id"
 done | sort -s -k1,1nr | awk '{ print $2 }')
+
+# Check the unmutated tree on the suites of the top-level rows first
+suites=$(for id in $rows; do
+  test=$(field "$id" 9)
+  case "$test" in
+    *:*) awk -v area="$test" -v only=" $only " '
+           $1 == area && (only == "  " || index(only, " " $2 " ")) { print $2 }' "$areatests" ;;
+  esac
+done | sort -u)
+if [ -n "$suites" ] && [ "${MUTANT_BASE:-1}" != 0 ]; then
+  echo "mutant: checking the unmutated tree on" $suites
+  if ! echo "$suites" | xargs -P "$parallel" -n 1 sh "$root/dv/mutants/run.sh" --base; then
+    echo "mutant: the unmutated tree fails its area tests, no row is run"
+    exit 1
+  fi
+fi
 
 # Run the rows in parallel
 count=$(echo "$rows" | wc -w)
