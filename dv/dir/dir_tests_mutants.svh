@@ -61,3 +61,40 @@ task automatic test_clean_copy_held_load();
   flush_check();
   end_checks();
 endtask
+
+// Two replaying loads around a younger held store to their doubleword
+task automatic held_load_pair_run(int store_gap, int load_gap, int delay);
+  int run = (store_gap * 4 + load_gap) * 8 + delay;
+  logic [37:0] x = ln(1460 + run, 84 + run % 40);
+  longint at;
+  int t;
+  $display("[%0d] held load pair: store +%0d, second load +%0d, refill %0d cycles later", cyc, store_gap,
+           load_gap, 6 + delay);
+  begin_test();
+  hold_reads = 1;
+
+  // Take every slot of the line's MSHR with loads of other doublewords
+  for (int d = 1; d <= 5; d++) t = load(0, ad(x, d));
+  wait_req(`RBH_REQ_READ_SHARED, x);
+
+  // Queue the first load, the younger store and a second load behind the store
+  at = cyc + 2;
+  t = load(0, ad(x, 0), 8'hff, 0, 0, at);
+  t = store(0, ad(x, 0), rnd64(), 8'hff, 0, 0, at + store_gap);
+  t = load(0, ad(x, 0), 8'hff, 0, 0, at + load_gap);
+  until_cycle(at + 6 + delay);
+  release_line(x, cyc + 1);
+  wait_quiet();
+
+  // Read the doubleword back
+  t = load(0, ad(x, 0));
+  wait_quiet();
+endtask
+
+task automatic test_held_load_pair_order();
+  for (int store_gap = 1; store_gap <= 2; store_gap++)
+    for (int load_gap = store_gap; load_gap <= 3; load_gap++)
+      for (int delay = 0; delay < 6; delay++) held_load_pair_run(store_gap, load_gap, delay);
+  flush_check();
+  end_checks();
+endtask

@@ -290,6 +290,7 @@ module tb_dir;
   `DIR_TEST(upgrade_grant_with_data)
   `DIR_TEST(held_store_order)
   `DIR_TEST(clean_copy_held_load)
+  `DIR_TEST(held_load_pair_order)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
