@@ -1,7 +1,8 @@
 #!/bin/sh
 # Top-level test suite runner
 # usage: run_suite.sh <build dir> <tb|dir> <st|smt2>
-# ONLY=<test> runs the one listed test of that name.
+# ONLY=<test> runs the one listed test of that name, and STOP_ON_FAIL=1
+# stops the list at its first failing test.
 build=$1
 bench=$2
 variant=$3
@@ -49,6 +50,9 @@ if [ "${4:-}" = "--test" ]; then
     grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
   } > "$run.report"
   cat "$run.report"
+
+  # Stop the list at the first failure when asked, a time-out is not one
+  [ -n "${STOP_ON_FAIL:-}" ] && [ $verdict = FAIL ] && [ $status -ne 124 ] && exit 255
   exit 0
 fi
 

@@ -153,7 +153,7 @@ run_row() {
 # Every compile of the copy is logged, so that the hits of the compiler
 # cache can be counted for each suite.
 suite_build() {
-  (cd "$1/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" DFG="$dfg" \
+  (cd "$1/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" DFG="$dfg" STOP_ON_FAIL=1 \
     CCACHE_STATSLOG="$1/ccache-$2-$3.log" sh dv/run_suite.sh "$1/obj" "$2" "$3")
   if [ -f "$1/ccache-$2-$3.log" ]; then
     hits=$(grep -Ec '^(direct|preprocessed)_cache_hit$' "$1/ccache-$2-$3.log")
