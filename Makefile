@@ -77,12 +77,16 @@ mutants: unit
 	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 # Run the planted test bugs of the top-level table against the tests of their areas
-# MUTANTS_TOP names the rows, all of them by default.
-MUTANTS_TOP ?= all
+# MUTANTS_TOP names the rows, all of them by default. MUTANTS_TOP=ci takes
+# the rows that the system test kills and whose copies recompile only the
+# files of their fault, and runs them on that suite alone.
+MUTANTS_TOP    ?= all
+MUTANTS_TOP_CI := t01 t10 t11 t12 t14 t15 t18
 
 mutants-top:
 	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
-	  MUTANT_CCACHE=$(CCACHE_DIR) sh dv/mutants/run.sh $(MUTANTS_TOP)
+	  MUTANT_CCACHE=$(CCACHE_DIR) $(if $(filter ci,$(MUTANTS_TOP)),MUTANT_SUITES=tb-st) \
+	  sh dv/mutants/run.sh $(if $(filter ci,$(MUTANTS_TOP)),$(MUTANTS_TOP_CI),$(MUTANTS_TOP))
 
 # Merge the coverage of the test runs and check lines, branches and cover points
 coverage: test

@@ -459,26 +459,33 @@ test column holds the top and the area (for example ``st:load``).
 Running the rows
 ~~~~~~~~~~~~~~~~
 
-``make mutants-top`` runs every row of the table. For each row the runner
-copies the tree, applies the fault and builds the suites that
-``dv/mutants/tests_top.lst`` lists for the area, with each suite's test list
-in the copy cut down to the area's tests. The system testbench runs first
-with ``random_mixed`` at seed 1, and then the directed testbench runs the
-area's directed tests. The first failing test kills the row, and the
-directed suite is not built for a row that the system testbench has killed.
-A failed check, an assertion and the cycle watchdog of the testbench count
-as a kill. A build error (``NOBUILD``) and the wall-clock limit of a test
-(``TIMEOUT``) do not. Known failures are not used as area tests.
+``make mutants-top`` runs every row of the table, and ``make mutants-top
+MUTANTS_TOP="t01 t04"`` runs the rows you name. The runner first checks the
+unmutated tree. It copies the tree to ``<build>/base-<suite>`` and runs every
+area test of each suite that the rows need, and no row is run when one of
+these tests fails. For each row the runner then copies the tree, applies the
+fault and builds the suites that ``dv/mutants/tests_top.lst`` lists for the
+area, with each suite's test list in the copy cut down to the area's tests.
+The system testbench runs first with ``random_mixed`` at seed 1, and then the
+directed testbench runs the area's directed tests. The first failing test
+kills the row. The suite stops there (``STOP_ON_FAIL``), and the directed
+suite is not built for a row that the system testbench has killed. A failed check, an assertion and the cycle watchdog of
+the testbench count as a kill. A build error (``NOBUILD``) and the
+wall-clock limit of a test (``TIMEOUT``) do not. Known failures are not used
+as area tests.
 
-A top-level testbench takes 20 to 25 minutes of one core to build from
-scratch at ``-O0``. The runner therefore builds the rows of this table
-through ``ccache`` when it is installed, with its cache in
-``<build>/ccache``. A fault changes only the few generated C++ files of the
-code around it, so every other file of a row is taken from the cache.
+The copies are built through ``ccache`` when it is installed, at ``-O0``,
+without coverage and with Verilator's DFG optimization off (``-fno-dfg``).
+DFG numbers its temporaries across the whole model, so with DFG on a fault
+renames them in many generated files, and every one of them misses the
+cache. With DFG off, a fault that leaves the model's variables as they are
+changes one or two generated files, and everything else is taken from the
+cache that the unmutated copy filled. A fault that makes a variable constant
+or unused, such as a flipped tie-off, removes it from the model's root
+header, which every file includes, so such a row compiles most files again.
 Precompiled headers are switched off for these builds, because a header
-compiled in another copy of the tree never matches. ``MUTANT_CCACHE`` sets
-another cache folder, and an empty value builds without it. Note that the
-first row of each suite fills the cache, so it takes the full build time.
+compiled in another copy of the tree never matches. Every copy sits at the
+same depth below the build folder, which is the base directory of the cache.
 
 .. list-table::
    :header-rows: 1
@@ -486,12 +493,29 @@ first row of each suite fills the cache, so it takes the full build time.
    * - Variable
      - Default
      - Use
+   * - ``MUTANTS_TOP``
+     - ``all``
+     - Rows that ``make mutants-top`` runs
    * - ``MUTANT_AREA_TESTS``
      - ``dv/mutants/tests_top.lst``
      - Tests of each area, as ``<area> <suite> <test> <seed>``
+   * - ``MUTANT_SUITES``
+     - empty
+     - Suites to run, for example ``tb-st``, every suite of the area when empty
+   * - ``MUTANT_BASE``
+     - 1
+     - Set to 0 to skip the check of the unmutated tree
+   * - ``MUTANT_DFG``
+     - 0
+     - Set to 1 to build the copies with DFG on
    * - ``MUTANT_CCACHE``
      - ``<build>/ccache`` when ``ccache`` is installed
-     - Compiler cache of the top-level builds
+     - Compiler cache of the top-level builds, and under make the cache of
+       the Makefile. An empty value builds without it.
+
+Each suite of a row logs its compiles (``ccache-<suite>.log`` in the row's
+folder), and the run log closes that suite with a line ``compiler cache N
+hits, N misses``.
 
 Top-level results
 ~~~~~~~~~~~~~~~~~

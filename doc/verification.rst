@@ -97,14 +97,34 @@ changes are compiled again. For this to work, three settings are needed:
   ``make mutants`` runs the unit tests first, so that the mutant copies find
   the objects in the cache.
 
-The top-level builds go through the cache too, but no two of them share
+The top-level test builds go through the cache too, but no two of them share
 their generated files, so the cache saves them nothing within one run. They
-keep DFG on, and the top-level mutant row m33 is built in full at ``-O0``.
-With DFG off, the C++ of the directed rbh_top_st testbench with coverage
-shrinks from 127 MB to 113 MB, and the fault of m33 changes 1 of its 131
-files, so such a copy could take all other objects of the test build from
-the cache. How DFG affects the run time of the top-level tests has not been
-measured.
+keep DFG on. The copies of ``make mutants-top`` are built with DFG off (see
+Mutation testing). The figures below were taken from the rbh_top_st system
+testbench without coverage, Verilated at DFG on and off from e497bd0 and
+from copies carrying row t01 (a line of the load replay queue) or row t14 (a
+line of the snoop pipe). A file is compiled again when it changed or when a
+header that it includes changed. Every model file but one includes
+``Vtb_top___024root.h``, and with DFG on, t14 changed that header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DFG
+     - Generated C++
+     - Files changed by t01
+     - Files changed by t14
+     - Files compiled again for t14
+   * - On
+     - 74 files, 97 MB
+     - 1 (1.0 MB)
+     - 36 (63 MB) and the root header
+     - 73
+   * - Off
+     - 117 files, 125 MB
+     - 1 (1.9 MB)
+     - 2 (2.5 MB)
+     - 2
 
 Coverage instrumentation adds about half to the generated C++ (128 MB against
 83 MB for the rbh_top_st system testbench). The test builds keep it, because
