@@ -1,7 +1,8 @@
 #!/bin/sh
 # Top-level test suite runner
 # usage: run_suite.sh <build dir> <tb|dir> <st|smt2>
-# ONLY=<test> runs the one listed test of that name.
+# ONLY=<test> runs the one listed test of that name, and STOP_ON_FAIL=1
+# stops the list at its first failing test.
 build=$1
 bench=$2
 variant=$3
@@ -49,6 +50,9 @@ if [ "${4:-}" = "--test" ]; then
     grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
   } > "$run.report"
   cat "$run.report"
+
+  # Stop the list at the first failure when asked, a time-out is not one
+  [ -n "${STOP_ON_FAIL:-}" ] && [ $verdict = FAIL ] && [ $status -ne 124 ] && exit 255
   exit 0
 fi
 
@@ -61,6 +65,12 @@ if [ -n "${COVERAGE:-}" ]; then
   mkdir -p "$obj/coverage"
 fi
 
+# Switch off the DFG optimization when asked (DFG=0)
+# It numbers its temporaries across the whole model, so a mutant copy built
+# with it differs from the unmutated build in nearly every generated file.
+dfg=""
+[ "${DFG:-1}" = 0 ] && dfg=-fno-dfg
+
 # Keep every generated file a compile job of its own
 # A plain -j also sets the number of output groups, which pastes the whole
 # testbench into that many files of tens of megabytes each. The passes of
@@ -68,7 +78,7 @@ fi
 # loaded machine.
 echo "top: build $bench $variant testbench"
 start=$(date +%s)
-if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument \
+if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument $dfg \
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \

@@ -293,6 +293,7 @@ module tb_dir;
   `DIR_TEST(clean_copy_held_load)
   `DIR_TEST(hold_commit_allocation)
   `DIR_TEST(hold_retry_wake_storm)
+  `DIR_TEST(held_load_pair_order)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
