@@ -61,7 +61,10 @@ $(BUILD)/%.pass: $(BUILD)/% FORCE
 	end=$$(date +%s); \
 	grep -A3 "State Space Explored" $(BUILD)/$*.log | sed -n '3p'; \
 	echo "model: $* took $$((end - start)) s"; \
-	if [ $$rc = 124 ]; then echo "model: $* ran past $(LIMIT) s"; exit 1; fi; \
+	if [ $$rc = 124 ]; then \
+		grep "states explored in" $(BUILD)/$*.log | tail -$(THREADS); \
+		echo "model: $* ran past $(LIMIT) s"; exit 1; \
+	fi; \
 	if [ $$rc != 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
 		grep -v "states explored in" $(BUILD)/$*.log | tail -40; \
 		echo "model: $* FAILED"; exit 1; \

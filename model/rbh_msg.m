@@ -8,12 +8,18 @@
 -- the last one. A cache between transactions takes every message exactly as
 -- one whose transaction has touched nothing yet, so this drops the idle copies
 -- of those states and no order of events.
+--
+-- SHORT_STEPS hands a write-back to an idle home in the step that pushes it,
+-- and delivers a refill or UpgradeGrant in the step that the home sends it.
+-- The requester cannot touch the line in between and every other step
+-- commutes with the delivery, so only intermediate states are lost.
 const
   TWO_LINES: false;
   CACHES: 3;
   LINES: TWO_LINES ? 2 : 1;
   WB_SLOTS: 2;
   BACK_TO_BACK: TWO_LINES;
+  SHORT_STEPS: TWO_LINES;
 
 type
   Cache: scalarset(CACHES);
@@ -140,6 +146,33 @@ begin
   line[c][l].wbit := false;
 end;
 
+procedure pop_wb(c: Cache; l: Line; n: WbIndex);
+begin
+  for i: WbIndex do
+    if i >= n & i + 1 < wbcount[c][l] then
+      wbuf[c][l][i] := wbuf[c][l][i + 1];
+    end;
+  end;
+  wbcount[c][l] := wbcount[c][l] - 1;
+  undefine wbuf[c][l][wbcount[c][l]];
+end;
+
+procedure home_write_back(c: Cache; l: Line);
+var
+  n: WbIndex;
+begin
+  n := 0;
+  if wbuf[c][l][n].kind = WB_EVICT then
+    home[l].dir[c] := DIR_NONE;
+  elsif home[l].dir[c] = DIR_OWNER then
+    home[l].mem := wbuf[c][l][n].data;
+    if wbuf[c][l][n].kind = WB_RELEASE then
+      home[l].dir[c] := DIR_NONE;
+    end;
+  end;
+  pop_wb(c, l, n);
+end;
+
 procedure push_wb(c: Cache; l: Line; kind: WbKind; data: Val);
 var n: WbIndex;
 begin
@@ -152,17 +185,11 @@ begin
     wbuf[c][l][n].data := data;
   end;
   wbcount[c][l] := wbcount[c][l] + 1;
-end;
 
-procedure pop_wb(c: Cache; l: Line; n: WbIndex);
-begin
-  for i: WbIndex do
-    if i >= n & i + 1 < wbcount[c][l] then
-      wbuf[c][l][i] := wbuf[c][l][i + 1];
-    end;
+  -- hand the entry to an idle home at once
+  if SHORT_STEPS & !home[l].busy & wbcount[c][l] = 1 then
+    home_write_back(c, l);
   end;
-  wbcount[c][l] := wbcount[c][l] - 1;
-  undefine wbuf[c][l][wbcount[c][l]];
 end;
 
 procedure age(var d: Val);
@@ -183,31 +210,6 @@ begin
   home[l].waitsnp[c] := true;
 end;
 
-procedure home_grant(l: Line);
-var
-  c: Cache;
-  alone: boolean;
-begin
-  c := home[l].requester;
-  alone := forall o: Cache do o = c | home[l].dir[o] = DIR_NONE end;
-  if home[l].op = OP_UPG then
-    assert !grantch[c][l] "second UpgradeGrant";
-    grantch[c][l] := true;
-    home[l].dir[c] := DIR_OWNER;
-  else
-    assert !datch[c][l].valid "second refill";
-    datch[c][l].valid := true;
-    datch[c][l].data := home[l].mem;
-    datch[c][l].unique := home[l].op = OP_RU | alone;
-    if datch[c][l].unique then
-      home[l].dir[c] := DIR_OWNER;
-    else
-      home[l].dir[c] := DIR_SHARER;
-    end;
-  end;
-  home[l].phase := PH_ACK;
-end;
-
 procedure home_idle(l: Line);
 begin
   home[l].busy := false;
@@ -219,68 +221,11 @@ begin
   end;
 end;
 
--- The home takes a SnpResp in the step that sends it. Nothing else moves at
--- the home for that line until every response is in, so a response in flight
--- adds states but no behavior.
-procedure home_snoop_response(l: Line; c: Cache; shared: boolean; hasdata: boolean; data: Val);
-begin
-  assert home[l].busy & home[l].phase = PH_SNOOP & home[l].waitsnp[c]
-    "unexpected snoop response";
-  if hasdata then
-    home[l].mem := data;
-  end;
-  if shared then
-    home[l].dir[c] := DIR_SHARER;
-  else
-    home[l].dir[c] := DIR_NONE;
-  end;
-  home[l].waitsnp[c] := false;
-  if forall o: Cache do !home[l].waitsnp[o] end then
-    home_grant(l);
-  end;
-end;
-
 procedure home_comp_ack(c: Cache; l: Line);
 begin
   assert home[l].busy & home[l].phase = PH_ACK & home[l].requester = c
     "unexpected CompAck";
   home_idle(l);
-end;
-
--- A request that finds the home idle for its line is started at once, in
--- the step that sends it. Other requests and write-backs can still go first,
--- because they can be issued before it.
-procedure home_start(c: Cache; l: Line);
-var
-  op: ReadOp;
-begin
-  op := reqch[c][l];
-  reqch[c][l] := OP_NONE;
-  assert !(op = OP_UPG & home[l].dir[c] = DIR_OWNER) "Upgrade from the owner";
-  if op = OP_UPG & home[l].dir[c] = DIR_NONE then
-    op := OP_RU;
-  end;
-  home[l].busy := true;
-  home[l].requester := c;
-  home[l].op := op;
-  home[l].phase := PH_SNOOP;
-  for o: Cache do
-    home[l].waitsnp[o] := false;
-  end;
-
-  -- snoop other holders, never the requester
-  for o: Cache do
-    if o != c then
-      if op = OP_RS & home[l].dir[o] = DIR_OWNER then
-        send_snoop(l, o, SNP_SHARED);
-      elsif op != OP_RS & home[l].dir[o] != DIR_NONE then
-        send_snoop(l, o, SNP_INV);
-      end;
-    end;
-  end;
-  if forall o: Cache do !home[l].waitsnp[o] end then
-    home_grant(l);
-  end;
 end;
 
 procedure publish(c: Cache; l: Line);
@@ -357,29 +302,6 @@ begin
   clear_tx(c);
 end;
 
-procedure send_read(c: Cache; l: Line);
-begin
-  mshr[c][l].state := MS_PENDING;
-  assert reqch[c][l] = OP_NONE "second read request for one line";
-  reqch[c][l] := mshr[c][l].op;
-  if !home[l].busy then
-    home_start(c, l);
-  end;
-end;
-
-procedure start_read(c: Cache; l: Line; op: ReadOp; acc: Access);
-begin
-  mshr[c][l].op := op;
-  mshr[c][l].acc := acc;
-  mshr[c][l].tx := tx[c] = ACTIVE;
-  mshr[c][l].lost := false;
-  if wbcount[c][l] > 0 then
-    mshr[c][l].state := MS_WAIT_WB;
-  else
-    send_read(c, l);
-  end;
-end;
-
 procedure load_value(c: Cache; l: Line; transactional: boolean);
 begin
   if transactional then
@@ -418,6 +340,150 @@ begin
   end;
   clear_mshr(c, l);
   home_comp_ack(c, l);
+end;
+
+
+procedure receive_refill(c: Cache; l: Line);
+begin
+  assert mshr[c][l].state = MS_PENDING & (mshr[c][l].op != OP_UPG | mshr[c][l].lost)
+    "unexpected refill data";
+  assert line[c][l].state = LI "refill over a valid line";
+  if datch[c][l].unique then
+    line[c][l].state := LE;
+  else
+    line[c][l].state := LS;
+  end;
+  line[c][l].data := datch[c][l].data;
+  line[c][l].rbit := sig_hit(c, l, false);
+  line[c][l].wbit := false;
+  datch[c][l].valid := false;
+  undefine datch[c][l].unique;
+  undefine datch[c][l].data;
+  wake(c, l);
+end;
+
+procedure receive_grant(c: Cache; l: Line);
+begin
+  grantch[c][l] := false;
+  assert mshr[c][l].state = MS_PENDING & mshr[c][l].op = OP_UPG & !mshr[c][l].lost
+    "unexpected UpgradeGrant";
+  assert line[c][l].state = LS "UpgradeGrant without a shared copy";
+  line[c][l].state := LE;
+  wake(c, l);
+end;
+
+procedure home_grant(l: Line);
+var
+  c: Cache;
+  alone: boolean;
+begin
+  c := home[l].requester;
+  alone := forall o: Cache do o = c | home[l].dir[o] = DIR_NONE end;
+  if home[l].op = OP_UPG then
+    assert !grantch[c][l] "second UpgradeGrant";
+    grantch[c][l] := true;
+    home[l].dir[c] := DIR_OWNER;
+  else
+    assert !datch[c][l].valid "second refill";
+    datch[c][l].valid := true;
+    datch[c][l].data := home[l].mem;
+    datch[c][l].unique := home[l].op = OP_RU | alone;
+    if datch[c][l].unique then
+      home[l].dir[c] := DIR_OWNER;
+    else
+      home[l].dir[c] := DIR_SHARER;
+    end;
+  end;
+  home[l].phase := PH_ACK;
+
+  -- deliver the answer in the step that sends it
+  if SHORT_STEPS then
+    if home[l].op = OP_UPG then
+      receive_grant(c, l);
+    else
+      receive_refill(c, l);
+    end;
+  end;
+end;
+
+-- The home takes a SnpResp in the step that sends it. Nothing else moves at
+-- the home for that line until every response is in, so a response in flight
+-- adds states but no behavior.
+procedure home_snoop_response(l: Line; c: Cache; shared: boolean; hasdata: boolean; data: Val);
+begin
+  assert home[l].busy & home[l].phase = PH_SNOOP & home[l].waitsnp[c]
+    "unexpected snoop response";
+  if hasdata then
+    home[l].mem := data;
+  end;
+  if shared then
+    home[l].dir[c] := DIR_SHARER;
+  else
+    home[l].dir[c] := DIR_NONE;
+  end;
+  home[l].waitsnp[c] := false;
+  if forall o: Cache do !home[l].waitsnp[o] end then
+    home_grant(l);
+  end;
+end;
+
+-- A request that finds the home idle for its line is started at once, in
+-- the step that sends it. Other requests and write-backs can still go first,
+-- because they can be issued before it.
+procedure home_start(c: Cache; l: Line);
+var
+  op: ReadOp;
+begin
+  op := reqch[c][l];
+  reqch[c][l] := OP_NONE;
+  assert !(op = OP_UPG & home[l].dir[c] = DIR_OWNER) "Upgrade from the owner";
+  if op = OP_UPG & home[l].dir[c] = DIR_NONE then
+    op := OP_RU;
+  end;
+  home[l].busy := true;
+  home[l].requester := c;
+  home[l].op := op;
+  home[l].phase := PH_SNOOP;
+  for o: Cache do
+    home[l].waitsnp[o] := false;
+  end;
+
+  -- snoop other holders, never the requester
+  for o: Cache do
+    if o != c then
+      if op = OP_RS & home[l].dir[o] = DIR_OWNER then
+        send_snoop(l, o, SNP_SHARED);
+      elsif op != OP_RS & home[l].dir[o] != DIR_NONE then
+        send_snoop(l, o, SNP_INV);
+      end;
+    end;
+  end;
+  if forall o: Cache do !home[l].waitsnp[o] end then
+    home_grant(l);
+  end;
+end;
+
+procedure send_read(c: Cache; l: Line);
+begin
+  mshr[c][l].state := MS_PENDING;
+  assert reqch[c][l] = OP_NONE "second read request for one line";
+  reqch[c][l] := mshr[c][l].op;
+  if !home[l].busy then
+    home_start(c, l);
+  end;
+end;
+
+procedure start_read(c: Cache; l: Line; op: ReadOp; acc: Access);
+begin
+  mshr[c][l].op := op;
+  mshr[c][l].acc := acc;
+  mshr[c][l].tx := tx[c] = ACTIVE;
+  mshr[c][l].lost := false;
+  if wbcount[c][l] > 0 then
+    mshr[c][l].state := MS_WAIT_WB;
+  else
+    send_read(c, l);
+  end;
 end;
 
 startstate
@@ -546,33 +612,14 @@ ruleset c: Cache; l: Line do
     grantch[c][l]
   ==>
   begin
-    grantch[c][l] := false;
-    assert mshr[c][l].state = MS_PENDING & mshr[c][l].op = OP_UPG & !mshr[c][l].lost
-      "unexpected UpgradeGrant";
-    assert line[c][l].state = LS "UpgradeGrant without a shared copy";
-    line[c][l].state := LE;
-    wake(c, l);
+    receive_grant(c, l);
   end;
 
   rule "receive refill"
     datch[c][l].valid
   ==>
   begin
-    assert mshr[c][l].state = MS_PENDING & (mshr[c][l].op != OP_UPG | mshr[c][l].lost)
-      "unexpected refill data";
-    assert line[c][l].state = LI "refill over a valid line";
-    if datch[c][l].unique then
-      line[c][l].state := LE;
-    else
-      line[c][l].state := LS;
-    end;
-    line[c][l].data := datch[c][l].data;
-    line[c][l].rbit := sig_hit(c, l, false);
-    line[c][l].wbit := false;
-    datch[c][l].valid := false;
-    undefine datch[c][l].unique;
-    undefine datch[c][l].data;
-    wake(c, l);
+    receive_refill(c, l);
   end;
 end;
 
@@ -654,19 +701,8 @@ ruleset c: Cache; l: Line do
   rule "home handles write-back"
     !home[l].busy & wbcount[c][l] > 0
   ==>
-  var
-    n: WbIndex;
   begin
-    n := 0;
-    if wbuf[c][l][n].kind = WB_EVICT then
-      home[l].dir[c] := DIR_NONE;
-    elsif home[l].dir[c] = DIR_OWNER then
-      home[l].mem := wbuf[c][l][n].data;
-      if wbuf[c][l][n].kind = WB_RELEASE then
-        home[l].dir[c] := DIR_NONE;
-      end;
-    end;
-    pop_wb(c, l, n);
+    home_write_back(c, l);
   end;
 end;
 
