@@ -86,6 +86,10 @@ var
   tx: array [Cache] of TxState;
   sig: array [Cache] of array [Line] of boolean;
   doomed: array [Cache] of boolean;
+  -- Lines read by the live transaction. Commit checks use this copy instead
+  -- of the R bits and signature, so that a lost R bit or signature entry is
+  -- caught.
+  readset: array [Cache] of array [Line] of boolean;
 
   reqch: array [Cache] of array [Line] of ReadOp;
   snpch: array [Cache] of array [Line] of SnpOp;
@@ -233,7 +237,7 @@ begin
   -- every other copy of the line becomes old, and every other transaction
   -- that read it can no longer commit
   for o: Cache do
-    if o != c & tx[o] = ACTIVE & (line[o][l].rbit | sig[o][l]) then
+    if o != c & tx[o] = ACTIVE & readset[o][l] then
       doomed[o] := true;
     end;
     age(line[o][l].data);
@@ -254,6 +258,7 @@ begin
     line[c][l].rbit := false;
     line[c][l].wbit := false;
     sig[c][l] := false;
+    readset[c][l] := false;
   end;
   doomed[c] := false;
   tx[c] := BACK_TO_BACK ? ACTIVE : IDLE;
@@ -306,6 +311,7 @@ procedure load_value(c: Cache; l: Line; transactional: boolean);
 begin
   if transactional then
     line[c][l].rbit := true;
+    readset[c][l] := true;
     if !line[c][l].wbit then
       assert line[c][l].data = D_CUR "transactional load returned a stale value";
     end;
@@ -495,6 +501,7 @@ begin
       undefine wbuf[c][l];
       wbcount[c][l] := 0;
       sig[c][l] := false;
+      readset[c][l] := false;
       reqch[c][l] := OP_NONE;
       snpch[c][l] := SNP_NONE;
       grantch[c][l] := false;
