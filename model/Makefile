@@ -14,9 +14,10 @@ CFLAGS      := -std=c11 -O2 -mcx16
 all: $(MODELS:%=$(BUILD)/%.pass)
 
 # Two-line message model, far past the limit of all
-full: $(BUILD)/rbh_msg_full.pass
+full: $(BUILD)/rbh_msg_two_caches.pass $(BUILD)/rbh_msg_full.pass
 
 $(BUILD)/rbh_msg_full.pass: LIMIT := $(FULL_LIMIT)
+$(BUILD)/rbh_msg_two_caches.pass: LIMIT := 1800
 
 # Install rumur when it is missing
 install:
@@ -44,6 +45,12 @@ $(BUILD)/rbh_msg_full.m: rbh_msg.m
 	@echo "model: deriving $@ (TWO_LINES true)"
 	sed 's/^  TWO_LINES: false;/  TWO_LINES: true;/' $< > $@
 	@grep -q '^  TWO_LINES: true;' $@ || { echo "model: TWO_LINES not set in $@"; rm -f $@; exit 1; }
+
+# Derive the two-line run at two caches, which finishes
+$(BUILD)/rbh_msg_two_caches.m: $(BUILD)/rbh_msg_full.m
+	@echo "model: deriving $@ (CACHES 2)"
+	sed 's/^  CACHES: 3;/  CACHES: 2;/' $< > $@
+	@grep -q '^  CACHES: 2;' $@ || { echo "model: CACHES not set in $@"; rm -f $@; exit 1; }
 
 $(BUILD)/%.c: $(BUILD)/%.m | install
 	@echo "model: generating $@"
