@@ -1699,7 +1699,8 @@ Protocol models
 ---------------
 
 The protocol is checked by two Rumur models, run by ``make model`` outside CI.
-``make model-full`` runs the message model at two lines, which takes hours.
+``make model-full`` runs the message model at two lines, first at two caches
+and then at three.
 The message model (``model/rbh_msg.m``) covers the coherence messages between
 caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
 pipes of one cache cycle by cycle. You can use them as an executable summary of
@@ -1737,7 +1738,9 @@ other copy old. The model checks:
 - every valid line outside a write set holds current data, and every load
   returns it,
 - a transaction commits only if no line it read was written and committed by
-  another cache in the meantime (serializability at the commit points),
+  another cache in the meantime (serializability at the commit points). The
+  lines read are recorded apart from the R bits and the signature, so a lost R
+  bit or signature entry fails this check,
 - memory is current whenever no cache holds the line dirty and no write-back
   or read is in progress, so no speculative data reaches the home,
 - every state can return to a state with no message in flight and no MSHR or
@@ -1745,12 +1748,27 @@ other copy old. The model checks:
   not checked.
 
 ``make model-full`` sets the constant ``TWO_LINES``, which gives the model the
-required two lines and starts each transaction in the step that commits or
-aborts the previous one. A cache between transactions takes snoops, refills
-and write-backs exactly as a cache whose transaction has touched nothing yet,
-so this removes the idle copies of those states and no order of events. At one
-line it cuts the states from 1,035,659 to 314,584. The properties are the same
-in both runs.
+required two lines. It also turns on three shortcuts, each of which removes
+intermediate states but no order of events that the properties can see:
+
+- Each transaction starts in the step that commits or aborts the previous
+  one. A cache between transactions takes snoops, refills and write-backs
+  exactly as a cache whose transaction has touched nothing yet.
+- A WriteBack or Evict pushed while the home is idle for its line is handled
+  by the home in the same step. Pushing an entry does not change the home's
+  record, so any request that the home could start while the entry waits can
+  be started before the push, and the entry then waits behind it as before.
+- A refill or UpgradeGrant is received in the step in which the home sends
+  it. Until then the requester's MSHR blocks every access and eviction of the
+  line, and the home sends no snoop of it before the CompAck, so only an abort
+  of the requester can act in between. That abort leaves the line filled and
+  clean with the access dropped, which the model also reaches when the access
+  is performed and the abort discards it, or when the line is only read.
+
+At one line the first shortcut cuts the states from 1,035,659 to 314,584, and
+the other two cut them further to 127,413. The properties are the same in
+every run. ``make model`` runs one line without the shortcuts, so its
+results do not depend on them.
 
 .. list-table::
    :header-rows: 1
@@ -1763,24 +1781,53 @@ in both runs.
    * - 3 caches, 1 line (``make model``)
      - 1,035,659
      - 7,857,165
-     - 115 s
+     - 190 s
+     - no error
+   * - 2 caches, 2 lines (``make model-full``)
+     - 1,563,659
+     - 14,140,537
+     - 249 s
      - no error
    * - 3 caches, 2 lines (``make model-full``)
-     - 24,980,000 explored, 10,400,000 still queued
-     - about 172,900,000
-     - not finished after 3,345 s
-     - no error in the states explored
+     - 6,050,000 found, 3,132,306 of them still queued
+     - 39,523,198
+     - not finished after 1,017 s
+     - no error in the states reached
 
-Both runs used three threads on a shared machine under full load. The
-two-line run has not finished. After 3,345 s its queue was still growing,
-with about 1.6 new states found for each state expanded, so a complete run is
-expected to take well over three hours and more memory than the shared machine
-can spare. A trial that also cut the write-back buffer to one entry and
-removed the explicit abort grew the same way (7,020,000 states explored and
-2,710,000 still queued after 692 s). The two-line run therefore checks the
-invariants only in the states that it reached, and it does not check deadlock
-freedom, because Rumur checks a liveness property only after the whole state
-space has been explored.
+Every run used one thread on a shared machine under full load, and the runs
+that finished include the liveness check. The run at three caches and two
+lines was stopped when the machine ran short of memory, with its queue still
+growing. Each state
+takes about 76 bytes, so a complete run would also need more memory than the
+shared machine can spare. That run checks the invariants only in the states
+that it reached, and it does not check deadlock freedom, because Rumur checks
+a liveness property only after the whole state space has been explored. The
+run at two caches checks every property at two lines, including deadlock
+freedom.
+
+The two-line model at three caches is also known to fail when one of the
+following faults is planted in a copy of it. Each run used one thread and
+stopped at the first error. The same faults are also found at one line, with
+and without the shortcuts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Check that fails
+     - States to the error
+   * - A SnpShared that hits the write set does not abort (requester-wins lost)
+     - write-set data leaves the cache
+     - 102
+   * - An evicted read-set line is not put into the signature
+     - committed transaction read a stale value
+     - 6,543
+   * - A clean copy stays a WriteBackKeep at the commit point
+     - memory is current when no cache holds the line dirty
+     - 942,808
+   * - A SnpInvalidate does not mark a waiting Upgrade as having lost its copy
+     - unexpected refill data
+     - 49,770
 
 Exhaustive symmetry reduction finds the same number of states for one line
 and takes twice as long. At two lines it finds a fifth fewer states to a depth
@@ -1793,10 +1840,11 @@ What the model leaves out
 The model is cut down as follows.
 
 - One line in ``make model``, to stay within five minutes. Serializability
-  across two lines and false signature hits are checked only by ``make
-  model-full`` at the required size of three caches and two lines, which has
-  not finished (see the table). Simulation covers them, through the
-  serial-order check of the system testbench and the signature tests.
+  across two lines, false signature hits and the sharing of the MSHR and the
+  write-back buffer between lines are checked only by ``make model-full``.
+  It finishes at two caches, but not at the required three (see the table).
+  Simulation covers them, through the serial-order check of the system
+  testbench and the signature tests.
 - Every access is transactional. Plain data reaches the caches only through
   committed transactions, and uncacheable accesses are not modeled.
 - One hart per cache, no nesting, and no capacity abort (evictions are
@@ -1927,9 +1975,11 @@ loaded only outside transactions.
 The run time is that of ``make model`` with four threads on a shared machine,
 and it includes the liveness check. With the machine under full load, runs 1,
 2 and 3 took 81 s, 75 s and 330 s, so run 3 can exceed the limit of ``make
-model`` on a busy machine. Each run is also known to fail when one
-of the rules that the model decided (see below) is removed. The table lists
-the check that fails, and a dash where the run cannot reach the fault.
+model`` on a busy machine. A later ``make model`` with one thread
+(``THREADS=1``) on a loaded machine took 41 s, 45 s and 184 s. Each run is
+also known to fail when one of the rules that the model decided (see below)
+is removed. The table lists the check that fails, and a dash where the run
+cannot reach the fault.
 
 .. list-table::
    :header-rows: 1
@@ -1981,6 +2031,10 @@ To stay within five minutes the model is cut down as follows.
   bytes. Byte masks, partial merges and the merge buffer's read of the old
   doubleword are not modeled. The second refill beat takes its cycle but holds
   no checked data.
+- The held-store buffer is a hold FIFO of one entry, whose store is retried
+  as soon as the merge buffer has room, and no new store is accepted while it
+  is full. The retry events of `Held stores`_, the order of two held stores
+  of one line and a new store passing a held one are not checked.
 - Queue depths are the smallest that still collide: one replay entry, one
   hold entry, two merge-buffer entries, one write-back entry, one snoop slot
   and one MSHR with one slot (two in run 2).
