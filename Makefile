@@ -30,7 +30,7 @@ UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
 SUITES     := tb-st tb-smt2 dir-st dir-smt2
 
-.PHONY: all lint test elab mutants mutants-top coverage formal unit top model model-full soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
+.PHONY: all lint test elab mutants mutants-top coverage formal unit top model model-full model-bounded soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
 all: lint test elab
 
@@ -96,6 +96,10 @@ model:
 # Two-line message model, which runs for hours
 model-full:
 	$(MAKE) -C model full
+
+# Two-line message model at three caches to a fixed depth
+model-bounded:
+	$(MAKE) -C model bounded
 
 # Long random regression of both tops (outside CI)
 soak:

@@ -5,11 +5,12 @@ MODELS  := rbh_msg rbh_pipe rbh_pipe2 rbh_pipe3
 THREADS ?= 4
 LIMIT   := 300
 FULL_LIMIT ?= 10800
+BOUND   ?= 13
 
 RUMUR_FLAGS := --threads $(THREADS)
 CFLAGS      := -std=c11 -O2 -mcx16
 
-.PHONY: all full install clean FORCE
+.PHONY: all full bounded install clean FORCE
 
 all: $(MODELS:%=$(BUILD)/%.pass)
 
@@ -18,6 +19,13 @@ full: $(BUILD)/rbh_msg_two_caches.pass $(BUILD)/rbh_msg_full.pass
 
 $(BUILD)/rbh_msg_full.pass: LIMIT := $(FULL_LIMIT)
 $(BUILD)/rbh_msg_two_caches.pass: LIMIT := 1800
+
+# Three caches and two lines to BOUND steps. The liveness property is
+# removed, because every state at the bound would fail it.
+bounded: $(BUILD)/rbh_msg_bounded.pass
+
+$(BUILD)/rbh_msg_bounded.pass: LIMIT := $(FULL_LIMIT)
+$(BUILD)/rbh_msg_bounded.c: RUMUR_FLAGS += --bound $(BOUND)
 
 # Install rumur when it is missing
 install:
@@ -51,6 +59,11 @@ $(BUILD)/rbh_msg_two_caches.m: $(BUILD)/rbh_msg_full.m
 	@echo "model: deriving $@ (CACHES 2)"
 	sed 's/^  CACHES: 3;/  CACHES: 2;/' $< > $@
 	@grep -q '^  CACHES: 2;' $@ || { echo "model: CACHES not set in $@"; rm -f $@; exit 1; }
+
+$(BUILD)/rbh_msg_bounded.m: $(BUILD)/rbh_msg_full.m FORCE
+	@echo "model: deriving $@ (no liveness, bound $(BOUND))"
+	sed '/^liveness/,$$d' $< > $@
+	@! grep -q '^liveness' $@ || { echo "model: liveness left in $@"; rm -f $@; exit 1; }
 
 $(BUILD)/%.c: $(BUILD)/%.m | install
 	@echo "model: generating $@"
