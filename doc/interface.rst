@@ -1700,12 +1700,12 @@ Protocol models
 
 The protocol is checked by two Rumur models, run by ``make model`` outside CI.
 ``make model-full`` runs the message model at two lines, first at two caches
-and then at three.
-The message model (``model/rbh_msg.m``) covers the coherence messages between
-caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
-pipes of one cache cycle by cycle. You can use them as an executable summary of
-the snoop answers, the incoming-message rules, the home-node contract above and
-the ordering rules of the core port.
+and then at three, and ``make model-bounded`` runs it at three caches and two
+lines to a fixed depth. The message model (``model/rbh_msg.m``) covers the
+coherence messages between caches and the home, and the pipeline model
+(``model/rbh_pipe.m``) covers the pipes of one cache cycle by cycle. You can
+use them as an executable summary of the snoop answers, the incoming-message
+rules, the home-node contract above and the ordering rules of the core port.
 
 Message model
 ~~~~~~~~~~~~~
@@ -1760,10 +1760,11 @@ intermediate states but no order of events that the properties can see:
   be started before the push, and the entry then waits behind it as before.
 - A refill or UpgradeGrant is received in the step in which the home sends
   it. Until then the requester's MSHR blocks every access and eviction of the
-  line, and the home sends no snoop of it before the CompAck, so only an abort
-  of the requester can act in between. That abort leaves the line filled and
-  clean with the access dropped, which the model also reaches when the access
-  is performed and the abort discards it, or when the line is only read.
+  line, and the home sends no snoop of it before the CompAck, so the only step
+  in between that changes the outcome is an abort of the requester. That abort
+  leaves the line filled and clean with the access dropped, which the model
+  also reaches when the access is performed and the abort discards it, or
+  when the line is only read.
 
 At one line the first shortcut cuts the states from 1,035,659 to 314,584, and
 the other two cut them further to 127,413. The properties are the same in

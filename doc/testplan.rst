@@ -1121,6 +1121,7 @@ with one unreserved entry, can take the last one.
 Protocol models
 ---------------
 
-``make model`` runs the two Rumur models, and ``make model-full`` runs the
-message model at two lines. Neither is part of CI. Their results are given in
-the Protocol models section of the interface specification.
+``make model`` runs the two Rumur models, ``make model-full`` runs the
+message model at two lines, and ``make model-bounded`` runs it at three caches
+and two lines to a fixed depth. None of them is part of CI. Their results are
+given in the Protocol models section of the interface specification.

@@ -11,8 +11,7 @@
 --
 -- SHORT_STEPS hands a write-back to an idle home in the step that pushes it,
 -- and delivers a refill or UpgradeGrant in the step that the home sends it.
--- The requester cannot touch the line in between and every other step
--- commutes with the delivery, so only intermediate states are lost.
+-- Both drop intermediate states but no outcome that the properties can see.
 const
   TWO_LINES: false;
   CACHES: 3;
