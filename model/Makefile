@@ -5,18 +5,27 @@ MODELS  := rbh_msg rbh_pipe rbh_pipe2 rbh_pipe3
 THREADS ?= 4
 LIMIT   := 300
 FULL_LIMIT ?= 10800
+BOUND   ?= 13
 
 RUMUR_FLAGS := --threads $(THREADS)
 CFLAGS      := -std=c11 -O2 -mcx16
 
-.PHONY: all full install clean FORCE
+.PHONY: all full bounded install clean FORCE
 
 all: $(MODELS:%=$(BUILD)/%.pass)
 
 # Two-line message model, far past the limit of all
-full: $(BUILD)/rbh_msg_full.pass
+full: $(BUILD)/rbh_msg_two_caches.pass $(BUILD)/rbh_msg_full.pass
 
 $(BUILD)/rbh_msg_full.pass: LIMIT := $(FULL_LIMIT)
+$(BUILD)/rbh_msg_two_caches.pass: LIMIT := 1800
+
+# Three caches and two lines to BOUND steps. The liveness property is
+# removed, because every state at the bound would fail it.
+bounded: $(BUILD)/rbh_msg_bounded.pass
+
+$(BUILD)/rbh_msg_bounded.pass: LIMIT := $(FULL_LIMIT)
+$(BUILD)/rbh_msg_bounded.c: RUMUR_FLAGS += --bound $(BOUND)
 
 # Install rumur when it is missing
 install:
@@ -45,6 +54,17 @@ $(BUILD)/rbh_msg_full.m: rbh_msg.m
 	sed 's/^  TWO_LINES: false;/  TWO_LINES: true;/' $< > $@
 	@grep -q '^  TWO_LINES: true;' $@ || { echo "model: TWO_LINES not set in $@"; rm -f $@; exit 1; }
 
+# Derive the two-line run at two caches, which finishes
+$(BUILD)/rbh_msg_two_caches.m: $(BUILD)/rbh_msg_full.m
+	@echo "model: deriving $@ (CACHES 2)"
+	sed 's/^  CACHES: 3;/  CACHES: 2;/' $< > $@
+	@grep -q '^  CACHES: 2;' $@ || { echo "model: CACHES not set in $@"; rm -f $@; exit 1; }
+
+$(BUILD)/rbh_msg_bounded.m: $(BUILD)/rbh_msg_full.m FORCE
+	@echo "model: deriving $@ (no liveness, bound $(BOUND))"
+	sed '/^liveness/,$$d' $< > $@
+	@! grep -q '^liveness' $@ || { echo "model: liveness left in $@"; rm -f $@; exit 1; }
+
 $(BUILD)/%.c: $(BUILD)/%.m | install
 	@echo "model: generating $@"
 	rumur $(RUMUR_FLAGS) --output $@ $<
@@ -61,7 +81,10 @@ $(BUILD)/%.pass: $(BUILD)/% FORCE
 	end=$$(date +%s); \
 	grep -A3 "State Space Explored" $(BUILD)/$*.log | sed -n '3p'; \
 	echo "model: $* took $$((end - start)) s"; \
-	if [ $$rc = 124 ]; then echo "model: $* ran past $(LIMIT) s"; exit 1; fi; \
+	if [ $$rc = 124 ]; then \
+		grep "states explored in" $(BUILD)/$*.log | tail -$(THREADS); \
+		echo "model: $* ran past $(LIMIT) s"; exit 1; \
+	fi; \
 	if [ $$rc != 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
 		grep -v "states explored in" $(BUILD)/$*.log | tail -40; \
 		echo "model: $* FAILED"; exit 1; \
