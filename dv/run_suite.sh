@@ -46,7 +46,10 @@ if [ "${4:-}" = "--test" ]; then
   {
     echo "top: $bench $variant $name $verdict${note:+ $note} $summary"
     [ $verdict = FAIL ] && tail -5 "$log"
-    [ $verdict = XPASS ] && echo "top: $bench $variant $name passes, remove its line from $known"
+    if [ $verdict = XPASS ]; then
+      echo "top: $bench $variant $name passes, so remove this line from $known:"
+      grep "^$bench-$variant $name " "$known" | sed 's/^/  /'
+    fi
     grep '^MEASURE ' "$log" | sed "s/^/top: $bench $variant /"
   } > "$run.report"
   cat "$run.report"

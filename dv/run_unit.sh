@@ -49,7 +49,8 @@ grep '^MEASURE ' "$obj/run.log" | sed "s/^/unit: $unit /"
 if grep -q "^unit $unit " dv/known_failures.lst 2>/dev/null; then
   if [ $status -eq 0 ]; then
     echo "unit: $unit XPASS (listed as known failure) $summary"
-    echo "unit: $unit FAILED, passes but is listed in dv/known_failures.lst, remove its line"
+    echo "unit: $unit FAILED, it passes, so remove this line from dv/known_failures.lst:"
+    grep "^unit $unit " dv/known_failures.lst | sed 's/^/  /'
     exit 1
   else
     echo "unit: $unit XFAIL (known failure) $summary"

@@ -114,6 +114,8 @@ for task in $tasks; do
     if [ "$status" = PASS ]; then
       xpass=$((xpass + 1))
       echo "formal: $task XPASS (listed as known failure, $good, engine ${seconds:-?} s)"
+      echo "formal: $task passes, so remove this line from $known:"
+      grep "^formal $task " "$known" | sed 's/^/  /'
     else
       xfail=$((xfail + 1))
       echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame}$checked)"
