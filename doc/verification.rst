@@ -47,6 +47,13 @@ fails, which does not fail the run. When it passes it is reported as
 ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
 
+The APB slave has zero wait states, so ``s_apb_pready`` is tied high and a
+check of it could never fail. The rbh_csr unit testbench and checker do not
+sample it. They check instead what the interface asks of the port in reset:
+a read returns zero, ``m_irq`` stays low and nothing written is kept. The
+unit test ``APB access in reset`` starts reset in the access phase of a read,
+while the registers still hold written values.
+
 To follow a directed test cycle by cycle, run its binary with ``+trace``.
 With ``+trace_ready`` it also prints every cycle in which a presented load or
 store sees ready low, and why each port closes for the next cycle.

@@ -10,7 +10,6 @@ module rbh_csr_sva #(
     input wire                 s_apb_penable,
     input wire                 s_apb_pwrite,
     input wire [         31:0] s_apb_prdata,
-    input wire                 s_apb_pready,
     input wire                 s_apb_pslverr,
     input wire                 m_irq,
     input wire [NUM_HARTS-1:0] tm_en,
@@ -18,9 +17,9 @@ module rbh_csr_sva #(
     input wire                 irq_en_reg
 );
 
-  // Zero wait states
-  a_pready :
-  assert property (@(posedge clk) s_apb_pready);
+  // Reads return zero in reset
+  a_prdata_reset :
+  assert property (@(posedge clk) !rst_n |-> s_apb_prdata == 32'd0);
 
   // Error response only in the access phase
   a_pslverr_access :
@@ -65,7 +64,6 @@ bind rbh_csr rbh_csr_sva #(
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite (s_apb_pwrite),
     .s_apb_prdata (s_apb_prdata),
-    .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .m_irq        (m_irq),
     .tm_en        (tm_en),

@@ -254,8 +254,17 @@ module tb_rbh_csr_bench #(
     end
   endtask
 
+  // Reads return zero and the interrupt stays low in reset
+  task automatic reset_cycle();
+    if (psel && penable) begin
+      check(prdata === 32'd0, $sformatf("prdata %h in reset at %h", prdata, paddr));
+    end
+    check(m_irq === 1'b0, "m_irq in reset");
+    model_reset();
+  endtask
+
   always @(negedge clk) begin
-    if (!rst_n) model_reset();
+    if (!rst_n) reset_cycle();
     else model_cycle();
   end
 
@@ -628,6 +637,56 @@ module tb_rbh_csr_bench #(
     end_test();
   endtask
 
+  // Access every register while reset is held
+  // The first reset cycle reads SEED0 and SEED1 while they still hold the
+  // written values, because the registers clear only at the next edge.
+  task automatic test_access_in_reset();
+    logic [ADDR_W-1:0] addrs[$];
+    logic [31:0] rdata;
+    bit err;
+    begin_test("APB access in reset");
+    do_reset();
+    apb_write(A_SEED0, 32'h0bad_cafe);
+    apb_write(A_SEED1, 32'h1234_5678);
+    apb_write(A_CTRL, 32'h100);
+    proto_err = 3'b011;
+    pulse_abort(0, 3'd4, 8'h21, 38'h2_4680);
+    proto_err = 0;
+    check(m_irq, "irq before reset");
+
+    // Start reset in the access phase of a read
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = A_SEED0;
+    tick();
+    penable = 1;
+    rst_n = 0;
+    tick();
+
+    // Read and write the map back to back
+    addrs = '{A_SEED1, A_ID, A_CTRL, A_STATUS, A_ERR, A_SEED0};
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int offset = 0; offset <= 'h10; offset += 4) addrs.push_back(hart_reg(h, offset));
+    end
+    foreach (addrs[i]) begin
+      apb_access(0, addrs[i], 0, rdata, err);
+      apb_access(1, addrs[i], ~32'(i), rdata, err);
+    end
+    quiet_inputs();
+    rst_n = 1;
+
+    // Nothing written in reset is kept
+    apb_access(0, A_SEED0, 0, rdata, err);
+    check(!err && rdata == SEED0_RESET, $sformatf("SEED0 after reset %h", rdata));
+    expect_read(A_SEED1, SEED1_RESET);
+    expect_read(A_CTRL, (32'd1 << NUM_HARTS) - 1);
+    expect_read(A_ERR, 0);
+    expect_read(hart_reg(0, 'h00), 0);
+    expect_read(hart_reg(0, 'h0C), 0);
+    end_test();
+  endtask
+
   // Random APB traffic, events and errors against the model
   task automatic test_random(input int unsigned seed, input int transfers);
     logic [ADDR_W-1:0] addr;
@@ -691,6 +750,7 @@ module tb_rbh_csr_bench #(
     test_capture();
     test_wrap();
     test_reset_traffic();
+    test_access_in_reset();
     test_random(32'h0000_0001, 3000);
     test_random(32'h2468_ace0, 3000);
     done = 1;
