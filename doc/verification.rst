@@ -104,8 +104,14 @@ changes are compiled again. For this to work, three settings are needed:
   ``make mutants`` runs the unit tests first, so that the mutant copies find
   the objects in the cache.
 
+The main program (``dv/sim_main.cpp``) takes the class name of its model from
+``dv/compile.mk``, and not from ``-CFLAGS``, which Verilator passes to every
+compile. The Verilator runtime objects then compile alike in every build of
+one compile level, so the unit builds and the top-level builds each compile
+them once and take them from the cache after that.
+
 The top-level test builds go through the cache too, but no two of them share
-their generated files, so the cache saves them nothing within one run. They
+their generated files, so the cache saves them little within one run. They
 keep DFG on. The copies of ``make mutants-top`` are built with DFG off (see
 Mutation testing). The figures below were taken from the rbh_top_st system
 testbench without coverage, Verilated at DFG on and off from e497bd0 and

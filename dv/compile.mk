@@ -19,6 +19,11 @@ $(PROCESS_OBJS): private OPT_FAST = $(OPT_SLOW)
 $(PROCESS_OBJS): private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(PROCESS_OBJS): $(VK_PCH_H).slow.gch
 
+# Name the model class for the main program alone
+# Verilator passes -CFLAGS to every compile, so a define given there would
+# make the runtime objects differ between testbenches and miss the cache.
+sim_main.o: private CPPFLAGS += -DRBH_MODEL=$(VM_PREFIX)
+
 # Checksum the precompiled headers for ccache
 # gcc writes a different header file in every build, so every object that
 # includes it would miss the cache. With CCACHE_PCH_EXTSUM set, ccache

@@ -86,7 +86,7 @@ if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
-    dv/sim_main.cpp -CFLAGS "-DRBH_MODEL=V$top" \
+    dv/sim_main.cpp \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -30 "$obj/build.log"
   echo "top: $bench $variant build FAILED"

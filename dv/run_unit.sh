@@ -31,7 +31,7 @@ if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
     -Irtl/include -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
-    dv/sim_main.cpp -CFLAGS "-DRBH_MODEL=Vtb_$unit" \
+    dv/sim_main.cpp \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then
   tail -20 "$obj/build.log"
   echo "unit: $unit build FAILED"
