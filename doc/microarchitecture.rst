@@ -423,18 +423,22 @@ counted as leaving. The port opens when, after all of these, the merge
 buffer and the held-store buffer keep room for the next store, and for one
 more in the two-hart build. It also stays closed for one cycle when a held
 store was eligible to retry, a store wake-up was refused in the previous
-cycle, or a copy-B tag write waits while S1 is busy (``st_tag_wait`` from
-``rbh_arrays``, which is set once the write has waited a cycle), while the
-port could take a store. A refused wake-up therefore enters one cycle later
+cycle, or a copy-B tag write waits while the store in S1 looks up copy B
+(``st_tag_wait`` from ``rbh_arrays``, which is set once the write has waited
+a cycle), while the port could take a store. A refused wake-up therefore enters one cycle later
 than it would with an exact count.
 
-While a copy-B write waits and S1 is busy, S0 takes no wake-up or retry
-either, so S1 is empty one or two cycles later (two when a store waits in
-the skid register) and the write is granted before it reaches the four
-cycles after which ``rbh_arrays`` would take a store's lookup. A wake-up and
+While a copy-B write waits and the store in S1 looks up copy B, S0 takes
+no wake-up or retry either, so S1 is empty one or two cycles later (two when
+a store waits in the skid register) and the write is granted before it
+reaches the four cycles after which ``rbh_arrays`` would take a store's
+lookup. A killed or uncacheable store in S1 makes no lookup, so the write is
+granted in that cycle and S0 stays free for a wake-up or a retry. A wake-up and
 a retry that both want a free S0 take turns (``retry_turn_reg``). The write
-then needs at most every second free S0 cycle, because the next write cannot
-wait before the third cycle after a grant. A free S0 cycle comes at least
+then needs at most every second free S0 cycle, because it is granted in the
+cycle after the one it kept free, and the next write cannot wait before the
+third cycle after a grant (the MSHR tag stage asks for no copy-B write in the
+cycle after a grant, which ``rbh_cache_sva`` asserts). A free S0 cycle comes at least
 every third cycle while a retry or wake-up waits, so the oldest eligible held
 store enters within 12 cycles and a refused wake-up within 13.
 ``rbh_stpipe_sva`` checks both bounds, counting only cycles in which the

@@ -56,6 +56,7 @@ module rbh_st_port #(
     input wire [ SMB_CNT_W-1:0] smb_used,
     input wire [HOLD_CNT_W-1:0] hold_count,
     input wire                  s1_valid,
+    input wire                  s1_lookup,
     input wire                  s1_port,
     input wire                  s2_valid,
     input wire                  s2_port,
@@ -188,8 +189,9 @@ module rbh_st_port #(
   // A copy-B tag write that has already waited a cycle gets the next free S1
   // slot. Wake-ups and retries stay out of S0 while it waits, and the port
   // closes for one cycle, so the write never has to take an accepted store's
-  // lookup.
-  wire tag_bubble = tag_wait && s1_valid;
+  // lookup. A killed or uncacheable store in S1 makes no lookup and leaves
+  // copy B to the write in that cycle, so it raises no bubble.
+  wire tag_bubble = tag_wait && s1_lookup;
 
   // Wake-up acceptance
   // A wake-up and a held-store retry that both want a free S0 take turns, so

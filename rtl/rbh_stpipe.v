@@ -652,6 +652,7 @@ module rbh_stpipe #(
       .smb_used       (smb_used),
       .hold_count     (hold_count),
       .s1_valid       (s1_valid_reg),
+      .s1_lookup      (st_tag_req),
       .s1_port        (s1_port),
       .s2_valid       (s2_valid_reg),
       .s2_port        (s2_port),

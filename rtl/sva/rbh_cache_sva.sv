@@ -38,6 +38,8 @@ module rbh_cache_sva #(
     input wire             tw_gnt_c,
     input wire             st_tag_req,
     input wire             st_tag_gnt,
+    input wire             tw_req_b,
+    input wire             tw_gnt_b,
     input wire [SET_W-1:0] tw_set,
     input wire [WAY_W-1:0] tw_way,
     input wire [TAG_W-1:0] tw_tag,
@@ -109,6 +111,12 @@ module rbh_cache_sva #(
   // Allocation tag writes wait for a free store lookup
   a_store_lookup_kept :
   assert property (@(posedge clk) disable iff (!rst_n) st_tag_req |-> st_tag_gnt);
+
+  // Space copy-B tag writes
+  // The store pipe's retry and wake-up bounds count on no write waiting in
+  // the two cycles after a grant.
+  a_tag_write_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tw_gnt_b |=> !tw_req_b);
 
   // Per-hart commit and abort
   genvar hart;
@@ -293,6 +301,8 @@ bind rbh_cache rbh_cache_sva #(
     .tw_gnt_c       (tw_gnt[2]),
     .st_tag_req     (st_tag_req),
     .st_tag_gnt     (st_tag_gnt),
+    .tw_req_b       (tw_req[1]),
+    .tw_gnt_b       (tw_gnt[1]),
     .tw_set         (tw_set),
     .tw_way         (tw_way),
     .tw_tag         (tw_tag),

@@ -405,16 +405,38 @@ module tb_rbh_stpipe;
   logic [WAYS*TAG_W-1:0] tag_rdata_q;
   logic [BANKS*64-1:0] smb_rdata_q;
   bit tag_gnt_rand;
-  bit tag_wait_rand;
+  bit tag_write_rand;
   bit [BANKS-1:0] bank_free_rand;
   bit [BANKS-1:0] rd_free_rand;
   bit cc_gnt_rand;
 
   assign st_tag_rdata = tag_rdata_q;
   assign smb_rdata = smb_rdata_q;
-  assign st_tag_gnt = st_tag_req && (tag_gnt_rand || st_tag_commit_prio);
-  assign st_tag_wait = tag_wait_rand;
   assign cc_lr_gnt = cc_lr_req && cc_gnt_rand;
+
+  // Pace copy-B allocation tag writes
+  // As in the MSHR tag stage, a new write is asked for two cycles after the
+  // last grant at the earliest. The store pipe's wait bounds rely on that gap.
+  // The write takes copy B while no store looks up or once it has waited four
+  // cycles, as in the arrays.
+  logic tw_b_req;
+  logic [2:0] tw_b_age;
+  wire tw_b_overdue = (tw_b_age == 3'd4) && !st_tag_commit_prio;
+  wire tw_b_gnt = tw_b_req && (!st_tag_req || tw_b_overdue);
+  assign st_tag_wait = (tw_b_age != 3'd0);
+  assign st_tag_gnt = st_tag_req && !(tw_b_req && tw_b_overdue) &&
+      (tag_gnt_rand || st_tag_commit_prio);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tw_b_req <= 1'b0;
+      tw_b_age <= 3'd0;
+    end else begin
+      tw_b_req <= tw_b_req ? !tw_b_gnt : tag_write_rand;
+      if (!tw_b_req || tw_b_gnt) tw_b_age <= 3'd0;
+      else if (tw_b_age != 3'd4) tw_b_age <= tw_b_age + 3'd1;
+    end
+  end
 
   // Grant merge-buffer operations per macro, the write first on a shared way
   always_comb begin
@@ -619,6 +641,7 @@ module tb_rbh_stpipe;
 
   // Knobs
   int p_tag_gnt = 90;
+  int p_tag_write = 30;
   int p_bank = 60;
   int p_cc = 60;
   int p_park = 85;
@@ -683,7 +706,7 @@ module tb_rbh_stpipe;
   logic [NUM_HARTS-1:0] q_acc, q_resp, q_resp_err, q_abort_point, q_commit_point, q_busy;
   logic [NUM_HARTS-1:0] q_uc_det, q_xhart_det;
   logic [NUM_HARTS*5-1:0] q_resp_tag;
-  logic q_upd, q_tag_req, q_tag_gnt, q_cc_req, q_cc_gnt, q_cc_cap, q_cc_alloc;
+  logic q_upd, q_tag_req, q_tag_gnt, q_tag_meet, q_tag_taken, q_cc_req, q_cc_gnt, q_cc_cap, q_cc_alloc;
   logic q_rsv_req, q_rsv_rel, q_stm_valid, q_stm_park, q_wk_take, q_wkf, q_wkf_ok;
   logic q_ev_busy, q_snp_busy, q_ldchk_hit, q_ldchk_valid;
   logic [SET_W-1:0] q_upd_set, q_tag_set, q_cc_set;
@@ -729,6 +752,8 @@ module tb_rbh_stpipe;
     q_upd_wset = st_upd_wset;
     q_tag_req = st_tag_req;
     q_tag_gnt = st_tag_gnt;
+    q_tag_meet = st_tag_req && tw_b_req;
+    q_tag_taken = q_tag_meet && tw_b_overdue;
     q_tag_set = st_tag_set;
     q_smb_rd = smb_rd_req & smb_rd_gnt;
     q_smb_wr = smb_wr_req & smb_wr_gnt;
@@ -792,6 +817,10 @@ module tb_rbh_stpipe;
   logic [4:0] fwd_tag_q;
 
   task automatic process();
+    // Keep store lookups from waiting tag writes
+    // The store pipe leaves S1 empty for a waiting write before it is due.
+    if (q_tag_meet) check(!q_tag_taken, "an overdue copy-B tag write took a store lookup");
+
     // Responses first, in performing order
     for (int h = 0; h < NUM_HARTS; h++) begin
       if (q_resp[h]) begin
@@ -1397,7 +1426,7 @@ module tb_rbh_stpipe;
 
   task automatic randomize_grants();
     tag_gnt_rand = ($urandom_range(0, 99) < p_tag_gnt);
-    tag_wait_rand = ($urandom_range(0, 99) >= p_tag_gnt);
+    tag_write_rand = ($urandom_range(0, 99) < p_tag_write);
     for (int b = 0; b < BANKS; b++) begin
       bank_free_rand[b] = ($urandom_range(0, 99) < p_bank);
       rd_free_rand[b] = ($urandom_range(0, 99) < p_bank);
@@ -1558,6 +1587,7 @@ module tb_rbh_stpipe;
     pool_hits_only = 1;
     p_store = 100;
     p_tag_gnt = 100;
+    p_tag_write = 0;
     // A load every cycle takes one bank in eight
     p_bank = 87;
     p_tx = 0;
@@ -1629,6 +1659,7 @@ module tb_rbh_stpipe;
       void'($urandom(seeds[i]));
       p_store = 80;
       p_tag_gnt = 90;
+      p_tag_write = 30;
       p_bank = 60;
       p_park = 85;
       p_wb = 90;
@@ -1644,6 +1675,7 @@ module tb_rbh_stpipe;
       p_snoop = 20;
       p_bank = 35;
       p_tag_gnt = 80;
+      p_tag_write = 60;
       p_wb = 60;
       p_park = 60;
       run_random($sformatf("seed %0d snoops and contention", seeds[i]), 8000);
