@@ -708,8 +708,8 @@ before it.
        plain stores only, because a single hart cannot stream behind its own
        TCOMMIT.
      - The held store answers within 32 cycles of the cycle from which it
-       may retry (the response of its load, or of the first woken store of
-       its line). A transactional store held behind its load lets the commit
+       may retry (the response of its load, or the CompAck of its line's
+       MSHR). A transactional store held behind its load lets the commit
        point come at most 3 cycles after TCOMMIT. The stream still runs 64
        cycles after that cycle. A hang ends at the wait limit.
    * - ``smt2_hold_commit_other_store``

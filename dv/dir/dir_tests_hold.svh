@@ -87,8 +87,10 @@ endtask
 // store pipe in most cycles for several hundred cycles. Hart 0's store to
 // line y is held behind its load that finds no MSHR slot (kind 0) or because
 // y's MSHR has no free slot (kind 1). Once it may retry, the port closes for
-// the retry in the next cycle, and the store then needs one pass of the pipe
-// after the woken stores of its own line, so 32 cycles leave a wide margin.
+// the retry in the next cycle, and the store then needs one pass of the pipe,
+// so 32 cycles leave a wide margin. A kind 1 store counts from the CompAck of
+// y's MSHR, because the woken stores of y take turns with those of the other
+// entries, so their slots free after a delay that has no bound.
 localparam int STORM_PARKED = 5;
 localparam int STORM_LINES = 60;
 localparam int STORM_BOUND = 32;
@@ -99,8 +101,11 @@ task automatic storm_run(int kind, bit tx, int y_release);
   logic [37:0] y = ln(3190 + kind, 64);
   int storm[$];
   int loads[$];
+  int parked[$];
   longint start;
   longint ready;
+  longint refill;
+  longint last_parked = 0;
   longint last_woken = 0;
   longint e;
   logic [4:0] id;
@@ -127,7 +132,7 @@ task automatic storm_run(int kind, bit tx, int y_release);
   if (tx) txn(0, `RBH_CMD_TBEGIN);
   for (int d = 1; d <= STPORT_SLOTS; d++) begin
     if (kind == 0) loads.push_back(load(0, ad(y, d), 8'hff, tx));
-    else t = store(0, ad(y, d), rnd64(), 8'hff, tx);
+    else parked.push_back(store(0, ad(y, d), rnd64(), 8'hff, tx));
   end
   wait_req(kind == 0 ? `RBH_REQ_READ_SHARED : `RBH_REQ_READ_UNIQUE, y);
   id = read_txn(kind == 0 ? `RBH_REQ_READ_SHARED : `RBH_REQ_READ_UNIQUE, y);
@@ -153,7 +158,15 @@ task automatic storm_run(int kind, bit tx, int y_release);
     if (tx) tc = command(0, `RBH_CMD_TCOMMIT);
   end else begin
     for (int n = 0; n < 3000 && mshr_ids[id].stage != 2; n++) tick();
-    ready = mshr_ids[id].last_sent;
+    refill = mshr_ids[id].last_sent;
+    for (int n = 0; n < 3000 && mshr_ids[id].busy && mshr_ids[id].line == y; n++) tick();
+    ready = cyc;
+    foreach (parked[i]) begin
+      wait_done(parked[i], 3000);
+      if (rsp_cycle[parked[i]] > last_parked) last_parked = rsp_cycle[parked[i]];
+    end
+    $display("  refill of y sent by %0d, its parked stores answered by %0d, CompAck in %0d", refill, last_parked,
+             ready);
   end
 
   // Bound the wait of the held store, a hang ends at the wait limit
