@@ -14,11 +14,12 @@ CFLAGS      := -std=c11 -O2 -mcx16
 
 all: $(MODELS:%=$(BUILD)/%.pass)
 
-# Two-line message model, far past the limit of all
-full: $(BUILD)/rbh_msg_two_caches.pass $(BUILD)/rbh_msg_full.pass
+# One line without shortcuts, then two lines, far past the limit of all
+full: $(BUILD)/rbh_msg_one_line.pass $(BUILD)/rbh_msg_two_caches.pass $(BUILD)/rbh_msg_full.pass
 
 $(BUILD)/rbh_msg_full.pass: LIMIT := $(FULL_LIMIT)
 $(BUILD)/rbh_msg_two_caches.pass: LIMIT := 1800
+$(BUILD)/rbh_msg_one_line.pass: LIMIT := 1800
 
 # Three caches and two lines to BOUND steps. The liveness property is
 # removed, because every state at the bound would fail it.
@@ -46,6 +47,13 @@ $(BUILD)/rbh_pipe%.m: rbh_pipe.m
 	@echo "model: deriving $@ (CONFIG $*)"
 	sed 's/^  CONFIG: 1;/  CONFIG: $*;/' $< > $@
 	@grep -q '^  CONFIG: $*;' $@ || { echo "model: CONFIG not set in $@"; rm -f $@; exit 1; }
+
+# Derive the one-line message model without shortcuts
+$(BUILD)/rbh_msg_one_line.m: rbh_msg.m
+	@mkdir -p $(BUILD)
+	@echo "model: deriving $@ (BACK_TO_BACK false)"
+	sed 's/^  BACK_TO_BACK: true;/  BACK_TO_BACK: false;/' $< > $@
+	@grep -q '^  BACK_TO_BACK: false;' $@ || { echo "model: BACK_TO_BACK not cleared in $@"; rm -f $@; exit 1; }
 
 # Derive the two-line message model
 $(BUILD)/rbh_msg_full.m: rbh_msg.m

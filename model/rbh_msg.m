@@ -7,7 +7,9 @@
 -- BACK_TO_BACK starts the next transaction in the step that commits or aborts
 -- the last one. A cache between transactions takes every message exactly as
 -- one whose transaction has touched nothing yet, so this drops the idle copies
--- of those states and no order of events.
+-- of those states and no order of events. It is on in make model as well,
+-- because one line without it runs past five minutes on a loaded machine.
+-- make model-full also runs one line with it off.
 --
 -- SHORT_STEPS hands a write-back to an idle home in the step that pushes it,
 -- and delivers a refill or UpgradeGrant in the step that the home sends it.
@@ -17,7 +19,7 @@ const
   CACHES: 3;
   LINES: TWO_LINES ? 2 : 1;
   WB_SLOTS: 2;
-  BACK_TO_BACK: TWO_LINES;
+  BACK_TO_BACK: true;
   SHORT_STEPS: TWO_LINES;
 
 type
