@@ -357,7 +357,9 @@ not fail the target. The runner prints the cycle of every counterexample, the
 reach cycle of every cover point, the depth that each bounded task needs and,
 for a bounded task that stopped without a counterexample, the depth that it
 completed. The time limit of a task runs from the start of sby, also while
-the task waits for a job slot, so the tasks are started longest first.
+the task waits for a job slot. The tasks are listed longest first, but sby
+builds every model before it starts an engine and does not keep that order,
+so under load the last engine can end close to the limit.
 
 .. list-table::
    :header-rows: 1
@@ -399,11 +401,12 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below ran in one ``make formal`` of the shipped formal set on the
-shared eight-core machine, three tasks at a time, at a load average of 17 to
-32. It took 24 minutes of wall time and ended with 18 passed, 0 failed and 1
-known failure. The engine time is the wall time from the start of a task's
-engine to its end, as the runner prints it.
+Every task below ran in one ``make formal`` of 323baa2 (the RTL and harness of
+ab9821a) on the shared eight-core machine, two tasks at a time
+(``FORMAL_JOBS=2``), at a load average of 19 to 25 for most of the run. It
+took 51 minutes of wall time and ended with 19 passed, 0 failed and no known
+failure. The engine time is the wall time from the start of a task's engine
+to its end, as the runner prints it.
 
 .. list-table::
    :header-rows: 1
@@ -422,35 +425,35 @@ engine to its end, as the runner prints it.
      - 14
      - snoop line read 5, eviction line read 7
      - Passed
-     - 265
+     - 259
    * - ``isolation_data``
      - Strong isolation, data
      - Bounded
      - 12
      - snoop beat 8, clean-copy beat 9, eviction beat 11
      - Passed
-     - 614
+     - 1,564
    * - ``isolation_wbuf``
      - Strong isolation, data in the buffer
      - Bounded
      - 9
      - eviction line read 7
      - Passed
-     - 101
+     - 78
    * - ``commit``
      - Atomic commit
      - Bounded
      - 12
      - commit with W lines 5
      - Passed
-     - 118
+     - 207
    * - ``abort``
      - Abort cleanliness
      - Bounded
      - 9
      - abort with W lines 5
      - Passed
-     - 100
+     - 97
    * - ``swmr``
      - Single writer or multiple readers
      - Bounded
@@ -458,64 +461,68 @@ engine to its end, as the runner prints it.
      - refill in E 12, SnpResp of a SnpInvalidate of a unique line 6,
        eviction beat 11
      - Passed
-     - 534
+     - 425
    * - ``snoop``
      - Bounded snoop response
      - Bounded
      - 16
      - SnpInvalidate of a unique line 2, snoop answered with data 2
      - Passed
-     - 258
+     - 216
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
      - 19
      - snoop answered with data 2
-     - Known failure, counterexample in cycle 18
-     - 379
+     - Passed
+     - 1,048
    * - ``flash``
      - Commit and abort clears
      - Proved for every depth
      - unbounded
      -
      - Proved
-     - 106
+     - 659
    * - ``cover_control``
      - Reach of the control events
      - Cover
      - 20
      - all seven reached
      - Passed
-     - 213
+     - 245
    * - ``cover_data``
      - Reach of the data events
      - Cover
      - 20
      - all four reached
      - Passed
-     - 169
+     - 197
 
-The engine times add up to 2,857 seconds, so on two cores the set takes
-about 24 minutes of engine time, plus about a minute of elaboration and the
-model builds of each task. ``isolation_data`` is the longest task, and its
-cycles 9, 10 and 11 took 89, 185 and 305 seconds of ``bmc3``.
+The engine times add up to 4,995 seconds. Elaboration took 47 seconds, and
+the last task ended 2,962 seconds after sby started, which is within the
+3,600-second limit but leaves little room on a machine this loaded.
+``isolation_data`` is the longest task, and its cycles 9, 10 and 11 took 60,
+211 and 1,269 seconds of ``bmc3``. The last cycle of ``snoop_data`` (cycle
+18) took 853 of its 912 seconds of ``bmc3``.
 
-Known failure
-~~~~~~~~~~~~~
+The depth check was tried on a copy of this tree with the depth of
+``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
+depth 6, and the runner failed the target with ``abort events FAIL (depth 6
+misses reach_abort_w (cycle 5 + 1))``.
 
-``snoop_data`` finds a snoop whose second data beat leaves 15 cycles after
-acceptance, one cycle past the bound. All four lines start dirty. A
-transactional store to line 7 pushes a clean copy into write-back-buffer entry
-0 in cycle 5, and a SnpShared of line 7, accepted in cycle 3, hits that entry
-while its line read is still pending. The transaction aborts in cycle 7 and
-the SnpResp leaves in cycle 7, but the clean copy's line read is not
-requested until cycle 13. The entry has its data in cycle 15 and the snoop
-beats leave in cycles 17 and 18, while the home kept at least one RSP-out and
-two DAT-out credits with the cache throughout. The task is listed in
-``dv/known_failures.lst``.
+Snoop behind a clean copy
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The snoop bound checker of ``rtl/sva/rbh_cache_sva.sv`` still accepts a
-SnpResp in cycle c+13, one cycle after the bound.
+Before the snoop pipe drained the line of every waiting response slot,
+``snoop_data`` found a snoop whose second data beat left 15 cycles after
+acceptance, one cycle past the bound. A transactional store to a dirty line
+pushed a clean copy into the write-back buffer, and a SnpShared of that line
+hit the entry while its line read was still waiting for the merge buffer. The
+clean copy's line read was requested only in cycle 13, and the snoop beats
+left in cycles 17 and 18. The snoop drains, the bank priority of snoop drains
+over the clean copy over evictions, and the urgent drain of the clean copy
+at the head of its queue are now in place, and with them the task passes at
+its CI depth of 19.
 
 Earlier runs from reset
 ~~~~~~~~~~~~~~~~~~~~~~~
