@@ -135,7 +135,9 @@ check from reset would find:
   first transaction after the start, and refills never carry it before a
   commit point, so no line holds it at the start. The assertion of this rule
   (no valid line without a W bit holds the marker before the first commit
-  point) was dropped to keep ``isolation_data`` within its time limit.
+  point) was dropped to keep ``isolation_data`` within its time limit. In
+  ``isolation_wbuf`` the same assertion made cycles 0 to 6 take 62 seconds of
+  ``bmc3`` against 2.5 seconds without it, so it is not asserted there either.
 - A start state with valid lines is reached from reset by loads and stores
   that fill the lines in S, E or M, snoops that downgrade them, and fills
   that touch the ways in the order that gives each PLRU value. The core then
