@@ -231,9 +231,11 @@ Events and their reach
 
 A bounded check says nothing about an event that cannot happen within its
 depth. Every event that a bounded property constrains is therefore a cover
-point of the harness, and the tasks ``cover_control`` and ``cover_data`` find
-the first cycle in which each one is reached, from the same start states and
-under the assumptions of the data tasks. The control tasks drop only the
+point of the harness, and so is the abort point with a held transactional
+store, because ``flash_abort_hold`` would hold vacuously without it. The
+tasks ``cover_control`` and ``cover_data`` find the first cycle in which each
+one is reached, from the same start states and under the assumptions of the
+data tasks. The control tasks drop only the
 start rule on line data, so every cover trace is also a trace of every task. Cycle 0 is the reset cycle,
 cycle 1 is the first cycle of the start state, and a depth of N covers cycles
 0 to N-1.
@@ -274,6 +276,10 @@ cycle 1 is the first cycle of the start state, and a depth of N covers cycles
      - Commit point with W lines
      - control
      - 5
+   * - ``reach_abort_hold``
+     - Abort point with a transactional store live in the held-store buffer
+     - control
+     - 5
    * - ``reach_evict_read``
      - Line read for an eviction
      - data
@@ -296,7 +302,10 @@ cycle 1 is the first cycle of the start state, and a depth of N covers cycles
 The marker is live from the first store of the marker until the first commit
 point. A property checks an event only if its depth exceeds the event's cycle
 plus the cycles that the property allows after it. The assertions of
-``commit`` and ``abort`` look at the cycle after the commit or abort point. A
+``commit``, ``abort`` and ``flash`` look at the cycle after the commit or
+abort point. The commit point has no held-store cover. It waits until no
+transactional store of the hart is in the store pipe or the held-store buffer
+(``st_tx_busy``), and a cover of that event would never be reached. A
 SnpInvalidate of a unique line changes the directory record with its SnpResp,
 which ``swmr`` checks in the cycle after. A snoop accepted in cycle c is
 checked for its SnpResp up to cycle c+13 and for its second data beat up to
@@ -324,6 +333,9 @@ cycle c+15.
    * - ``abort``
      - Abort point with W lines (1)
      - 7
+   * - ``flash``
+     - Abort point with a transactional store in the held-store buffer (1)
+     - any
    * - ``swmr``
      - Refill in E (0), SnpResp of a SnpInvalidate of a unique line (1),
        DAT-out beat of an eviction (0)
@@ -338,8 +350,9 @@ cycle c+15.
 
 ``dv/formal/run.sh`` holds the same table. After the tasks it reads the reach
 cycles from the cover tasks and fails a task whose depth does not take in each
-of its events, or whose event was not reached. When you run a few tasks with
-``FORMAL_TASKS``, the runner adds both cover tasks for this check.
+of its events, or whose event was not reached. For ``flash``, which is proved
+for every depth, it checks only that the event is reached. When you run a few
+tasks with ``FORMAL_TASKS``, the runner adds both cover tasks for this check.
 
 Running the proofs
 ------------------
@@ -403,9 +416,9 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below ran in one ``make formal`` of 323baa2 (the RTL and harness of
-ab9821a) on the shared eight-core machine, two tasks at a time
-(``FORMAL_JOBS=2``), at a load average of 19 to 25 for most of the run. It
+Every task below except ``cover_control`` ran in one ``make formal`` of
+323baa2 (the RTL and harness of ab9821a) on the shared eight-core machine,
+two tasks at a time (``FORMAL_JOBS=2``), at a load average of 19 to 25 for most of the run. It
 took 51 minutes of wall time and ended with 19 passed, 0 failed and no known
 failure. The engine time is the wall time from the start of a task's engine
 to its end, as the runner prints it.
@@ -482,16 +495,16 @@ to its end, as the runner prints it.
      - Commit and abort clears
      - Proved for every depth
      - unbounded
-     -
+     - abort with a held transactional store 5
      - Proved
      - 659
    * - ``cover_control``
      - Reach of the control events
      - Cover
      - 20
-     - all seven reached
+     - all eight reached
      - Passed
-     - 245
+     - 136
    * - ``cover_data``
      - Reach of the data events
      - Cover
@@ -500,7 +513,16 @@ to its end, as the runner prints it.
      - Passed
      - 197
 
-The engine times add up to 4,995 seconds. Elaboration took 47 seconds, and
+The ``cover_control`` row is from a later run of that task alone, after
+``reach_abort_hold`` was added, on the RTL of bd6a6c2 at a load average of
+about 27. The seven older events were reached in the same cycles as before,
+and the depth check of ``flash`` passed with the new event. ``flash`` and
+``cover_data`` were not run again, so the proof of ``flash`` is that of
+ab9821a, while its event was reached on the later RTL, which differs in the
+store port and store pipe.
+
+In the full run the engine times add up to 4,995 seconds, with 245 seconds for
+``cover_control`` and its seven events. Elaboration took 47 seconds, and
 the last task ended 2,962 seconds after sby started, which is within the
 3,600-second limit but leaves little room on a machine this loaded.
 ``isolation_data`` is the longest task, and its cycles 9, 10 and 11 took 60,

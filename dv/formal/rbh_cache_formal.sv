@@ -575,6 +575,7 @@ module rbh_cache_formal (
     if (rst_n) begin
       reach_commit_w : cover (commit_point && line_w != 0);
       reach_abort_w : cover (abort_point && line_w != 0);
+      reach_abort_hold : cover (abort_point && (hold_live & hold_tx) != 0);
       reach_refill_e : cover (started_past && (line_valid & line_unique & ~line_valid_past) != 0);
       reach_inval_unique : cover (inval_unique_now);
       reach_inval_unique_resp : cover (snp_resp_inval_unique);

@@ -129,10 +129,11 @@ for task in $tasks; do
   fi
 done
 
-# Check that each bounded task reaches its events
+# Check that each task reaches its events
 # Each row gives a task, a cover point and the cycles that the property
 # allows after the event. The task's depth must take in the reach cycle plus
-# that allowance, because a depth of N checks cycles 0 to N-1.
+# that allowance, because a depth of N checks cycles 0 to N-1. A task proved
+# for every depth needs only its events reached.
 events="isolation_read reach_snoop_read 0
 isolation_read reach_evict_read 0
 isolation_data reach_clean_copy_data 0
@@ -141,6 +142,7 @@ isolation_data reach_eviction_data 0
 isolation_wbuf reach_evict_read 1
 commit reach_commit_w 1
 abort reach_abort_w 1
+flash reach_abort_hold 1
 swmr reach_refill_e 0
 swmr reach_inval_unique_resp 1
 swmr reach_eviction_data 0
@@ -153,25 +155,31 @@ for task in $tasks; do
   rows=$(echo "$events" | grep "^$task ")
   [ -n "$rows" ] || continue
   depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" "$build/rbh_cache.sby")
+  unbounded=$(grep -c "^$task: mode prove$" "$build/rbh_cache.sby")
   need=0
   short=""
   while read -r name point allow; do
     cycle=$(echo "$reach" | sed -n "s/^$point \([0-9]*\)$/\1/p" | head -1)
     if [ -z "$cycle" ]; then
       short="$short $point (not reached)"
-    elif [ $((cycle + allow + 1)) -gt "${depth:-0}" ]; then
+    elif [ "$unbounded" -eq 0 ] && [ $((cycle + allow + 1)) -gt "${depth:-0}" ]; then
       short="$short $point (cycle $cycle + $allow)"
     fi
     [ -n "$cycle" ] && [ $((cycle + allow + 1)) -gt $need ] && need=$((cycle + allow + 1))
   done <<ROWS
 $rows
 ROWS
-  if [ -z "$short" ]; then
+  if [ -z "$short" ] && [ "$unbounded" -gt 0 ]; then
+    pass=$((pass + 1))
+    echo "formal: $task events PASS (every depth, every event reached)"
+  elif [ -z "$short" ]; then
     pass=$((pass + 1))
     echo "formal: $task events PASS (depth $depth, needs $need)"
   else
     fail=$((fail + 1))
-    echo "formal: $task events FAIL (depth ${depth:-none} misses$short)"
+    span="depth ${depth:-none}"
+    [ "$unbounded" -gt 0 ] && span="every depth"
+    echo "formal: $task events FAIL ($span misses$short)"
   fi
 done
 
