@@ -13,6 +13,7 @@ const
   SNOOP_LINES: 1;
   SLOTS: CONFIG = 2 ? 2 : 1;
   SMB_ENTRIES: 2;
+  HOLD_ENTRIES: 2;
   TRANSACTIONS: CONFIG != 1;
 
 type
@@ -25,6 +26,8 @@ type
   SlotIndex: 0..SLOTS - 1;
   SmbIndex: 0..SMB_ENTRIES - 1;
   SmbCount: 0..SMB_ENTRIES;
+  HoldIndex: 0..HOLD_ENTRIES - 1;
+  HoldCount: 0..HOLD_ENTRIES;
   BeatCount: 0..2;
   HomeStep: 0..2;
 
@@ -37,6 +40,9 @@ type
   DirState: enum {DIR_NONE, DIR_SHARER, DIR_OWNER};
   SnpStage: enum {SP_P2, SP_P3, SP_READ};
   SnpSource: enum {SRC_NONE, SRC_ARRAY, SRC_WBUF};
+  -- HW_READY also covers a store held behind an older held store of its
+  -- line, because the retry itself waits for those to enter the pipe.
+  HoldWait: enum {HW_READY, HW_SLOT, HW_MSHR};
 
   CacheWay: record
     valid: boolean;
@@ -57,6 +63,17 @@ type
     woken: boolean;
     slot: SlotIndex;
     rsv: boolean;
+    retry: boolean;
+    entry: HoldIndex;
+  end;
+
+  HeldStore: record
+    valid: boolean;
+    line: Line;
+    tx: boolean;
+    value: boolean;
+    inflight: boolean;
+    wait: HoldWait;
   end;
 
   Slot: record
@@ -118,7 +135,7 @@ var
   replay: Access;
   st1: Access;
   st2: Access;
-  hold: Access;
+  hold: array [HoldIndex] of HeldStore;
   snp: SnpSlot;
   mshr: Mshr;
   wb: WbEntry;
@@ -153,6 +170,18 @@ begin
   undefine a.woken;
   undefine a.slot;
   undefine a.rsv;
+  undefine a.retry;
+  undefine a.entry;
+end;
+
+procedure clear_hold(i: HoldIndex);
+begin
+  hold[i].valid := false;
+  undefine hold[i].line;
+  undefine hold[i].tx;
+  undefine hold[i].value;
+  undefine hold[i].inflight;
+  undefine hold[i].wait;
 end;
 
 procedure clear_slot(var s: Slot);
@@ -278,7 +307,7 @@ end;
 
 -- A woken load waits only for woken stores. Every other store of its line was
 -- accepted after the load parked, and waiting for it can deadlock once that
--- store finds the slots full and circles through the hold FIFO.
+-- store finds the slots full and circles through the held-store buffer.
 function store_ahead(ld: Access; st: Access): boolean;
 begin
   return st.valid & st.line = ld.line & (st.woken | !ld.woken);
@@ -332,6 +361,77 @@ begin
   else
     mshr.slots[a.slot].inflight := false;
   end;
+end;
+
+function hold_count(): HoldCount;
+var n: HoldCount;
+begin
+  n := 0;
+  for i: HoldIndex do
+    if hold[i].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Entries of one line keep their order of entry, so an entry below n is older
+function older_held(l: Line; n: HoldCount): boolean;
+begin
+  return exists i: HoldIndex do i < n & hold[i].valid & hold[i].line = l end;
+end;
+
+-- Keep held stores at the front. Retries in flight follow their entry.
+procedure compact_hold();
+begin
+  if HOLD_ENTRIES > 1 & !hold[0].valid & hold[HOLD_ENTRIES - 1].valid then
+    hold[0] := hold[HOLD_ENTRIES - 1];
+    clear_hold(HOLD_ENTRIES - 1);
+    if st1.valid & st1.retry then st1.entry := 0; end;
+    if st2.valid & st2.retry then st2.entry := 0; end;
+  end;
+end;
+
+-- Send a store to the held-store buffer. A retry goes back to its own entry.
+procedure hold_store(a: Access; wait: HoldWait);
+var n: HoldIndex;
+begin
+  if a.retry then
+    assert hold[a.entry].valid & hold[a.entry].inflight "retry without its entry";
+    hold[a.entry].inflight := false;
+    hold[a.entry].wait := wait;
+  else
+    assert hold_count() < HOLD_ENTRIES "held-store buffer overflow";
+    n := hold_count();
+    assert !hold[n].valid "held-store buffer out of order";
+    hold[n].valid := true;
+    hold[n].line := a.line;
+    hold[n].tx := a.tx;
+    hold[n].value := a.value;
+    hold[n].inflight := false;
+    hold[n].wait := wait;
+  end;
+end;
+
+procedure release_hold(a: Access);
+begin
+  if a.retry then
+    assert hold[a.entry].valid & hold[a.entry].inflight "retry without its entry";
+    clear_hold(a.entry);
+  end;
+end;
+
+-- Oldest held store whose event has occurred and whose older stores of the
+-- line have entered the pipe, or HOLD_ENTRIES for none
+function next_retry(): HoldCount;
+begin
+  for i: HoldIndex do
+    if hold[i].valid & !hold[i].inflight & hold[i].wait = HW_READY
+       & (!hold[i].tx | (!wb.valid & !wbrsv))
+       & !exists j: HoldIndex do
+           j < i & hold[j].valid & !hold[j].inflight & hold[j].line = hold[i].line end then
+      return i;
+    end;
+  end;
+  return HOLD_ENTRIES;
 end;
 
 function mshr_tx_busy(): boolean;
@@ -391,7 +491,9 @@ begin
   clear_access(replay);
   clear_access(st1);
   clear_access(st2);
-  clear_access(hold);
+  for i: HoldIndex do
+    clear_hold(i);
+  end;
   clear_snp();
   clear_mshr();
   clear_wb();
@@ -427,7 +529,7 @@ rule "cycle"
   (txs = TX_IDLE | txs = TX_ACTIVE | (ldin = LINES & stline = STORE_LINES))
   & (ldin = LINES | (!ld1.valid & !ld2.valid & !replay.valid))
   & (ldin < STORE_LINES | ldin = LINES | txs = TX_IDLE)
-  & (stline = STORE_LINES | (!st1.valid & !st2.valid & !hold.valid))
+  & (stline = STORE_LINES | (!st1.valid & !st2.valid & hold_count() < HOLD_ENTRIES))
   & (cmd = 0
      | (cmd = 1 & txs = TX_IDLE)
      | (cmd = 1 & txs = TX_ACTIVE & ldin = LINES
@@ -478,7 +580,7 @@ var
   wakeld: boolean;
   wakest: boolean;
   slot: SlotIndex;
-  injst: boolean;
+  retryentry: HoldCount;
   ldcount: 0..3;
   stcount: 0..3;
   reserved: 0..4;
@@ -506,9 +608,10 @@ var
   nst2: Access;
   toreplay: Access;
   tohold: Access;
+  holdwait: HoldWait;
   ost1: Access;
   ost2: Access;
-  ohold: Access;
+  ohold: array [HoldIndex] of HeldStore;
   old1: Access;
   old2: Access;
   oreplay: Access;
@@ -657,6 +760,7 @@ begin
   s2way := WAYS;
   if st2.valid & ap & st2.tx then
     if st2.woken then return_slot(st2, true); end;
+    release_hold(st2);
     clear_access(st2);
   end;
   if st2.valid then
@@ -670,8 +774,9 @@ begin
     if w != WAYS then
       tostore := ways[w].unique & !(w = p2hit & !p2inv);
     end;
-    if !st2.woken & hold.valid & hold.line = l then
+    if !st2.woken & older_held(l, st2.retry ? st2.entry : HOLD_ENTRIES) then
       tohold := st2;
+      holdwait := HW_READY;
     elsif !st2.woken & mshr.valid & mshr.line = l then
       if has_free_slot() then
         park(true, st2);
@@ -681,6 +786,7 @@ begin
         s2done := true;
       else
         tohold := st2;
+        holdwait := HW_SLOT;
       end;
     elsif tostore then
       s2way := w;
@@ -692,6 +798,7 @@ begin
           return_slot(st2, false);
         else
           tohold := st2;
+          holdwait := HW_READY;
         end;
       else
         s2perform := true;
@@ -713,10 +820,15 @@ begin
       s2done := true;
     else
       tohold := st2;
+      holdwait := HW_MSHR;
     end;
     if st2.rsv & !s2push then
       wbrsv := false;
-      if tohold.valid then tohold.rsv := false; end;
+    end;
+    if tohold.valid then
+      hold_store(tohold, holdwait);
+    elsif s2done | s2perform then
+      release_hold(st2);
     end;
   end;
 
@@ -1010,7 +1122,7 @@ begin
 
   -- Accept a store into S0
   clear_access(newst);
-  injst := false;
+  retryentry := next_retry();
   stcount := (ost1.valid ? 1 : 0) + (ost2.valid ? 1 : 0);
   reserved := smb_count() + stcount;
   if wakest then
@@ -1021,12 +1133,20 @@ begin
     newst.woken := true;
     newst.slot := slot;
     newst.rsv := false;
+    newst.retry := false;
     mshr.slots[slot].inflight := true;
-  elsif hold.valid & !tohold.valid & reserved < SMB_ENTRIES then
-    newst := hold;
-    clear_access(hold);
-    injst := true;
-  elsif stin != LINES & !ohold.valid & !tohold.valid & stcount = 0 & reserved < SMB_ENTRIES
+  elsif retryentry != HOLD_ENTRIES & !tohold.valid & reserved < SMB_ENTRIES then
+    newst.valid := true;
+    newst.line := hold[retryentry].line;
+    newst.tx := hold[retryentry].tx;
+    newst.value := hold[retryentry].value;
+    newst.woken := false;
+    undefine newst.slot;
+    newst.rsv := false;
+    newst.retry := true;
+    newst.entry := retryentry;
+    hold[retryentry].inflight := true;
+  elsif stin != LINES & hold_count() < HOLD_ENTRIES & stcount = 0 & reserved < SMB_ENTRIES
         & (txs = TX_IDLE | txs = TX_ACTIVE)
         & !(old1.valid & !old1.woken & old1.line = stin)
         & !(old2.valid & !old2.woken & old2.line = stin)
@@ -1044,14 +1164,11 @@ begin
       newst.woken := false;
       undefine newst.slot;
       newst.rsv := newst.tx;
+      newst.retry := false;
       if newst.tx then wbrsv := true; end;
       view[l] := newst.value;
       if !newst.tx then viewcommit[l] := newst.value; end;
     end;
-  end;
-  if tohold.valid then
-    assert !hold.valid "hold FIFO overflow";
-    hold := tohold;
   end;
 
   -- Move the load in L1 to L2
@@ -1064,10 +1181,11 @@ begin
   end;
   if ld1.valid then
     l := ld1.line;
-    -- same-hart stores in S0 to S2 and the hold FIFO
+    -- same-hart stores in S0 to S2 and the held-store buffer
     if bankbusy | smbwrite != WAYS | tagwrite
        | store_ahead(ld1, newst) | store_ahead(ld1, ost1)
-       | store_ahead(ld1, ost2) | store_ahead(ld1, ohold) then
+       | store_ahead(ld1, ost2)
+       | (!ld1.woken & exists i: HoldIndex do ohold[i].valid & ohold[i].line = l end) then
       if ld1.woken then
         return_slot(ld1, false);
       else
@@ -1186,17 +1304,21 @@ begin
       end;
     end;
     if replay.valid & replay.tx then clear_access(replay); end;
-    if hold.valid & hold.tx then clear_access(hold); end;
+    for i: HoldIndex do
+      if hold[i].valid & hold[i].tx & !hold[i].inflight then clear_hold(i); end;
+    end;
     if ld1.valid & ld1.tx then
       if ld1.woken then return_slot(ld1, true); end;
       clear_access(ld1);
     end;
     if st1.valid & st1.tx then
       if st1.woken then return_slot(st1, true); end;
+      release_hold(st1);
       clear_access(st1);
     end;
     if st2.valid & st2.tx then
       if st2.woken then return_slot(st2, true); end;
+      release_hold(st2);
       clear_access(st2);
     end;
     wbrsv := (st1.valid & st1.rsv) | (st2.valid & st2.rsv);
@@ -1230,9 +1352,23 @@ begin
 
   -- Decide the commit point for the next cycle
   if wascommit & txs = TX_COMMIT & !cp & !ap & !abortreq
-     & !(st1.valid & st1.tx) & !(st2.valid & st2.tx) & !(hold.valid & hold.tx)
+     & !(st1.valid & st1.tx) & !(st2.valid & st2.tx)
+     & !exists i: HoldIndex do hold[i].valid & hold[i].tx end
      & !mshr_tx_busy() then
     commitnow := true;
+  end;
+
+  -- Wake held stores whose event has occurred
+  compact_hold();
+  for i: HoldIndex do
+    if hold[i].valid & !hold[i].inflight then
+      if hold[i].wait = HW_SLOT
+         & (!mshr.valid | mshr.line != hold[i].line | has_free_slot()) then
+        hold[i].wait := HW_READY;
+      elsif hold[i].wait = HW_MSHR & !mshr.valid then
+        hold[i].wait := HW_READY;
+      end;
+    end;
   end;
 
   clear_idle_ways();
@@ -1279,5 +1415,5 @@ invariant "aborted transaction leaves no value behind"
     forall y: Line do perf[y] = perfcommit[y] & view[y] = viewcommit[y] end;
 
 liveness "every request drains"
-  !ld1.valid & !ld2.valid & !replay.valid & !st1.valid & !st2.valid & !hold.valid
+  !ld1.valid & !ld2.valid & !replay.valid & !st1.valid & !st2.valid & hold_count() = 0
   & !mshr.valid & !wb.valid & !snp.valid & smb_count() = 0;
