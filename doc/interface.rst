@@ -1718,11 +1718,12 @@ Protocol models
 ---------------
 
 The protocol is checked by two Rumur models, run by ``make model`` outside CI.
-``make model-full`` runs the message model at two lines, first at two caches
-and then at three, and ``make model-bounded`` runs it at three caches and two
-lines to a fixed depth. The message model (``model/rbh_msg.m``) covers the
-coherence messages between caches and the home, and the pipeline model
-(``model/rbh_pipe.m``) covers the pipes of one cache cycle by cycle. You can
+``make model-full`` runs the message model at one line without shortcuts and
+then at two lines, first at two caches and then at three, and ``make
+model-bounded`` runs it at three caches and two lines to a fixed depth. The
+message model (``model/rbh_msg.m``) covers the coherence messages between
+caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
+pipes of one cache cycle by cycle. You can
 use them as an executable summary of the snoop answers, the incoming-message
 rules, the home-node contract above and the ordering rules of the core port.
 
@@ -1787,43 +1788,72 @@ intermediate states but no order of events that the properties can see:
 
 At one line the first shortcut cuts the states from 1,035,659 to 314,584, and
 the other two cut them further to 127,413. The properties are the same in
-every run. ``make model`` runs one line without the shortcuts, so its
-results do not depend on them.
+every run. ``make model`` runs one line with the first shortcut only, to stay
+within five minutes on a loaded machine. ``make model-full`` starts with one
+line and no shortcut, so the one-line result does not depend on them.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
+     - Threads
      - States
      - Rules fired
      - Run time
      - Result
-   * - 3 caches, 1 line (``make model``)
+   * - 3 caches, 1 line, back to back (``make model``)
+     - 2
+     - 314,584
+     - 2,694,408
+     - 182 s
+     - no error
+   * - 3 caches, 1 line, no shortcut (``make model-full``)
+     - 1
      - 1,035,659
      - 7,857,165
-     - 190 s
+     - 595 s
      - no error
    * - 2 caches, 2 lines (``make model-full``)
+     - 1
      - 1,563,659
      - 14,140,537
      - 249 s
      - no error
    * - 3 caches, 2 lines (``make model-full``)
-     - 6,050,000 found, 3,132,306 of them still queued
-     - 39,523,198
-     - not finished after 1,017 s
+     - 2
+     - 21,970,000 found, about 10,060,000 of them still queued
+     - about 159,600,000
+     - not finished after 5,700 s
      - no error in the states reached
+   * - 3 caches, 2 lines, 13 steps (``make model-bounded``)
+     - 1
+     - 5,135,778
+     - 32,922,180
+     - 3,572 s
+     - no error to that depth
 
-Every run used one thread on a shared machine under full load, and the runs
-that finished include the liveness check. The run at three caches and two
-lines was stopped when the machine ran short of memory, with its queue still
-growing. Each state
-takes about 76 bytes, so a complete run would also need more memory than the
-shared machine can spare. That run checks the invariants only in the states
-that it reached, and it does not check deadlock freedom, because Rumur checks
-a liveness property only after the whole state space has been explored. The
-run at two caches checks every property at two lines, including deadlock
-freedom.
+Every run was made on a shared machine under full load, a load average of
+about 25 on eight cores for every run but the one at two caches. The runs that
+finished include the liveness check, except ``make model-bounded``, which has
+none. With two threads on that machine, one line without shortcuts explored
+every state in about 200 s, and the 300 s limit of ``make model`` stopped it
+during its liveness check.
+
+The row at three caches and two lines is the model that ``make model-full``
+builds, run with two threads, an address-space limit of 6 GB (``prlimit``) and
+a time limit of 5,700 s. Its verifier was generated with
+``--scalarset-schedules off`` and ``--pointer-bits 48`` and kept Rumur's
+packed states. It reached the time limit at 1.6 GB, about 74 bytes per
+state, with its queue still growing. An earlier run on three threads found
+24,980,000 states, 10,400,000 of them queued, after 3,345 s. Such a run checks
+the invariants only in the states that it reached, and it does not check
+deadlock freedom, because Rumur checks a liveness property only after the
+whole state space has been explored. ``make model-bounded`` checks the
+invariants in every state within 13 steps of the start.
+
+A run with two or more threads prints the rules fired and the queue of each
+thread, so the table gives the sum of the last report of every thread. The run
+at two caches checks every property at two lines, including deadlock freedom.
 
 The two-line model at three caches is also known to fail when one of the
 following faults is planted in a copy of it. Each run used one thread and
@@ -1859,10 +1889,11 @@ What the model leaves out
 
 The model is cut down as follows.
 
-- One line in ``make model``, to stay within five minutes. Serializability
-  across two lines, false signature hits and the sharing of the MSHR and the
-  write-back buffer between lines are checked only by ``make model-full``.
-  It finishes at two caches, but not at the required three (see the table).
+- One line and back-to-back transactions in ``make model``, to stay within
+  five minutes. Serializability across two lines, false signature hits and
+  the sharing of the MSHR and the write-back buffer between lines are checked
+  only by ``make model-full`` and ``make model-bounded``. The first finishes
+  at two caches, but not at the required three (see the table).
   Simulation covers them, through the serial-order check of the system
   testbench and the signature tests.
 - Every access is transactional. Plain data reaches the caches only through
@@ -1908,8 +1939,8 @@ of that rule. The model contains:
 
 - the load pipe (tag and bank read in L1, compare, R set and response in L2)
   with a replay queue of one entry,
-- the store pipe (tag read in S1, perform in S2) with a hold FIFO of one
-  entry and the write-back reservation of transactional stores,
+- the store pipe (tag read in S1, perform in S2) with a held-store buffer of
+  two entries and the write-back reservation of transactional stores,
 - the store merge buffer with two entries, each with a transactional and a
   hold flag,
 - the snoop pipe (check and state change in P2, abort point and line read in
@@ -1925,6 +1956,21 @@ RAM ports are granted in the priority order of the microarchitecture, and the
 same-cycle rules are those it states: snoop before store, load R bits seen by
 the snoop in P2, eviction cancelled by a hit on the victim in the same cycle,
 and the commit and abort masks for the snoop in P2.
+
+A store is held in S2 for the reasons of `Held stores`_ that the model has: an
+older held store of its line, an MSHR of its line without a free slot, a busy
+MSHR when it needs one, and a clean copy that finds no write-back entry free.
+Each entry records the event that it waits for. At the end of every cycle, an
+entry that waits for a slot becomes ready when the MSHR has a free slot, has
+finished or serves another line, and an entry that waits for an MSHR becomes
+ready when the MSHR is free. There is no timer. A ready entry is retried when
+the merge buffer has room, no wake-up takes the cycle, no store was held in
+that cycle and no older entry of its line is waiting. A transactional entry is
+retried only while a write-back entry can be reserved. A retry keeps its entry
+while it passes through the pipe and goes back to it when it is held again. In
+S2 a store is held behind every older entry of its line, so the stores of one
+line are performed in order of entry. New stores are accepted while the buffer
+has room.
 
 The home is abstract. It keeps a memory value and a directory state for each
 line, answers requests after any delay, and sends a snoop of either kind to
@@ -1974,32 +2020,37 @@ loaded only outside transactions.
      - 3
      - 1
      - no
-     - 128,622
-     - 15 s
+     - 170,978
+     - 194 s
      - no error
    * - 2 (``rbh_pipe2``)
      - 1
      - 2
      - yes
-     - 152,400
-     - 15 s
+     - 158,748
+     - 192 s
      - no error
    * - 3 (``rbh_pipe3``)
      - 2
      - 1
      - yes
-     - 575,262
-     - 61 s
+     - 654,058
+     - 835 s
      - no error
 
-The run time is that of ``make model`` with four threads on a shared machine,
-and it includes the liveness check. With the machine under full load, runs 1,
-2 and 3 took 81 s, 75 s and 330 s, so run 3 can exceed the limit of ``make
-model`` on a busy machine. A later ``make model`` with one thread
-(``THREADS=1``) on a loaded machine took 41 s, 45 s and 184 s. Each run is
-also known to fail when one of the rules that the model decided (see below)
-is removed. The table lists the check that fails, and a dash where the run
-cannot reach the fault.
+The run times are those of ``make model`` with two threads (``THREADS=2``) on
+a shared machine under full load (a load average of about 25 on eight cores),
+and they include the liveness check. Run 3 ran past the 300 s limit there, so
+its row is the same run with ``LIMIT=2700``. Before the held-store buffer was
+modeled, run 3 had 575,262 states and took 61 s with four threads on a
+lightly loaded machine, so it fits the limit only on such a machine.
+
+Each run is also known to fail when one of the rules that the model decided
+(see below) is removed. The table lists the check that fails, and a dash where
+the run cannot reach the fault. These faults were planted before the
+held-store buffer was modeled. With the buffer, removing the S2 check against
+older held stores of the line fails the memory invariant in run 2 after 43,963
+states.
 
 .. list-table::
    :header-rows: 1
@@ -2051,13 +2102,15 @@ To stay within five minutes the model is cut down as follows.
   bytes. Byte masks, partial merges and the merge buffer's read of the old
   doubleword are not modeled. The second refill beat takes its cycle but holds
   no checked data.
-- The held-store buffer is a hold FIFO of one entry, whose store is retried
-  as soon as the merge buffer has room, and no new store is accepted while it
-  is full. The retry events of `Held stores`_, the order of two held stores
-  of one line and a new store passing a held one are not checked.
-- Queue depths are the smallest that still collide: one replay entry, one
-  hold entry, two merge-buffer entries, one write-back entry, one snoop slot
-  and one MSHR with one slot (two in run 2).
+- The held-store buffer has two entries. Every store goes to line 0, so a
+  store that passes a held store of another line is not checked. A store is
+  never held for an older load of its hart, because the model keeps it at the
+  port instead (see below). An event is taken at the end of its cycle, so a
+  slot that frees and is taken again in one cycle wakes no held store, and
+  the retry bounds of `Held stores`_ are not checked.
+- Queue depths are the smallest that still collide: one replay entry, two
+  held-store entries, two merge-buffer entries, one write-back entry, one
+  snoop slot and one MSHR with one slot (two in run 2).
 - A snoop enters P2 in the cycle after it arrives. P1 only delays a snoop that
   arrives at any time, and the signature is read in P2, which gives the same
   answer as a query issued in P1.
@@ -2101,8 +2154,8 @@ counterexamples are kept as directed tests.
   that is older was parked ahead of it in the same MSHR entry, which wakes
   slots in order, and any other store was accepted after the load parked. The
   model found a deadlock when the load's MSHR had no free slot. The younger
-  store could not park, so it circled through the hold FIFO, S0, S1 and S2
-  and blocked every wake-up of the older load. The RTL showed the same hang
+  store could not park, so it circled through the held-store path, S0, S1
+  and S2 and blocked every wake-up of the older load. The RTL showed the same hang
   (test ``secondary_miss_overflow``).
 - The home answers no request and acknowledges no write-back of this cache for
   a line while its own snoop of that line to this cache is outstanding, and it

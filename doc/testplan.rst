@@ -1193,6 +1193,7 @@ Protocol models
 ---------------
 
 ``make model`` runs the two Rumur models, ``make model-full`` runs the
-message model at two lines, and ``make model-bounded`` runs it at three caches
-and two lines to a fixed depth. None of them is part of CI. Their results are
-given in the Protocol models section of the interface specification.
+message model at one line without shortcuts and then at two lines, and ``make
+model-bounded`` runs it at three caches and two lines to a fixed depth. None
+of them is part of CI. Their results are given in the Protocol models section
+of the interface specification.
