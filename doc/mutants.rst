@@ -460,7 +460,10 @@ Running the rows
 ~~~~~~~~~~~~~~~~
 
 ``make mutants-top`` runs every row of the table, and ``make mutants-top
-MUTANTS_TOP="t01 t04"`` runs the rows you name. The runner first checks the
+MUTANTS_TOP="t01 t04"`` runs the rows you name. ``make mutants-top
+MUTANTS_TOP=ci`` runs rows t01, t10, t11, t12, t14, t15 and t18 on ``tb-st``
+alone. These are rows that ``random_mixed`` kills and whose fault changes only
+a few generated files. The runner first checks the
 unmutated tree. It copies the tree to ``<build>/base-<suite>`` and runs every
 area test of each suite that the rows need, and no row is run when one of
 these tests fails. For each row the runner then copies the tree, applies the
@@ -495,7 +498,7 @@ same depth below the build folder, which is the base directory of the cache.
      - Use
    * - ``MUTANTS_TOP``
      - ``all``
-     - Rows that ``make mutants-top`` runs
+     - Rows that ``make mutants-top`` runs, ``all``, ``ci`` or a list of ids
    * - ``MUTANT_AREA_TESTS``
      - ``dv/mutants/tests_top.lst``
      - Tests of each area, as ``<area> <suite> <test> <seed>``
@@ -520,12 +523,23 @@ hits, N misses``.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The rows were run with ``sh dv/mutants/run.sh`` and the settings of
-``make mutants-top``, three rows at a time, on the RTL of eeab5a1, which is
-also the RTL of 86a7155. Row t03 was then run by hand against the new test
-``held_store_order`` in its copy, with ``dv/run_suite.sh``. The killing test
-is given as ``<suite>/<test>``, and every test ran at seed 1. The run was
-stopped at the end of the time given to it.
+The rows were run on the tree of ab9821a with the settings of ``make
+mutants-top``. The line numbers of the table are those of that tree. The runs
+shared the machine, at most two at once and each one row at a time:
+
+- ``make mutants-top MUTANTS_TOP=ci`` from an empty build folder. Its check
+  of the unmutated tree built ``tb-st`` and passed ``random_mixed``, and it
+  then ran its seven rows.
+- Runs of the other rows with ``MUTANT_BASE=0``, in a second build folder.
+  Its compiler cache held the objects of the first run and of a check of the
+  unmutated tree on ``dir-st``.
+
+The check on ``dir-st`` was stopped after 26 of its 54 area tests, all of
+which passed, to leave the machine to the rows. They are every directed test
+of the areas ``load`` and ``store`` and seven of the nine of ``rwbits``. Every
+killing test in the table passed on the unmutated tree, either there or in
+the first run. The killing test is given as ``<suite>/<test>``, and every
+test ran at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -549,74 +563,74 @@ stopped at the end of the time given to it.
      - ``rtl/rbh_ld_replayq.v:151``
      - ``end else if (do_push && tail_reg == g) begin``
      - ``end else if (!(do_push && tail_reg == g)) begin``
-     - survived
-     - none
+     - killed
+     - ``dir-st/held_load_pair_order``
    * - t03
      - rbh_ld_replayq
      - ``rtl/rbh_ld_replayq.v:152``
      - ``hold_reg[g] <= push_hold;``
      - ``hold_reg[g] <= ~(push_hold);``
-     - killed by a new test
-     - ``dir-st/held_store_order``
+     - not run
+     -
    * - t04
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:31``
      - ``assign data  = {WIDTH{valid_reg}} & data_reg;``
      - ``assign data  = {WIDTH{valid_reg}} | data_reg;``
-     - killed
-     - ``tb-smt2/random_mixed``
+     - not run
+     -
    * - t05
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:19``
      - ``valid_reg <= 1'b0;``
      - ``valid_reg <= 1'b1;``
-     - killed
-     - ``tb-smt2/random_mixed``
+     - not run
+     -
    * - t06
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:21``
      - ``valid_reg <= load;``
      - ``valid_reg <= ~(load);``
-     - killed
-     - ``tb-smt2/random_mixed``
+     - not run
+     -
    * - t07
      - rbh_stpipe
-     - ``rtl/rbh_stpipe.v:709``
+     - ``rtl/rbh_stpipe.v:500``
      - ``s1_late_reg  <= port_skid_valid;``
      - ``s1_late_reg  <= ~(port_skid_valid);``
      - survived, equivalent
-     - none
+     -
    * - t08
-     - rbh_stpipe
-     - ``rtl/rbh_stpipe.v:423``
+     - rbh_st_port
+     - ``rtl/rbh_st_port.v:177``
      - ``assign skid_drop       = 1'b0;``
      - ``assign skid_drop       = 1'b1;``
      - killed
      - ``tb-st/random_mixed``
    * - t09
      - rbh_stpipe
-     - ``rtl/rbh_stpipe.v:615``
+     - ``rtl/rbh_stpipe.v:398``
      - ``assign match_xw = 1'b0;``
      - ``assign match_xw = 1'b1;``
      - killed
      - ``tb-st/random_mixed``
    * - t10
      - rbh_arrays
-     - ``rtl/rbh_arrays.v:651``
+     - ``rtl/rbh_arrays.v:654``
      - ``assign snp_st_r      = snp_r_or;``
      - ``assign snp_st_r      = ~(snp_r_or);``
      - killed
      - ``tb-st/random_mixed``
    * - t11
      - rbh_arrays
-     - ``rtl/rbh_arrays.v:439``
+     - ``rtl/rbh_arrays.v:442``
      - ``if (st_upd_wset[hart]) begin``
      - ``if (!(st_upd_wset[hart])) begin``
      - killed
      - ``tb-st/random_mixed``
    * - t12
      - rbh_arrays
-     - ``rtl/rbh_arrays.v:480``
+     - ``rtl/rbh_arrays.v:483``
      - ``dirty_next = dirty_next & ~dropped;``
      - ``dirty_next = dirty_next | ~dropped;``
      - killed
@@ -626,8 +640,8 @@ stopped at the end of the time given to it.
      - ``rtl/rbh_sig.v:126``
      - ``bits_next = bits_reg | ({SIG_BITS{ins_valid}} & ins_mask);``
      - ``bits_next = bits_reg & ({SIG_BITS{ins_valid}} & ins_mask);``
-     - killed
-     - ``dir-st/snoop_signature_shared``
+     - not run
+     -
    * - t14
      - rbh_snoop
      - ``rtl/rbh_snoop.v:216``
@@ -644,139 +658,150 @@ stopped at the end of the time given to it.
      - ``tb-st/random_mixed``
    * - t16
      - rbh_wbuf
-     - ``rtl/rbh_wbuf.v:208``
+     - ``rtl/rbh_wbuf.v:213``
      - ``stale_reg      <= {WBUF{1'b0}};``
      - ``stale_reg      <= {WBUF{1'b1}};``
-     - survived, equivalent
-     - none
+     - not run, equivalent
+     -
    * - t17
      - rbh_wbuf
-     - ``rtl/rbh_wbuf.v:265``
+     - ``rtl/rbh_wbuf.v:264``
      - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec) | cc_same;``
      - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec);``
      - not finished
      -
    * - t18
      - rbh_wbuf
-     - ``rtl/rbh_wbuf.v:314``
+     - ``rtl/rbh_wbuf.v:313``
      - ``assign wsq_hit = |snoop_hit;``
      - ``assign wsq_hit = ~(|snoop_hit);``
      - killed
      - ``tb-st/random_mixed``
    * - t19
      - rbh_mshr_wake
-     - ``rtl/rbh_mshr_wake.v:92``
+     - ``rtl/rbh_mshr_wake.v:94``
      - ``st_cut = 1'b1;``
      - ``st_cut = 1'b0;``
-     - not finished
+     - not run
      -
    * - t20
      - rbh_mshr_entry
-     - ``rtl/rbh_mshr_entry.v:528``
+     - ``rtl/rbh_mshr_entry.v:541``
      - ``fly_reg      <= {SLOTS{1'b0}};``
      - ``fly_reg      <= {SLOTS{1'b1}};``
-     - not run
+     - not finished
      -
    * - t21
      - rbh_mshr_entry
-     - ``rtl/rbh_mshr_entry.v:204``
+     - ``rtl/rbh_mshr_entry.v:205``
      - ``if (slot_hart[k] == h[0] && abort_point[h] && slot_tx[k]) begin``
      - ``if (!(slot_hart[k] == h[0] && abort_point[h] && slot_tx[k])) begin``
-     - not run
+     - not finished
      -
    * - t22
      - rbh_credit
      - ``rtl/lib/rbh_credit.v:17``
      - ``count_reg <= {CNT_W{1'b0}};``
      - ``count_reg <= ~({CNT_W{1'b0}});``
-     - not run
-     -
+     - killed
+     - ``tb-st/random_mixed``
    * - t23
      - rbh_coh
      - ``rtl/rbh_coh.v:215``
      - ``assign mack_ready = rsp_avail & rsp_pick_ack;``
      - ``assign mack_ready = rsp_avail | rsp_pick_ack;``
-     - not run
-     -
+     - killed
+     - ``tb-st/random_mixed``
    * - t24
      - rbh_coh
      - ``rtl/rbh_coh.v:256``
      - ``assign dat_fire = dat_avail & (sdat_valid | wdat_valid);``
      - ``assign dat_fire = dat_avail & (sdat_valid);``
-     - not run
-     -
+     - killed
+     - ``tb-st/random_mixed``
 
-Rows t17 and t19 passed ``tb-st/random_mixed``, and the run was stopped while
-their directed suite was being built. Rows t20 to t24 had not started.
-
-Of the 17 rows with a verdict, 14 were killed, 12 of them by
-``random_mixed``. Row t13 (the signature insert) was killed only by the
-directed test ``snoop_signature_shared``, and row t03 only by the new test
-``held_store_order``. Two rows are equivalent and one (t02) survives.
-
-Row t03 survived the area tests of its first run. It inverts the hold mask
-that a load takes into the replay queue, so a replayed load treats younger
-held stores as older and older ones as younger. The directed test
-``held_store_order`` replays a load that finds every slot of its line's MSHR
-taken, with a younger store to the same doubleword held behind it, and
-checks the load value against the core model. With the fault in place the
-load returned the younger store's data in runs 4 and 11, so the test kills
-the row. It passes on the unmutated design and is listed in the area tests of
-``load``.
+Of the 14 rows with a verdict on ab9821a, 13 were killed, 12 of them by
+``random_mixed``. Row t02, the survivor of the earlier run, is now killed by
+``held_load_pair_order``. Row t07 survived and is equivalent. Rows t08 and
+t09 moved with the split store pipe (t08 now sits in rbh_st_port) and keep
+their fault.
 
 Row t02 keeps the hold mask of a replay-queue entry unchanged when a load is
-pushed into it, and loads the mask being pushed in every other cycle. It
-survived the area tests and ``held_store_order``. It is not equivalent,
-because a replayed load can then carry a mask that was taken for another
-load. No test kills it yet, so it stays in the table as a survivor.
+pushed into it, and loads the mask being pushed into every other entry in
+every cycle. A queued load then carries the mask of whatever load was last
+in L2, so it can treat a younger held store as older, or an older one as
+younger. It survived ``random_mixed`` and ``held_store_order``, which
+replay a single load. The directed test ``held_load_pair_order`` replays two
+loads of one doubleword, because the line's MSHR has no free slot, with a
+younger store to that doubleword held between them. It checks both load
+values against the core model for 30 timings of the store, the second load
+and the refill. With the fault in place, 30 of its 426 checks failed, so the
+test kills the row.
 
-Row t07 is equivalent on rbh_top_st. The one-hart load pipe ties
-``port_skid_valid`` low, so ``ldchk_late`` and ``l2_late_reg`` stay low.
-``s2_late_reg`` of the store pipe reaches only ``stblk_direct``, which the
-load pipe uses only together with ``l2_late_reg``, and the term
-``!(ldchk_late && !s2_late_reg)``, which is then always true. In
-rbh_top_smt2 the fault has the effect of row m33, which
-``dir-smt2/smt2_skid_order`` kills.
+Row t07 is equivalent on rbh_top_st. The one-hart store port ties
+``port_skid_valid`` low, so the fault holds ``s1_late_reg`` and
+``s2_late_reg`` high. They reach these signals:
+
+- ``stblk_direct`` and the term ``!(ldchk_late && !s2_late_reg)`` are read
+  only together with ``l2_late_reg`` of the load pipe, which stays low in the
+  one-hart build.
+- ``push_pair`` and ``line_late`` of rbh_st_hold order a store behind a
+  store of the other hart. With one hart, the term of the same hart is
+  always true.
+- ``st_late_only`` reaches rbh_txctl only through ``late_next``, which also
+  needs ``commit_age_reg[1]`` (exactly 2 cycles after an outermost TCOMMIT)
+  and no held or MSHR-parked transactional store. The core sends TCOMMIT
+  only after every store is accepted and the store pipe never stalls, so a
+  port store is past S1 by then. A store retried from the hold buffer keeps
+  its slot present, and a store woken by an MSHR keeps its slot live, until
+  it leaves S2. ``late_next`` therefore stays low.
+- ``st_late_now`` is read only together with ``late_reg``.
+
+The row runs on rbh_top_st only, like every row of its area.
 
 Row t16 is equivalent. ``stale_reg`` of the write-back buffer is read only
-together with ``valid_reg`` of the same entry, and both are written in the
-cycle that allocates the entry, so the reset value of ``stale_reg`` never
-reaches an output.
+together with ``valid_reg`` of the same entry. ``valid_reg`` is set only when
+``cc_take`` or ``ev_take`` allocates the entry, and both write ``stale_reg``
+in that cycle, so its reset value never reaches an output.
 
 Rows t07 and t16 have the status ``WAIVED`` in the table, so that the runner
-reports them without failing. Rows that have not run have the status
-``NOTRUN``.
+reports them without failing.
 
-The directed test ``clean_copy_held_load`` holds a transactional store while
-the clean copy of its line is pushed and loads its doubleword behind it. It
-passes on the unmutated design. It was run only against row t03, which it
-did not kill, and it stays in the directed suite as a test of that case.
+Rows t17, t20 and t21 were still being built when the time given to the run
+ran out, and rows t03, t04 to t06, t13, t16 and t19 were not started. Row t17
+passed ``random_mixed`` again. Rows t04 to t06 need both two-hart suites,
+whose first builds did not fit in the time. On the older tree of eeab5a1,
+rows t03 to t06 and t13 were killed (t03 by ``held_store_order`` and t13 by
+``snoop_signature_shared``), and the files of t04 to t06 and t13 have not
+changed since. Until every row has run on one tree, ``make mutants-top`` has
+not passed as a whole.
 
 Build and run cost
 ~~~~~~~~~~~~~~~~~~
 
-The run used three builds at a time on a shared machine with a load average of 20 to 30 on eight
-cores, so the times below are longer than on an idle machine.
+The runs shared eight cores with other builds at a load average of 23 to 26,
+so each process got about a quarter of a core and the wall times below are
+several times the CPU time.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Time
-   * - Empty-cache build of tb st, dir st and tb smt2 at ``-O0``
-     - 1,240 s, 1,458 s and 1,390 s
-   * - ``tb-st/random_mixed`` and ``tb-smt2/random_mixed`` at seed 1
-     - 90 s and 290 s
+     - Wall time
+   * - Empty-cache build of tb st and dir st at ``-O0``
+     - 1,405 s and 1,501 s
    * - Warm-cache build of one suite, fault in local logic
-     - 122 s to 326 s
-   * - Warm-cache build of one suite, fault that rebuilds most files (t08, t09, t14, t15)
-     - 1,070 s to 1,283 s
-   * - Directed area tests of one row on dir st
-     - 118 s to 375 s
+     - 87 s to 193 s
+   * - Warm-cache build of tb st, fault that rebuilds most files (t09, t17)
+     - 1,301 s and 1,357 s
+   * - ``tb-st/random_mixed`` at seed 1 up to its first failure
+     - 0 s to 142 s
+   * - ``random_mixed`` and the directed area tests of a row that reaches dir st
+     - 184 s (t02, up to its killing test) and 406 s (t07, all 11 tests)
 
-A row costs both builds of its top plus the tests of its area. The cache
-starts empty in CI, so the first row of each suite pays the full build, and
-rows running side by side fill it twice. Only rows that ``random_mixed``
-kills need no directed build. A CI run therefore pays the empty-cache build
-of tb st, about 21 minutes of one core, before its first row, and then 3 to
-5 minutes for each row that ``random_mixed`` kills with a local fault.
+``make mutants-top MUTANTS_TOP=ci`` from an empty build folder took 3,063 s
+of wall time and 826 s of CPU time (751 s user and 75 s system), with one row
+at a time. Of the wall time, 1,405 s went to the build of tb st for the check
+of the unmutated tree, and 1,547 s to the seven rows, each of which
+``random_mixed`` killed. The cache starts empty in CI, so every CI run pays
+that first build before its first row.
