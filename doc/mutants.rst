@@ -668,7 +668,7 @@ test ran at seed 1.
      - ``rtl/rbh_wbuf.v:264``
      - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec) | cc_same;``
      - ``older_reg[i*WBUF+:WBUF] <= (ev_match & ~release_vec);``
-     - not finished
+     - survived
      -
    * - t18
      - rbh_wbuf
@@ -689,7 +689,7 @@ test ran at seed 1.
      - ``rtl/rbh_mshr_entry.v:541``
      - ``fly_reg      <= {SLOTS{1'b0}};``
      - ``fly_reg      <= {SLOTS{1'b1}};``
-     - not finished
+     - not run
      -
    * - t21
      - rbh_mshr_entry
@@ -720,11 +720,11 @@ test ran at seed 1.
      - killed
      - ``tb-st/random_mixed``
 
-Of the 14 rows with a verdict on ab9821a, 13 were killed, 12 of them by
+Of the 15 rows with a verdict on ab9821a, 13 were killed, 12 of them by
 ``random_mixed``. Row t02, the survivor of the earlier run, is now killed by
-``held_load_pair_order``. Row t07 survived and is equivalent. Rows t08 and
-t09 moved with the split store pipe (t08 now sits in rbh_st_port) and keep
-their fault.
+``held_load_pair_order``. Row t07 survived and is equivalent. Row t17
+survived. Rows t08 and t09 moved with the split store pipe (t08 now sits in
+rbh_st_port) and keep their fault.
 
 Row t02 keeps the hold mask of a replay-queue entry unchanged when a load is
 pushed into it, and loads the mask being pushed into every other entry in
@@ -767,14 +767,22 @@ in that cycle, so its reset value never reaches an output.
 Rows t07 and t16 have the status ``WAIVED`` in the table, so that the runner
 reports them without failing.
 
-Rows t17, t20 and t21 were still being built when the time given to the run
-ran out, and rows t03, t04 to t06, t13, t16 and t19 were not started. Row t17
-passed ``random_mixed`` again. Rows t04 to t06 need both two-hart suites,
-whose first builds did not fit in the time. On the older tree of eeab5a1,
-rows t03 to t06 and t13 were killed (t03 by ``held_store_order`` and t13 by
-``snoop_signature_shared``), and the files of t04 to t06 and t13 have not
-changed since. Until every row has run on one tree, ``make mutants-top`` has
-not passed as a whole.
+Row t17 drops ``cc_same`` from the order of a new eviction entry of the
+write-back buffer. That term orders an eviction behind a clean copy of the
+same line only when both enter the buffer in one cycle. The row passed
+``random_mixed`` and all 13 directed tests of ``order``, so no test produces
+that cycle yet. It is not shown equivalent, so it stays in the table as a
+survivor. A test that kills it must make a clean copy and an eviction of one
+line enter the buffer in one cycle, and check the order in which the two
+requests reach the home.
+
+Row t21 was still being built when the time given to the run ran out, and
+rows t03, t04 to t06, t13, t16, t19 and t20 were not started. Rows t04 to t06
+need both two-hart suites, whose first builds did not fit in the time. On
+the older tree of eeab5a1, rows t03 to t06 and t13 were killed (t03 by
+``held_store_order`` and t13 by ``snoop_signature_shared``), and the files
+of t04 to t06 and t13 have not changed since. Until every row has run on one
+tree, ``make mutants-top`` has not passed as a whole.
 
 Build and run cost
 ~~~~~~~~~~~~~~~~~~
@@ -792,12 +800,12 @@ several times the CPU time.
      - 1,405 s and 1,501 s
    * - Warm-cache build of one suite, fault in local logic
      - 87 s to 193 s
-   * - Warm-cache build of tb st, fault that rebuilds most files (t09, t17)
-     - 1,301 s and 1,357 s
+   * - Warm-cache build of one suite, fault that rebuilds most files (t09, t17)
+     - 1,187 s to 1,357 s
    * - ``tb-st/random_mixed`` at seed 1 up to its first failure
      - 0 s to 142 s
    * - ``random_mixed`` and the directed area tests of a row that reaches dir st
-     - 184 s (t02, up to its killing test) and 406 s (t07, all 11 tests)
+     - 169 s to 406 s
 
 ``make mutants-top MUTANTS_TOP=ci`` from an empty build folder took 3,063 s
 of wall time and 826 s of CPU time (751 s user and 75 s system), with one row
