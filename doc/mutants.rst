@@ -776,8 +776,9 @@ survivor. A test that kills it must make a clean copy and an eviction of one
 line enter the buffer in one cycle, and check the order in which the two
 requests reach the home.
 
-Row t21 was still being built when the time given to the run ran out, and
-rows t03, t04 to t06, t13, t16, t19 and t20 were not started. Rows t04 to t06
+Rows t19 and t21 were still being built when the runs were stopped at the
+end of the time given to them, and rows t03, t04 to t06, t13, t16 and t20
+were not started. Rows t04 to t06
 need both two-hart suites, whose first builds did not fit in the time. On
 the older tree of eeab5a1, rows t03 to t06 and t13 were killed (t03 by
 ``held_store_order`` and t13 by ``snoop_signature_shared``), and the files
