@@ -213,9 +213,11 @@ task automatic other_held_run(int hart, int gap, int miss_at, output int lat, ou
   logic [511:0] clean;
   logic [511:0] prior;
   logic [63:0] other_data = rnd64();
+  logic [63:0] commit_data;
   bit committed;
   longint planned[$];
   int stream[$];
+  int tl;
   int ts;
   int k;
   longint e;
@@ -241,11 +243,16 @@ task automatic other_held_run(int hart, int gap, int miss_at, output int lat, ou
     else stream.push_back(store(other, ad(hits[i % 6], i % 8), rnd64(), 8'hff, 0, 0, planned[i]));
   end
   if (miss_at < N - 2) t = load(other, ad(m, 2), 8'hff, 0, 0, planned[0] + miss_at);
-  t = load(other, ad(x, 3), 8'hff, 0, 0, planned[N-2]);
+  tl = load(other, ad(x, 3), 8'hff, 0, 0, planned[N-2]);
   if (miss_at >= N - 2) t = load(other, ad(m, 2), 8'hff, 0, 0, planned[0] + miss_at);
 
   // Present hart A's store and TCOMMIT together after hart B's store to x
-  ts = store(hart, ad(x, 3), rnd64(), 8'hff, 1, 0, longint'(1) << 40);
+  commit_data = rnd64();
+  ts = store(hart, ad(x, 3), commit_data, 8'hff, 1, 0, longint'(1) << 40);
+
+  // Expect hart A's bytes in hart B's load only when it is performed after the commit point
+  // The load may lose its lookup to the allocation and replay past hart A's commit.
+  watch_load(WATCH_SINCE_COMMIT, other, tl, hart, {x, 3'd3}, prior[64*3+:64], commit_data);
   follow_ticket = stream[N-1];
   follow_hart = hart;
   follow_gap = gap;
@@ -259,21 +266,26 @@ task automatic other_held_run(int hart, int gap, int miss_at, output int lat, ou
     $display("  store refused beside TCOMMIT, withdrawn");
     st_queue[hart].delete();
     st_on[hart] = 1'b0;
+    watch_new = watch_old;
   end
   clean = arch_line(x);
   abort_any_ok[hart] = 1'b1;
   wait_end(hart, committed, e);
   abort_any_ok[hart] = 1'b0;
   lat = int'(e - 1 - acc_cycle[k]);
-  met = acc_cycle.exists(ts) && acc_cycle[ts] == acc_cycle[k] && rsp_cycle[stream[N-1]] - acc_cycle[stream[N-1]] > 3;
-  $display("  %0s %0d cycles after TCOMMIT, hart %0d's store to x answered %0d cycles after entry%0s",
-           committed ? "commit point" : "abort point", lat, other, rsp_cycle[stream[N-1]] - acc_cycle[stream[N-1]],
-           met ? ", held" : "");
+  $display("  %0s %0d cycles after TCOMMIT", committed ? "commit point" : "abort point", lat);
   if (committed) check(lat <= 3, $sformatf("commit point %0d cycles after TCOMMIT, bound 3", lat));
   else txn(hart, `RBH_CMD_TACK);
 
-  // Follow the perform order of the two stores to x
+  // Count the run as held when hart B's store answered late, which may be after the commit event
   wait_done(stream[N-1]);
+  wait_done(tl);
+  watch_mode = WATCH_OFF;
+  met = acc_cycle.exists(ts) && acc_cycle[ts] == acc_cycle[k] && rsp_cycle[stream[N-1]] - acc_cycle[stream[N-1]] > 3;
+  $display("  hart %0d's store to x answered %0d cycles after entry%0s, its load %0d", other,
+           rsp_cycle[stream[N-1]] - acc_cycle[stream[N-1]], met ? ", held" : "", rsp_cycle[tl] - acc_cycle[tl]);
+
+  // Follow the perform order of the two stores to x
   if (committed && acc_cycle.exists(ts)) begin
     bit other_first = rsp_cycle[stream[N-1]] < rsp_cycle[ts];
     $display("  hart %0d's store to x performed %0s hart %0d's", other, other_first ? "before" : "after", hart);

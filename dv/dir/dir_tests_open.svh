@@ -4,6 +4,7 @@
 localparam int WATCH_OFF = 0;
 localparam int WATCH_STORE = 1;
 localparam int WATCH_COMMIT = 2;
+localparam int WATCH_SINCE_COMMIT = 3;
 
 // Watched load whose expected data follows the perform order
 int          watch_mode = WATCH_OFF;
@@ -35,6 +36,9 @@ always @(negedge clk) begin
     if (ld_pend[watch_hart][tag].busy && ld_pend[watch_hart][tag].ticket == watch_ticket) begin
       if (watch_mode == WATCH_STORE)
         ld_pend[watch_hart][tag].data = rsp_cycle.exists(watch_other) ? watch_new : watch_old;
+      else if (watch_mode == WATCH_SINCE_COMMIT)
+        ld_pend[watch_hart][tag].data = commit_log[watch_other].size() != 0 || m_evt_commit[watch_other] ?
+                                        watch_new : watch_old;
       else if (m_evt_commit[watch_other] && hart_state[watch_other] == HS_COMMITTING)
         ld_pend[watch_hart][tag].data = view_get(watch_other, watch_dw);
       else ld_pend[watch_hart][tag].data = arch_get(watch_dw);
