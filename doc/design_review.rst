@@ -369,9 +369,14 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        performed late, so the commit point comes 5 or 6 cycles after
        TCOMMIT instead of 3.
      - major, target
-     - None yet. An overdue allocation could close the store port for one
-       cycle and write in the bubble instead of taking a store's lookup.
-     - ``hold_commit_allocation`` in dir st and smt2, a known failure.
+     - A copy-B tag write that has waited one cycle closes the store port
+       for one cycle and is written in the S1 cycle that the port leaves
+       free, so it never takes the lookup of an accepted store (Handshakes,
+       interface specification).
+     - ``hold_commit_allocation`` passes in ``make dir-st`` and ``make
+       dir-smt2`` on ab9821a, not yet in ``make test``. On both tops 9 of
+       the 20 runs of each gap met the allocation, and the commit point came
+       at most 2 cycles after TCOMMIT.
    * - HS-2
      - In rbh_top_smt2, hart A's transactional store accepted with TCOMMIT
        to a unique line is held behind hart B's plain store to that line,
@@ -401,5 +406,7 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - minor, spec
      - The specification now gives the exception in Events and snoops and in
        the timing of the checks between the harts.
-     - ``smt2_skid_commit_events`` in dir smt2, and the skid-commit case of
-       the rbh_txctl unit testbench.
+     - ``smt2_skid_commit_events`` passes in ``make dir-smt2`` on ab9821a,
+       not yet in ``make test``. Its 28 runs gave 16 aborts and 12 commits,
+       each as the exception predicts. The rbh_txctl unit testbench also covers
+       the skid-commit case.

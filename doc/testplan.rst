@@ -720,8 +720,10 @@ before it.
        transactional store to it. Both harts take each role.
      - Commit point at most 3 cycles after TCOMMIT when hart A commits. The
        clean copy and the line hold the two stores in the order of their
-       responses. At least one run has hart B's store held when hart A's
-       store is accepted.
+       responses. Hart B's load returns hart A's bytes when it is performed
+       in or after the commit point, which happens when it replays. At
+       least one run has hart B's store held when hart A's store is
+       accepted.
    * - ``smt2_skid_commit_events``
      - A transactional store of either hart waits in the skid register beside
        its TCOMMIT (cycle T), so its perform cycle T + 3 is the commit point.
