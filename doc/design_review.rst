@@ -344,9 +344,8 @@ taken in the perform cycle of a store that waited in the skid register beside
 TCOMMIT were reviewed against the requirements, the interface specification
 and the RTL after they were merged. The review worked the cases through by
 reading, and no run was made for it. It found the four cases below, none of
-which loses or corrupts data. The first three are not fixed and stand in the
-known issues of the README. It also worked through the cases that held: an
-event arriving in the cycle of the hold or while the store is in flight, a
+which loses or corrupts data. The first three were fixed after the review.
+It also worked through the cases that held: an event arriving in the cycle of the hold or while the store is in flight, a
 held transactional store at its hart's abort point in and out of the pipe,
 same-line order of held, retried and parked stores, the room count of the
 buffer, loads that overlap held stores, a snoop to a held store's line,
@@ -384,9 +383,15 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        about 7 cycles after TCOMMIT, and more when hart B's store waits for
        a load.
      - major, target
-     - None yet. A store could be ordered behind the other hart's held store
-       only when both wait for the line or were accepted in one cycle.
-     - ``smt2_hold_commit_other_store`` in dir smt2, a known failure.
+     - A store is held behind the other hart's held store to its line only
+       when the two were accepted in one cycle, or when the held store waits
+       for an MSHR slot or an MSHR and the new store misses or finds the line
+       shared (Held stores, interface specification). A store that hits a
+       unique line is performed at once.
+     - ``smt2_hold_commit_other_store`` passes in ``make dir-smt2``, not yet
+       in ``make test``. In 6 of its 72 runs hart B's store was still held
+       when hart A's store was accepted, and the commit point came at most 3
+       cycles after TCOMMIT.
    * - HS-3
      - A held store that is ready to retry never enters the store pipe while
        woken stores keep arriving: the port closes for the retry, but the
@@ -394,9 +399,17 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        other hart streaming store misses, the held store, and its hart's
        commit, wait without bound.
      - critical, hang
-     - None yet. In a cycle that the port closed for a retry, the retry could
-       take S0 ahead of the wake-up.
-     - ``hold_retry_wake_storm`` in dir st and smt2, a known failure.
+     - A held store that is ready to retry and a store wake-up that both
+       want a cycle that the port leaves free take turns, so the oldest
+       ready held store enters the store pipe within 12 cycles (Held stores,
+       interface specification).
+     - ``hold_retry_wake_storm`` passes in ``make dir-smt2``, not yet in
+       ``make test``. A store held behind its load answered 3 or 4 cycles
+       after the load's response, and one held for an MSHR slot 5 to 8
+       cycles after the CompAck of that MSHR, while the other hart's stream
+       ran about 600 cycles more. On rbh_top_st, which runs the plain stores
+       only, the stores held behind a load answered 1 and 2 cycles after the
+       load's response in ``make dir-st``.
    * - HS-4
      - In the skid-store commit the hart is still live in the commit-point
        cycle. A conflicting snoop accepted in ``E`` - 3, a conflicting check
