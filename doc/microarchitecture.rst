@@ -90,11 +90,13 @@ These rules settle every case where two pipes touch one line in one cycle.
 
 - Snoop before store. A store in S2 whose hit way equals the snoop's P2 hit
   (``p2_hit_*``) treats the line as invalid when ``p2_hit_inv`` is set and as
-  shared otherwise. The P2 hit comes late in the cycle, so the store pipe
-  takes its way from the tag match alone and applies the P2 hit as the last
-  term of its perform decision (``st_upd_valid``). The way it reports
-  (``st_upd_way``, ``stm_way``) is therefore the matching way even in a cycle
-  in which the snoop takes the line.
+  shared otherwise. The store pipe compares the P2 hit with every way of its
+  set and forms its perform decision (``st_upd_valid``) and its hold decision
+  for each way, so the tag match only selects the outcome of the matching
+  way. The way it reports
+  (``st_upd_way``, ``stm_way``) comes from the tag match alone and is
+  therefore the matching way even in a cycle in which the snoop takes the
+  line.
 - Load R bits seen by snoops. A snoop in P2 treats the R bit that the load in
   L2 is setting (``l2_hit_*`` with ``l2_hit_tx``) as already set.
 - Load R bits seen by stores (two harts). A store in S2 treats a transactional
@@ -389,7 +391,9 @@ pipe (``ldchk``):
 - A store of the same hart in S2 for the first time, to overlapping bytes, is
   accepted in the same cycle as a fresh load and is older. When it performs in
   this cycle its bytes are forwarded over the merge buffer's bytes, and
-  otherwise the load replays.
+  otherwise the load replays. The store pipe drives those bytes on
+  ``fwd_mask`` and ``fwd_data`` without waiting for the perform decision,
+  because a load that replays drops its data.
 - A held store to overlapping bytes makes the load replay when it
   is older. A fresh load treats every held store as older, and the hold slots
   occupied at that point, plus the slot written in the same cycle, become the
@@ -457,7 +461,10 @@ never blocks the stores behind it. Each entry records its store, what it
 waits for (``RBH_HOLD_WAIT_*``), a ready flag, an in-flight flag, a row of an
 age matrix (the entries that are older) and a row of a same-line matrix (the
 older entries of its line that it must follow). A column clears when its slot
-frees, so a new entry takes any free slot.
+frees, so a new entry takes any free slot. The lowest free slot is kept in a
+register (``push_oh_reg``), updated with the pushes and frees of each cycle,
+so the late push decision of S2 only gates it on its way to the entry and to
+``hold_push_slot``.
 
 A store in S2 from the port is held behind a held entry of its line in these
 cases, and the entry goes into its same-line row when it is pushed:
@@ -506,7 +513,9 @@ while it was in flight is not lost either.
 
 An entry is eligible to retry when it is ready, not in flight, not being
 discarded, every older entry of its line is in flight, and (for a
-transactional store) ``wb_rsv_ok`` is high. The oldest eligible entry enters
+transactional store) ``wb_rsv_ok`` is high. The oldest entry is found both
+with and without the transactional entries, and ``wb_rsv_ok`` selects
+between the two, because it settles late in the cycle. The oldest eligible entry enters
 S0 when the port does not take S0, no copy-B write waits for it, and no
 wake-up has the turn, and it carries its one-hot
 slot through S1 and S2 (``s1_slot_reg``, ``s2_slot_reg``). In S2 a retried

@@ -19,10 +19,9 @@ module rbh_st_ccq #(
     input wire [ WAY_W-1:0] alloc_way,
     input wire [WBUF_W-1:0] alloc_id,
 
-    // line of the store in S2
+    // ways of the set in S2 with a clean copy still to read
     input  wire [SET_W-1:0] s2_set,
-    input  wire [ WAYS-1:0] s2_match_oh,
-    output wire             line_pend,
+    output wire [ WAYS-1:0] line_pend,
     output wire             full,
 
     // line read, gated by the merge buffer's drain of the head line
@@ -57,15 +56,18 @@ module rbh_st_ccq #(
 
   genvar c, w;
 
-  // Match the line in S2
-  wire [ENTRIES-1:0] line_vec;
+  // Match the set in S2 for every way
+  // The store pipe selects the way with its tag match, which settles late.
   generate
-    for (c = 0; c < ENTRIES; c = c + 1) begin : g_line
-      assign line_vec[c] = valid_reg[c] && (set_reg[c] == s2_set) && s2_match_oh[way_reg[c]];
+    for (w = 0; w < WAYS; w = w + 1) begin : g_line
+      wire [ENTRIES-1:0] line_vec;
+      for (c = 0; c < ENTRIES; c = c + 1) begin : g_ent
+        assign line_vec[c] = valid_reg[c] && (set_reg[c] == s2_set) && (way_reg[c] == w);
+      end
+      assign line_pend[w] = |line_vec;
     end
   endgenerate
 
-  assign line_pend = |line_vec;
   assign full = (count_reg == ENTRIES[CNT_W-1:0]);
 
   // Read the head line

@@ -96,7 +96,7 @@ module rbh_st_hold #(
   wire [          DEPTH-1:0] chk_match;
   wire [          DEPTH-1:0] kill;
   wire [          DEPTH-1:0] event_seen;
-  wire [          DEPTH-1:0] eligible;
+  wire [          DEPTH-1:0] ready_base;
   wire [          DEPTH-1:0] first;
   wire [          DEPTH-1:0] free_now;
   wire [DEPTH*NUM_HARTS-1:0] busy_bits;
@@ -136,9 +136,8 @@ module rbh_st_hold #(
       assign kill[i] = present[i] && tx_reg[i] && abort_point[hart_reg[i]];
       assign event_seen[i] = waited(wait_reg[i], mshr_reg[i], hart_reg[i]);
       assign slot_behind[i] = |(behind_reg[i] & live_reg);
-      assign eligible[i] = present[i] && !flight_reg[i] && ready_reg[i] && !kill[i] &&
-          !(|(behind_reg[i] & live_reg & ~flight_reg)) && (!tx_reg[i] || rsv_ok);
-      assign first[i] = eligible[i] && !(|(older_reg[i] & eligible));
+      assign ready_base[i] = present[i] && !flight_reg[i] && ready_reg[i] &&
+          !(|(behind_reg[i] & live_reg & ~flight_reg));
       for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
         assign busy_bits[i*NUM_HARTS+h] = present[i] && tx_reg[i] && (hart_reg[i] == h);
       end
@@ -152,17 +151,36 @@ module rbh_st_hold #(
     end
   endgenerate
 
-  // Pick the lowest free slot
-  reg [DEPTH-1:0] push_oh;
-  integer k;
-  always @(*) begin
-    push_oh = {DEPTH{1'b0}};
-    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
-      if (!live_reg[k]) push_oh = {{(DEPTH - 1) {1'b0}}, 1'b1} << k;
+  // Pick the oldest store ready to retry
+  // A transactional store may go only with rsv_ok and away from its hart's
+  // abort point, and both settle late. The oldest store is therefore found
+  // for every set of harts whose transactional stores may go, and the late
+  // inputs only select one of these picks.
+  localparam CASES = 1 << NUM_HARTS;
+  wire [NUM_HARTS-1:0] tx_may = {NUM_HARTS{rsv_ok}} & ~abort_point;
+  wire [DEPTH-1:0] case_first[0:CASES-1];
+  wire [CASES-1:0] case_valid;
+  genvar c;
+  generate
+    for (c = 0; c < CASES; c = c + 1) begin : g_case
+      localparam [NUM_HARTS-1:0] MAY = c;
+      wire [DEPTH-1:0] ready;
+      for (i = 0; i < DEPTH; i = i + 1) begin : g_ready
+        assign ready[i] = ready_base[i] && (!tx_reg[i] || MAY[hart_reg[i]]);
+        assign case_first[c][i] = ready[i] && !(|(older_reg[i] & ready));
+      end
+      assign case_valid[c] = |ready;
     end
-  end
+  endgenerate
 
-  wire [DEPTH-1:0] push_slot = push_valid ? push_oh : {DEPTH{1'b0}};
+  assign first = case_first[tx_may];
+
+  // Keep the lowest free slot in a register
+  // The push decision settles late in S2, so it only gates this register
+  // and never passes through the search for a free slot.
+  reg  [DEPTH-1:0] push_oh_reg;
+  wire [DEPTH-1:0] push_slot = push_valid ? push_oh_reg : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] live_next;
   wire [DEPTH-1:0] launch_slot = launch ? first : {DEPTH{1'b0}};
 
   // Mark a store whose skid partner follows it one cycle later
@@ -177,6 +195,15 @@ module rbh_st_hold #(
   // A killed store in flight is freed when it leaves S2, so that its slot is
   // never reused while the pipe still carries its number.
   assign free_now = done_slot | (live_reg & (kill | dead_reg) & ~flight_reg);
+  assign live_next = push_slot | (live_reg & ~free_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_oh_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+    end else begin
+      push_oh_reg <= ~live_next & (live_next + {{(DEPTH - 1) {1'b0}}, 1'b1});
+    end
+  end
 
   // Entry flags and wait state
   wire in_seen = waited(wait_kind, wait_mshr, push_hart);
@@ -245,6 +272,7 @@ module rbh_st_hold #(
   endgenerate
 
   // Select the oldest eligible store
+  integer k;
   reg [`RBH_HART_W-1:0] sel_hart;
   reg                   sel_tx;
   reg [`RBH_CTAG_W-1:0] sel_tag;
@@ -278,7 +306,7 @@ module rbh_st_hold #(
     end
   end
 
-  assign pick_valid = |eligible;
+  assign pick_valid = case_valid[tx_may];
   assign pick_slot = first;
   assign pick_hart = sel_hart;
   assign pick_tx = sel_tx;

@@ -313,7 +313,10 @@ module rbh_st_port #(
 
   wire s0_kill = s0_drop || (s0_tx && sel_hart(abort_point, s0_hart));
 
-  assign wb_rsv_req = s0_valid && s0_rsv;
+  // Ask for a reservation from the three sources directly, which take S0 one
+  // at a time, so the late wake-up and retry grants skip the S0 mux.
+  assign wb_rsv_req = (port_take && port_rsv) || (wake_take && wk_tx) ||
+      (retry_go && hold_pick_tx);
 
   // Decide whether the port opens next cycle
   // Only flops of this pipe, wb_rsv_ok and wb_rsv_room feed the decision,

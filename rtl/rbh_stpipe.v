@@ -316,7 +316,7 @@ module rbh_stpipe #(
   wire [         DWA_W-1:0] s0_dwa;
   wire [          BE_W-1:0] s0_be;
   wire [        DATA_W-1:0] s0_data;
-  wire                      cc_line_pend;
+  wire [          WAYS-1:0] cc_pend_way;
   wire                      cc_full;
 
   genvar h;
@@ -353,79 +353,134 @@ module rbh_stpipe #(
   wire [WAY_W-1:0] s2_way = encode_way(match_oh);
 
   // Apply the snoop in P2 first
-  // The snoop answer comes late in the cycle, so it gates the reduced S2 terms
-  // and the perform decision last and never the way.
-  wire snoop_meet = snp_p2_hit && (snp_p2_set == s2_set) && (snp_p2_way == s2_way);
+  // The snoop is compared with every way, so the late tag match only selects
+  // and the way number stays off the S2 decisions.
+  wire snoop_set = snp_p2_hit && (snp_p2_set == s2_set);
+  wire [WAYS-1:0] snoop_way;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_snoop_way
+      assign snoop_way[w] = snoop_set && (snp_p2_way == w);
+    end
+  endgenerate
+
+  wire [WAYS-1:0] own_way = hart_ways(st_st_w, s2_hart_reg);
+  wire snoop_meet = |(match_oh & snoop_way);
   wire snoop_gone = snoop_meet && snp_p2_inv;
-  wire [WAYS-1:0] hit_oh = match_oh & {WAYS{!snoop_gone}};
   wire match_unique = |(match_oh & st_st_unique);
-  wire s2_hit = |hit_oh;
+  wire s2_hit = |match_oh && !snoop_gone;
   wire s2_unique = match_unique && !snoop_meet;
-  wire s2_dirty = |(match_oh & st_st_dirty);
-  wire s2_w_own = |(match_oh & hart_ways(st_st_w, s2_hart_reg));
+  wire s2_w_own = |(match_oh & own_way);
 
   // S2 other-hart conflicts
-  wire s2_xw;
+  // xw_way and collide_way give, per way, the other hart's W bit and a
+  // conflict that meets a signature hit in the same cycle.
   wire match_xw;
   wire s2_xdet;
   wire stq_det;
+  wire [WAYS-1:0] xw_way;
+  wire [WAYS-1:0] collide_way;
   wire [HART_W-1:0] s3_other = ~s3_hart_reg;
   generate
     if (NUM_HARTS > 1) begin : g_xhart
       wire l2_other = l2_hit_valid && l2_hit_tx && (l2_hit_hart == s2_other) &&
-          (l2_hit_set == s2_set) && hit_oh[l2_hit_way];
-      wire s2_xr = |(hit_oh & hart_ways(st_st_r, s2_other)) || l2_other;
-      assign match_xw = |(match_oh & hart_ways(st_st_w, s2_other));
-      assign s2_xw = match_xw && !snoop_gone;
-      assign s2_xdet = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && s2_tag_ok_reg &&
+          (l2_hit_set == s2_set);
+      wire [WAYS-1:0] l2_way = l2_other ? ({{(WAYS - 1) {1'b0}}, 1'b1} << l2_hit_way) :
+          {WAYS{1'b0}};
+      wire [WAYS-1:0] xhit_way = hart_ways(st_st_r, s2_other) | l2_way | xw_way;
+      wire xdet_base = s2_valid_reg && !s2_kill_reg && !s2_uc_reg && s2_tag_ok_reg &&
           !(s2_tx_reg && sel_hart(
           abort_point, s2_hart_reg
-      )) && (s2_xr || s2_xw) && sel_hart(
+      )) && sel_hart(
           tx_active, s2_other
       ) && !sel_hart(
           abort_point, s2_other
       ) && !sel_hart(
           commit_early, s2_other
       );
+      assign xw_way = hart_ways(st_st_w, s2_other);
+      assign match_xw = |(match_oh & xw_way);
+      assign s2_xdet = xdet_base && |(match_oh & xhit_way) && !snoop_gone;
       assign stq_det = s3_stq_reg && sel_hart(stq_hit & tx_active & ~abort_point, s3_other);
+      assign collide_way = {WAYS{xdet_base && stq_det}} & xhit_way;
     end else begin : g_one_hart
       // Other-hart inputs have no reader in a one-hart build
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_other = &{1'b0, st_st_r, l2_hit_valid, l2_hit_set, l2_hit_way, l2_hit_tx,
                             l2_hit_hart, stq_hit, s3_stq_reg, commit_early};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign s2_xw    = 1'b0;
       assign match_xw = 1'b0;
       assign s2_xdet  = 1'b0;
       assign stq_det = 1'b0;
+      assign xw_way = {WAYS{1'b0}};
+      assign collide_way = {WAYS{1'b0}};
     end
   endgenerate
 
+  wire s2_xw = match_xw && !snoop_gone;
+
   // S2 decision
-  wire s2_kill_now = s2_kill_reg || (s2_tx_reg && sel_hart(abort_point, s2_hart_reg));
-  wire s2_live = s2_valid_reg && !s2_kill_now && !s2_uc_reg;
-  wire s2_eval = s2_live && s2_tag_ok_reg;
+  // The abort point settles late, so the per-way decisions below take it at
+  // the way and not through s2_live.
+  wire hart_abort = sel_hart(abort_point, s2_hart_reg);
+  wire tx_kill = s2_tx_reg && hart_abort;
+  wire s2_kill_now = s2_kill_reg || tx_kill;
+  wire s2_live_early = s2_valid_reg && !s2_kill_reg && !s2_uc_reg;
+  wire s2_eval_early = s2_live_early && s2_tag_ok_reg;
+  wire s2_live = s2_live_early && !tx_kill;
+  wire s2_eval = s2_eval_early && !tx_kill;
   wire need_line = !s2_hit || !s2_unique;
   wire fifo_order = s2_retry_reg ? |(s2_slot_reg & hold_behind) : (!s2_wake_reg && hold_line_hit);
   wire fifo_block = fifo_order || (!s2_retry_reg && !s2_wake_reg && hold_line_wait && need_line);
   wire order_block = stblk_hit;
-  wire collide = s2_xdet && stq_det;
-  wire cc_need = s2_tx_reg && s2_dirty && !s2_w_own;
   wire rsv_missing = (NUM_HARTS > 1) && !s2_rsv_reg;
-  wire cc_block = cc_need && (cc_full || cc_line_pend || rsv_missing);
   wire present = s2_eval && !s2_wake_reg && !fifo_block && !order_block && !s2_xw;
 
-  // A plain store on a write-set line of its own hart waits at that hart's
-  // abort point, because the line becomes invalid at the end of the cycle.
-  wire own_line_lost = !s2_tx_reg && s2_w_own && sel_hart(abort_point, s2_hart_reg);
-  wire can_perform = s2_eval && |match_oh && match_unique && !match_xw && !cc_block &&
-      !collide && !own_line_lost;
-  // A store that can perform never needs its line, so the order behind the
-  // other hart's stores that wait for the line is left off the tag path here.
-  wire perform = !snoop_meet && can_perform &&
+  // Decide the perform for every way
+  // The tag match settles last, so each way's outcome is formed from the
+  // state, snoop, queue and hold inputs and the match only selects it. A
+  // store that can perform never needs its line, so the order behind the
+  // other hart's stores that wait for the line is left out.
+  wire [WAYS-1:0] cc_need_way = {WAYS{s2_tx_reg}} & st_st_dirty & ~own_way;
+  wire [WAYS-1:0] cc_block_way = cc_need_way & ({WAYS{cc_full || rsv_missing}} | cc_pend_way);
+  wire cc_need = |(match_oh & cc_need_way);
+  wire cc_line_pend = |(match_oh & cc_pend_way);
+  wire perform_base = s2_eval_early &&
       (s2_wake_reg || (!fifo_order && !order_block && !stm_match));
-  wire park = present && stm_park;
-  wire hold_out = s2_live && !s2_wake_reg && !perform && !park;
+
+  // A transactional store is discarded at its hart's abort point. A plain
+  // store on a write-set line of its own hart waits there, because the line
+  // becomes invalid at the end of the cycle.
+  wire [WAYS-1:0] lost_way = {WAYS{hart_abort}} & ({WAYS{s2_tx_reg}} | own_way);
+
+  wire [WAYS-1:0] perform_way = {WAYS{perform_base}} & st_st_unique & ~snoop_way & ~xw_way &
+      ~cc_block_way & ~collide_way & ~lost_way;
+  wire perform = |(match_oh & perform_way);
+  wire cc_alloc = |(match_oh & perform_way & cc_need_way);
+
+  // Decide the hold for every way
+  // A store that neither performs nor parks is held, and that decision goes
+  // straight to the held-store buffer and the load pipe, so it is selected by
+  // the tag match like the perform decision.
+  wire line_wait_now = !s2_retry_reg && !s2_wake_reg && hold_line_wait;
+  wire present_base = s2_eval_early && !s2_wake_reg && !fifo_order && !order_block;
+  wire present_miss = present_base && !line_wait_now;
+  wire [WAYS-1:0] need_way = ~(st_st_unique & ~snoop_way);
+  wire [WAYS-1:0] present_way = {WAYS{present_base}} & ~({WAYS{line_wait_now}} & need_way) &
+      ~(xw_way & ~(snoop_way & {WAYS{snp_p2_inv}}));
+  wire [WAYS-1:0] stay_way = ~perform_way & ~(present_way & {WAYS{stm_park}});
+  wire stay_miss = !(present_miss && stm_park);
+  wire hold_base = s2_live_early && !s2_wake_reg && !tx_kill;
+  wire push_base = hold_base && !s2_retry_reg;
+  wire [WAYS-1:0] hold_way = stay_way & {WAYS{hold_base}};
+  wire [WAYS-1:0] push_way = stay_way & {WAYS{push_base}};
+  wire hold_miss = hold_base && stay_miss;
+  wire push_miss = push_base && stay_miss;
+
+  // Select with the tag match, which is one-hot or zero
+  // The miss outcome picks the form of the select, so no reduction of the
+  // match itself is left on the path.
+  wire hold_out = hold_miss ? !(|(match_oh & ~hold_way)) : |(match_oh & hold_way);
+  wire hold_push = push_miss ? !(|(match_oh & ~push_way)) : |(match_oh & push_way);
   wire err_resp = s2_valid_reg && !s2_kill_now && s2_uc_reg;
 
   // Name the event a held store waits for
@@ -456,7 +511,7 @@ module rbh_stpipe #(
   assign stq_valid = (NUM_HARTS > 1) && present && !s2_hit;
   assign stq_line = s2_line;
 
-  assign cc_alloc_valid = perform && cc_need;
+  assign cc_alloc_valid = cc_alloc;
   assign cc_alloc_line = s2_line;
   assign cc_alloc_hart = s2_hart_reg;
   assign wb_rsv_rel = s2_valid_reg && s2_rsv_reg && !cc_alloc_valid;
@@ -559,7 +614,6 @@ module rbh_stpipe #(
 
   // Return a retried store to its slot or free it
   wire retry_done = s2_valid_reg && s2_retry_reg;
-  wire hold_push = hold_out && !s2_retry_reg;
   wire [HOLD_ENTRIES-1:0] hold_done = (retry_done && !hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
   wire [HOLD_ENTRIES-1:0] hold_again = (retry_done && hold_out) ? s2_slot_reg : {HOLD_ENTRIES{1'b0}};
 
@@ -592,15 +646,20 @@ module rbh_stpipe #(
   // for the first time. It takes that store's bytes when it performs now, and
   // replays when it does not. A load that waited in its skid register is older
   // than a store beside it that did not.
-  wire s2_older = ldchk_valid && ldchk_fresh && s2_live && !s2_retry_reg && !s2_wake_reg &&
-      !(ldchk_late && !s2_late_reg) &&
-      (s2_hart_reg == ldchk_hart) && (s2_dwa_reg == ldchk_dwa) && |(s2_be_reg & ldchk_be);
+  wire s2_older_base = ldchk_valid && ldchk_fresh && s2_live_early && !s2_retry_reg &&
+      !s2_wake_reg && !(ldchk_late && !s2_late_reg) && (s2_hart_reg == ldchk_hart) &&
+      |(s2_be_reg & ldchk_be) && !tx_kill;
+  wire s2_same_dwa = (s2_dwa_reg == ldchk_dwa);
+  wire s2_older = s2_older_base && s2_same_dwa;
   wire held_older = |(hold_chk_hit & ldchk_hold);
 
   assign ldchk_hit = held_older || (s2_older && !perform);
 
   // Forward S2 bytes over the merge buffer
-  wire [BE_W-1:0] s2_fwd_mask = {BE_W{s2_older && perform}} & s2_be_reg;
+  // The bytes go out whether or not the store performs. When it does not,
+  // ldchk_hit replays the load and its data is dropped, so the late perform
+  // decision stays off the wide data mux.
+  wire [BE_W-1:0] s2_fwd_mask = {BE_W{s2_older}} & s2_be_reg;
   genvar fb;
   generate
     for (fb = 0; fb < BE_W; fb = fb + 1) begin : g_fwd
@@ -687,8 +746,7 @@ module rbh_stpipe #(
       .alloc_way   (s2_way),
       .alloc_id    (cc_alloc_id),
       .s2_set      (s2_set),
-      .s2_match_oh (match_oh),
-      .line_pend   (cc_line_pend),
+      .line_pend   (cc_pend_way),
       .full        (cc_full),
       .head_busy   (smb_cc_busy),
       .head_valid  (smb_cc_valid),

@@ -27,6 +27,7 @@ module rbh_stpipe_sva #(
     input wire [HOLD_ENTRIES-1:0] hold_done,
     input wire [HOLD_ENTRIES-1:0] hold_again,
     input wire [HOLD_ENTRIES-1:0] hold_live,
+    input wire [HOLD_ENTRIES-1:0] hold_free_slot,
     input wire [HOLD_ENTRIES-1:0] hold_behind,
     input wire [HOLD_ENTRIES-1:0] hold_pick_slot,
     input wire [HOLD_ENTRIES-1:0] hold_flight,
@@ -59,7 +60,26 @@ module rbh_stpipe_sva #(
     input wire                  stblk_valid,
     input wire                  stblk_hit,
     input wire [ NUM_HARTS-1:0] s_st_ready,
-    input wire [ NUM_HARTS-1:0] port_hold
+    input wire [ NUM_HARTS-1:0] port_hold,
+    input wire [ NUM_HARTS-1:0] abort_point,
+    input wire [`RBH_HART_W-1:0] s2_hart_reg,
+    input wire                  s2_live,
+    input wire                  s2_eval,
+    input wire                  s2_tx_reg,
+    input wire                  s2_w_own,
+    input wire                  s2_match,
+    input wire                  snoop_meet,
+    input wire                  match_unique,
+    input wire                  match_xw,
+    input wire                  cc_need,
+    input wire                  cc_line_pend,
+    input wire                  cc_full,
+    input wire                  rsv_missing,
+    input wire                  s2_xdet,
+    input wire                  stq_det,
+    input wire                  fifo_order,
+    input wire                  stm_match,
+    input wire                  hold_out
 );
 
   // One store enters S0 per cycle
@@ -121,11 +141,38 @@ module rbh_stpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wake_want && smb_room && wake_wait_reg >= WAKE_WAIT_MAX |-> wake_take);
 
+  // Match the per-way S2 decisions with their scalar form
+  logic own_abort;
+  always_comb begin
+    own_abort = 1'b0;
+    for (int n = 0; n < NUM_HARTS; n++) if (32'(s2_hart_reg) == n) own_abort = abort_point[n];
+  end
+
+  wire perform_ref = s2_eval && s2_match && match_unique && !match_xw && !snoop_meet &&
+      !(cc_need && (cc_full || cc_line_pend || rsv_missing)) && !(s2_xdet && stq_det) &&
+      !(!s2_tx_reg && s2_w_own && own_abort) &&
+      (s2_wake_reg || (!fifo_order && !stblk_hit && !stm_match));
+  wire hold_ref = s2_live && !s2_wake_reg && !perform && !(stm_valid && stm_park);
+
+  a_perform_select :
+  assert property (@(posedge clk) disable iff (!rst_n) perform == perform_ref);
+  a_clean_copy_select :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_alloc_valid == (perform && cc_need));
+  a_hold_select :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_out == hold_ref);
+  a_push_select :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_push == (hold_out && !s2_retry_reg));
+
   // Held store buffer bounds
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hold_count <= HOLD_ENTRIES);
   a_hold_push :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> (hold_count < HOLD_ENTRIES));
+
+  // Registered free slot is the lowest free one
+  a_hold_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_free_slot == (~hold_live & (hold_live + {{(HOLD_ENTRIES - 1) {1'b0}}, 1'b1})));
 
   // A retried store comes back to its own slot exactly once
   a_hold_slot_one :
@@ -230,6 +277,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .hold_done     (hold_done),
     .hold_again    (hold_again),
     .hold_live     (hold_live),
+    .hold_free_slot(u_hold.push_oh_reg),
     .hold_behind   (hold_behind),
     .hold_pick_slot(hold_pick_slot),
     .hold_flight   (u_hold.flight_reg),
@@ -239,7 +287,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .s2_retry_reg  (s2_retry_reg),
     .s2_wake_reg   (s2_wake_reg),
     .perform       (perform),
-    .park          (park),
+    .park          (stm_valid && stm_park),
     .err_resp      (err_resp),
     .s3_resp_reg   (s3_resp_reg),
     .m_str_valid   (m_str_valid),
@@ -262,5 +310,24 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .stblk_valid   (stblk_valid),
     .stblk_hit     (stblk_hit),
     .s_st_ready    (s_st_ready),
-    .port_hold     (port_hold)
+    .port_hold     (port_hold),
+    .abort_point   (abort_point),
+    .s2_hart_reg   (s2_hart_reg),
+    .s2_live       (s2_live),
+    .s2_eval       (s2_eval),
+    .s2_tx_reg     (s2_tx_reg),
+    .s2_w_own      (s2_w_own),
+    .s2_match      (|match_oh),
+    .snoop_meet    (snoop_meet),
+    .match_unique  (match_unique),
+    .match_xw      (match_xw),
+    .cc_need       (cc_need),
+    .cc_line_pend  (cc_line_pend),
+    .cc_full       (cc_full),
+    .rsv_missing   (rsv_missing),
+    .s2_xdet       (s2_xdet),
+    .stq_det       (stq_det),
+    .fifo_order    (fifo_order),
+    .stm_match     (stm_match),
+    .hold_out      (hold_out)
 );
