@@ -79,12 +79,13 @@ run outside CI.
 | `make unit-<name>` | one unit testbench |
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see Mutation testing) |
-| `make mutants-top` | the 24 planted faults of `dv/mutants/mutants_top.tsv`, each run against the system test and the directed tests of its area (outside CI) |
+| `make mutants-top` | the 24 planted faults of `dv/mutants/mutants_top.tsv`, each run against the system test and the directed tests of its area (outside CI). `MUTANTS_TOP=ci` runs rows t01, t10, t11, t12, t14, t15 and t18 against the system test of rbh_top_st alone |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys proofs, bounded checks and reach covers of the cache body at proof size, started from a legal cache state (see Formal proofs) |
 | `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
 | `make model` | Rumur protocol models (installs rumur) |
-| `make model-full` | the message model at three caches and two lines, which runs for hours |
+| `make model-full` | the message model at one line without shortcuts, then at two lines with two caches and with three caches, which runs for hours |
+| `make model-bounded` | the message model at three caches and two lines to a depth of 13 steps |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state |
 | `make pnr` | OpenROAD layout of each unit of both tops and its layout checks |
@@ -132,7 +133,7 @@ other six cores (Verification flow, section Build time).
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
 | Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,859 of 1,866), 99.7 % of branches (718 of 720), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
-| Top-level mutants | none set | both tops | 17 of 24 run on eeab5a1: 14 killed, 2 equivalent, 1 survived | `make mutants-top` (outside CI) |
+| Top-level mutants | none set | both tops | 15 of 24 run on ab9821a: 13 killed, 1 equivalent (t07), 1 survived (t17) | `make mutants-top` (outside CI) |
 
 `make coverage` merged the 10 unit runs and the runs of both tops with no
 line or branch exclusion. The two mutants of `make mutants` that survived are
@@ -147,32 +148,45 @@ directory record are free in the first cycle, held to the rules that the
 single-writer check asserts in every cycle, with no R or W bit, transaction,
 MSHR, buffer or pipeline entry (Formal proofs, section Start state). The
 clearing of the R and W bits and of the transactional buffer entries at the
-commit and abort points is proved for every depth. The other properties are
+commit and abort points is proved for every depth, and a reach cover shows an
+abort point with a transactional store in the held-store buffer at proof size
+(cycle 5), so that part of the proof is not vacuous. The other properties are
 bounded. The reach covers run in CI in the same environment, and `make
 formal` fails when a depth is less than the cycle of a property's last event
 plus the time the property allows. The figures below are those of one `make
-formal` run of the formal harness on the RTL before the held-store buffer,
-three tasks at a time on a loaded machine, 2,857 seconds of engine time in
-all. The run inside the final `.ci/run` is described under Measured results.
+formal` run of 323baa2, two tasks at a time on a machine at a load average of
+19 to 25: 19 checks passed (11 tasks and the depth check of 8 bounded tasks)
+with no known failure, in 4,995 seconds of engine time and 51 minutes of wall
+time. The held-store cover was added after it and reached in a run of
+`cover_control` alone (136 s). The run inside the final `.ci/run` is
+described under Measured results.
 
 | Property | Proved or bounded | CI depth | Engine time (s) | Events (first cycle) |
 |---|---|---|---|---|
-| Strong isolation, line reads | Bounded | 14 | 265 | snoop line read 5, eviction line read 7 |
-| Strong isolation, data on DAT-out | Bounded | 12 | 614 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data in the write-back buffer | Bounded | 9 | 101 | eviction line read 7 |
-| Atomic commit | Bounded | 12 | 118 | commit with W lines 5 |
-| Abort cleanliness | Bounded | 9 | 100 | abort with W lines 5 |
-| Single writer or multiple readers | Bounded | 13 | 534 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
-| Bounded snoop response | Bounded | 16 | 258 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | Bounded, fails (known) | 19 | 379 | snoop answered with data 2, counterexample in cycle 18 |
-| Commit and abort clears | Proved for every depth | unbounded | 106 | |
-| Reach covers | Cover | 20 | 382 | all 11 events reached |
+| Strong isolation, line reads | Bounded | 14 | 259 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out | Bounded | 12 | 1,564 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | Bounded | 9 | 78 | eviction line read 7 |
+| Atomic commit | Bounded | 12 | 207 | commit with W lines 5 |
+| Abort cleanliness | Bounded | 9 | 97 | abort with W lines 5 |
+| Single writer or multiple readers | Bounded | 13 | 425 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | Bounded | 16 | 216 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | Bounded | 19 | 1,048 | snoop answered with data 2 |
+| Commit and abort clears | Proved for every depth | unbounded | 659 | abort with a transactional store in the held-store buffer 5 |
+| Reach covers | Cover | 20 | 442 | all 11 events reached, and the 12th (abort with a held transactional store) in cycle 5 |
 
-The Rumur models of `make model` completed without error: the message model
-at three caches and one line with 1,035,659 states, and the pipeline model in
-three runs of 128,622, 152,400 and 575,262 states (interface specification,
-Protocol models). The message model at the required two lines (`make
-model-full`) has not finished (see Known issues).
+`make model` ran the message model at three caches and one line, with
+back-to-back transactions, to completion without error in 182 s (314,584
+states), and runs 1 and 2 of the pipeline model, which now holds the
+held-store buffer, without error (170,978 and 158,748 states). Run 3 of the
+pipeline model ran past its 300 s limit on the loaded machine, so `make
+model` failed there (see Known issues), and it passed with a longer limit
+(654,058 states, 835 s, `make -C model ../build/model/rbh_pipe3.pass
+LIMIT=2700`). The first step of `make model-full` ran one line without
+shortcuts to completion without error (1,035,659 states, 595 s), and `make
+model-bounded` checked three caches and two lines to 13 steps without error
+(5,135,778 states, 3,572 s). The message model at the required three caches
+and two lines without a bound has not finished (see Known issues). The
+figures are given in the interface specification, section Protocol models.
 
 ## Synthesis
 
@@ -183,14 +197,19 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | 79942f6 | 382,801 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 75,703 um2 | +390.0 ps | 11 minutes (7.1 CPU minutes) |
-| rbh_top_smt2 | 79942f6 | 512,549 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,322 um2 | +302.4 ps | 25 minutes (12.0 CPU minutes) |
+| rbh_top_st | ab9821a | 387,724 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,193 um2 | +377.0 ps | 13 minutes (6.7 CPU minutes) |
+| rbh_top_smt2 | ab9821a | 503,434 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,327 um2 | +381.7 ps | 21 minutes (10.9 CPU minutes) |
 
 Both tops keep the 260 ps margin. The two syntheses ran one after the other
-beside the final `.ci/run` and layout runs. The worst path of rbh_top_st runs
-from `rst_n` into the age register of the store merge buffer. `make gatesim`
-passes on both netlists of 79942f6 (23 checks each, every control output
-known after reset and through the test).
+on a machine shared with layout runs and testbench builds (load average
+about 24 on the six cores they could use). The worst path of rbh_top_st runs
+from the read pointer of the clean-copy queue into the age register of the
+store merge buffer, and that of rbh_top_smt2 from the load check address
+into the R bits of the arrays. `make gatesim` passes on both netlists of
+ab9821a (23 checks each, every control output known after reset and through
+the test). The RTL of the shipped tree differs from ab9821a in the store
+port's tag-write bubble and in the held-store changes listed in Known
+issues, and was not synthesized again.
 
 The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
 cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
@@ -253,27 +272,6 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
 
 ## Known issues
 
-- The held-store buffer has three open faults, found by the design review
-  after it was merged (Design review, HS-1 to HS-3) and not yet tested. A
-  ready held store can wait without bound while woken stores keep taking the
-  store pipe, because the port closes for the retry but the wake-up enters
-  in that cycle (a hang of that store and of its hart's commit while the
-  other hart streams store misses). A transactional store accepted one or two
-  cycles before TCOMMIT can lose its tag lookup to an overdue allocation and
-  be held, which puts the commit point 5 or 6 cycles after TCOMMIT against
-  the 3-cycle target. In rbh_top_smt2 a store accepted with TCOMMIT can be
-  held behind the other hart's held store to its line, which puts the commit
-  point about 7 cycles after TCOMMIT.
-- A snoop that hits a clean copy in the write-back buffer before the clean
-  copy's line read sends its second data beat 15 cycles after acceptance,
-  against the 14 of the interface specification (formal task `snoop_data`,
-  a known failure, counterexample in cycle 18). The snoop response itself
-  comes in time. Giving the merge-buffer entries that hold back the clean
-  copy's line read the drain priority of a snoop was tried and did not
-  remove the counterexample, so the cause is not yet found. The snoop bound
-  of the simulation checker in `rtl/sva/rbh_cache_sva.sv` accepts a SnpResp
-  one cycle after the 12-cycle limit, so simulation cannot see a late
-  response by one cycle.
 - In rbh_top_smt2 a load that waits one cycle in the load skid register,
   because both harts were accepted in that cycle, responds 4 cycles after
   acceptance instead of the 3 of the load-to-use target. The interface
@@ -291,13 +289,6 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   store misses beside the other hart's store to the line. The design
   commits exactly when the other hart's store enters the store pipe first
   (34 of 68 runs of dir smt2 `smt2_pair_commit_miss_commit`).
-- The exception of the skid-store commit (a conflicting snoop accepted three
-  cycles before the commit event, or an interrupt or conflicting check in
-  the commit-point cycle, aborts the hart) has no directed test. The
-  rbh_txctl unit testbench ties the inputs of that path to zero, so only the
-  top-level tests run it.
-- The directed tests `held_store_order` and `clean_copy_held_load` run on
-  rbh_top_st only.
 - Verilator 5.052 loses the writes through a class handle made by a function
   that is no class method and is called from an `always` block without a
   timing control. The system testbench's entry-order model was such a
@@ -315,21 +306,33 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   and not asserted, because the assertion made the data task about eight
   times slower per cycle.
 - The message model does not finish at the required three caches and two
-  lines (`make model-full`). The longest run explored 24,980,000 states with
-  10,400,000 still queued after 3,345 s on three threads, with no error, and
-  its queue was still growing. A run that also cut the write-back buffer to
-  one entry and removed the explicit abort grew the same way. Deadlock
-  freedom at two lines is therefore unchecked, and the invariants hold only
-  in the states reached. `make model` runs one line to completion. The
-  pipeline model still has the one-entry hold FIFO with a timed retry and
-  does not model the held-store buffer.
-- Of the 24 top-level mutants of `make mutants-top`, 17 have run (on
-  eeab5a1, before the held-store buffer): 14 killed, 2 equivalent and 1
-  survivor, t02, a replay-queue hold mask that no test kills yet. t17 and
-  t19 passed the system test but their directed runs did not finish, and
-  t20 to t24 have not run, so `make mutants-top` fails. None of them runs in
-  CI, because a first top-level build takes about 21 minutes of one core
-  before any row (Mutation testing).
+  lines (`make model-full`). The best run found 24,980,000 states with
+  10,400,000 still queued after 3,345 s on three threads, with no error. A
+  last run with two threads and a 6 GB memory cap found 21,970,000 states,
+  about 10,060,000 still queued, when its 5,700 s limit ran out, and its queue
+  was still growing. Deadlock freedom at three caches and two lines is
+  therefore unchecked, and the invariants hold only in the states reached.
+  `make model-bounded` checks the invariants in every state within 13 steps,
+  and `make model` runs one line to completion.
+- `make model` fails on a loaded machine. Run 3 of the pipeline model
+  (654,058 states) ran past its 300 s limit with two threads at a load
+  average of about 25 on eight cores, and took 835 s with a longer limit.
+  It has not been run on an idle machine since the held-store buffer was
+  added to it.
+- The pipeline model's held-store buffer has two entries, and every store
+  goes to line 0. A store that passes a held store of another line, and a
+  store held behind an older load of its hart, are not checked there.
+- Of the 24 top-level mutants of `make mutants-top`, 15 have run on
+  ab9821a: 13 killed, t07 equivalent on rbh_top_st and waived with its
+  reason, and one survivor, t17. Row t17 drops the order of an eviction
+  behind a clean copy of the same line that enters the write-back buffer in
+  the same cycle, a case that no area test produces yet. Rows t03 to t06,
+  t13, t16 and t19 to t21 have not run on this tree (t16 is equivalent and
+  waived), so `make mutants-top` has not passed as a whole. None of the rows
+  runs in CI, because the two-core time of `.ci/run` has no room left for
+  them (see below). `make mutants-top MUTANTS_TOP=ci` took 3,063 s of wall
+  time and 826 s of CPU time from an empty build folder on a machine at a
+  load average of about 24 (Mutation testing, section Build and run cost).
 - `make pnr` does not pass for every unit. On the RTL of the shipped tree
   these runs have not finished:
   - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
