@@ -319,8 +319,9 @@ cycle or later.
        check of the system testbench uses that order.
      - ``random_turns`` (tb smt2, seeds 11 to 13) and
        ``smt2_load_passes_parked_store`` (dir smt2) cover the parked load and
-       passed in ``make tb-smt2`` and ``make dir-smt2``, not yet in ``make
-       test``. The replayed load has no directed test.
+       passed in ``make tb-smt2`` and ``make dir-smt2``, and in ``make test``
+       in the ``.ci/run`` of d19c63a. The replayed load has no directed test
+       of this finding.
    * - SK-7
      - The two-store section ties the clean copy to a line dirty before
        TBEGIN, says the clean copy is taken once Y is performed, and parks
@@ -373,7 +374,7 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        free, so it never takes the lookup of an accepted store (Handshakes,
        interface specification).
      - ``hold_commit_allocation`` passes in ``make dir-st`` and ``make
-       dir-smt2`` on ab9821a, not yet in ``make test``. On both tops 9 of
+       dir-smt2`` on ab9821a, and in ``make test`` in the ``.ci/run`` of d19c63a. On both tops 9 of
        the 20 runs of each gap met the allocation, and the commit point came
        at most 2 cycles after TCOMMIT.
    * - HS-2
@@ -388,8 +389,8 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        for an MSHR slot or an MSHR and the new store misses or finds the line
        shared (Held stores, interface specification). A store that hits a
        unique line is performed at once.
-     - ``smt2_hold_commit_other_store`` passes in ``make dir-smt2``, not yet
-       in ``make test``. In 6 of its 72 runs hart B's store was still held
+     - ``smt2_hold_commit_other_store`` passes in ``make dir-smt2`` and in
+       ``make test`` in the ``.ci/run`` of d19c63a. In 6 of its 72 runs hart B's store was still held
        when hart A's store was accepted, and the commit point came at most 3
        cycles after TCOMMIT.
    * - HS-3
@@ -403,8 +404,8 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        want a cycle that the port leaves free take turns, so the oldest
        ready held store enters the store pipe within 12 cycles (Held stores,
        interface specification).
-     - ``hold_retry_wake_storm`` passes in ``make dir-smt2``, not yet in
-       ``make test``. A store held behind its load answered 3 or 4 cycles
+     - ``hold_retry_wake_storm`` passes in ``make dir-smt2`` and ``make
+       dir-st``, and in ``make test`` in the ``.ci/run`` of d19c63a. A store held behind its load answered 3 or 4 cycles
        after the load's response, and one held for an MSHR slot 5 to 8
        cycles after the CompAck of that MSHR, while the other hart's stream
        ran about 600 cycles more. On rbh_top_st, which runs the plain stores
@@ -420,6 +421,6 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - The specification now gives the exception in Events and snoops and in
        the timing of the checks between the harts.
      - ``smt2_skid_commit_events`` passes in ``make dir-smt2`` on ab9821a,
-       not yet in ``make test``. Its 28 runs gave 16 aborts and 12 commits,
+       and in ``make test`` in the ``.ci/run`` of d19c63a. Its 28 runs gave 16 aborts and 12 commits,
        each as the exception predicts. The rbh_txctl unit testbench also covers
        the skid-commit case.

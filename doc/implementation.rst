@@ -106,11 +106,14 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - Unit run
      - Size of the run
      - Cells after synthesis (rbh_top_st)
-   * - rbh_stpipe, rbh_st_smb, rbh_st_hold, rbh_skid
+   * - rbh_stpipe, rbh_st_port, rbh_st_hold, rbh_st_ccq, rbh_skid
      - rbh_stpipe
      - full
-     - not measured on the current RTL (34,764 at 191f9d4, before the skid
-       register)
+     - 11,854 (ab9821a)
+   * - rbh_st_smb
+     - rbh_st_smb
+     - full
+     - 34,309 (ab9821a, in the synthesis of the whole top)
    * - rbh_wbuf
      - rbh_wbuf
      - full
@@ -266,9 +269,20 @@ flow time, 46 of them in detailed routing, whose passes left 4,432, 518, 285
 and no violations. rbh_mshr of rbh_top_st at 4 entries reached global routing
 on the RTL of beabc1c with +3.1 ps of setup slack at WC, on a path from the
 ``abort_point`` input through an entry's slot kill and the store wake-up
-choice into another entry's spent slots (``spent_reg``). Its entries have
-changed since. The runs of rbh_stpipe on the RTL before the store-port split
-no longer apply.
+choice into another entry's spent slots (``spent_reg``). The wake-up choice
+no longer takes the abort point, and the flow repairs setup of this unit to
+260 ps (``SETUP_SLACK_MARGIN``), so on the RTL of 75497cd it reaches global
+routing with +261.1 ps at WC. Its router passed 6 GB in the first pass of
+detailed routing on a machine that was swapping, and that pass took about 70
+minutes.
+
+The store pipe is laid out as two units, rbh_stpipe and the store merge
+buffer rbh_st_smb, which rbh_cache now instantiates beside it. The worst
+paths of rbh_stpipe run from the tag read data of the arrays through the tag
+compare of S2 into the held-store buffer's slot outputs to the load pipe, so
+they use both the input and the output budget (about 990 ps for their
+logic). The S2 decisions are therefore formed for every way first, and the
+tag match only selects among them.
 
 Gate-level simulation
 ---------------------

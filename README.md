@@ -100,14 +100,13 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. Every
-figure below comes from one `.ci/run` of 79942f6 on a clean clone with an
+figure below comes from one `.ci/run` of d19c63a on a clean clone with an
 empty HOME, whose RTL and tests are those of the shipped tree. It passed in
-2,626 s (44 minutes) on eight cores, with 8,833 s of user and 545 s of
-system CPU time, while layout runs shared the machine (load average 12.6 at
-the start and 6.0 at the end). An earlier `.ci/run` of 45bf6ec, with the
-same build flow and fewer tests, passed in 4,749 s (79 minutes) on two cores
-(`taskset -c 0,1`), with 8,799 s of CPU time, while other jobs ran on the
-other six cores (Verification flow, section Build time).
+2,551 s (43 minutes) on six cores (`taskset -c 2-7`), with 11,492 s of user
+and 554 s of system CPU time, while a second `.ci/run` on the other two
+cores, syntheses and stopped layout runs shared the machine, which was
+swapping (load average 15.8 at the start and 10.0 at the end). The two-core
+time is given under Known issues.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -131,15 +130,16 @@ other six cores (Verification flow, section Build time).
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.6 % of lines (1,859 of 1,866), 99.7 % of branches (718 of 720), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,881 of 1,885), 99.9 % of branches (737 of 738), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 | Top-level mutants | none set | both tops | 15 of 24 run on ab9821a: 13 killed, 1 equivalent (t07), 1 survived (t17) | `make mutants-top` (outside CI) |
 
-`make coverage` merged the 10 unit runs and the runs of both tops with no
+`make coverage` merged the 11 unit runs and the runs of both tops with no
 line or branch exclusion. The two mutants of `make mutants` that survived are
 waived with their reasons in Mutation testing, section Waivers. In the same
-`.ci/run`, `make formal` passed 18 tasks with one known failure in 1,327 s of
-engine time, three tasks at a time, and every depth took in its events.
+`.ci/run`, `make formal` passed 20 checks (11 tasks and the depth checks of
+9) with no known failure in 1,375 s of engine time, three tasks at a time,
+and every depth took in its events.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
 with an unconstrained snoop source. Every task starts from a legal cache state
@@ -197,19 +197,18 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | ab9821a | 387,724 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,193 um2 | +377.0 ps | 13 minutes (6.7 CPU minutes) |
-| rbh_top_smt2 | ab9821a | 503,434 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,327 um2 | +381.7 ps | 21 minutes (10.9 CPU minutes) |
+| rbh_top_st | d19c63a | 387,390 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,137 um2 | +375.4 ps | 10 minutes (9.7 CPU minutes) |
+| rbh_top_smt2 | d19c63a | 505,395 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,410 um2 | +364.3 ps | 14 minutes (13.3 CPU minutes) |
 
-Both tops keep the 260 ps margin. The two syntheses ran one after the other
-on a machine shared with layout runs and testbench builds (load average
-about 24 on the six cores they could use). The worst path of rbh_top_st runs
-from the read pointer of the clean-copy queue into the age register of the
-store merge buffer, and that of rbh_top_smt2 from the load check address
-into the R bits of the arrays. `make gatesim` passes on both netlists of
-ab9821a (23 checks each, every control output known after reset and through
-the test). The RTL of the shipped tree differs from ab9821a in the store
-port's tag-write bubble and in the held-store changes listed in Known
-issues, and was not synthesized again.
+Both tops keep the 260 ps margin on the RTL of the shipped tree. The two
+syntheses ran one after the other at low priority beside a `.ci/run`. The
+worst path of rbh_top_st runs from the S2 state of the store pipe into the
+age register of the store merge buffer, and that of rbh_top_smt2 from the
+snoop select of the arrays into the spent slots of an MSHR entry. `make
+gatesim` passes on both netlists of d19c63a (23 checks each, every control
+output known after reset and through the test). An earlier synthesis of
+ab9821a, before the store pipe's per-way S2 decisions, gave 387,724 and
+503,434 cells with +377.0 ps and +381.7 ps.
 
 The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
 cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
@@ -239,19 +238,20 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Thirteen unit runs pass `make pnr` on the RTL of the shipped tree (every net
+Eleven unit runs pass `make pnr` on the RTL of the shipped tree (every net
 routed, no router DRC violation, no negative setup or hold slack at WC and
-BC): rbh_sig, rbh_snoop, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both
-tops, and rbh_ldpipe of rbh_top_st. The RTL of each of these units is
-unchanged in the shipped tree since its run, and rbh_txctl has one netlist
-for both tops. The run of rbh_wbuf that passed earlier no longer applies,
-because its RTL has changed. The units that do not pass yet are listed
-under Known issues.
+BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both tops, and
+rbh_ldpipe of rbh_top_st. The RTL of each of these units is unchanged in the
+shipped tree since its run, and rbh_txctl has one netlist for both tops. The
+runs of rbh_snoop listed below passed on ab3272a, but they no longer apply,
+because the snoop pipe now drives one merge-buffer drain per response slot.
+The units that do not pass are listed under Known issues with their best
+figures.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_snoop | rbh_top_st | ab3272a | 20,740 | 2,560 um2 | 40.0 % | +286.2 ps | +667.4 ps | +17.3 ps | +3.7 ps | 21,875 | 0 | 54 min |
-| rbh_snoop | rbh_top_smt2 | ab3272a | 20,395 | 2,656 um2 | 39.3 % | +232.5 ps | +646.6 ps | +19.5 ps | +1.8 ps | 21,535 | 0 | 51 min |
+| rbh_snoop (no longer applies) | rbh_top_st | ab3272a | 20,740 | 2,560 um2 | 40.0 % | +286.2 ps | +667.4 ps | +17.3 ps | +3.7 ps | 21,875 | 0 | 54 min |
+| rbh_snoop (no longer applies) | rbh_top_smt2 | ab3272a | 20,395 | 2,656 um2 | 39.3 % | +232.5 ps | +646.6 ps | +19.5 ps | +1.8 ps | 21,535 | 0 | 51 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
 | rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
 | rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
@@ -289,6 +289,25 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   store misses beside the other hart's store to the line. The design
   commits exactly when the other hart's store enters the store pipe first
   (34 of 68 runs of dir smt2 `smt2_pair_commit_miss_commit`).
+- A store held for a free parked-request slot of its line's MSHR retries,
+  in practice, only when that MSHR completes, because slots freed while the
+  entry wakes its parked requests stay unused until the CompAck. With the
+  line's five parked stores taking turns with the wake-ups of other entries,
+  the held store answered 80 to 90 cycles after the refill and 4 to 8 cycles
+  after the CompAck (dir `hold_retry_wake_storm`). The interface
+  specification sets no bound on that wait and does not say which freed
+  slot counts.
+- The top-level testbenches check that `s_apb_pready` is high in every
+  access (`dv/tb/tb_monitor.svh`, `dv/dir/dir_apb.svh`). The RTL ties it
+  high, so these checks cannot fail.
+- The unit testbench of the store pipe reads `st_upd_valid` and `stm_valid`
+  in the time step in which it changes other inputs of the unit, so the
+  value it sees depends on the simulator's evaluation order.
+- The wall-clock limits of a test (1,200 s), of a formal task (3,600 s from
+  the start of sby, waiting time included) and of a mutant row are close on
+  a loaded or two-core machine. On a machine at a load average of about 25,
+  dir smt2 `measure_sig_false_conflicts` took 2,362 s and ran past its
+  limit, and dir st `measure_abort_latency` took over 11 minutes at `-O0`.
 - Verilator 5.052 loses the writes through a class handle made by a function
   that is no class method and is called from an `always` block without a
   timing control. The system testbench's entry-order model was such a
@@ -333,35 +352,48 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   them (see below). `make mutants-top MUTANTS_TOP=ci` took 3,063 s of wall
   time and 826 s of CPU time from an empty build folder on a machine at a
   load average of about 24 (Mutation testing, section Build and run cost).
-- `make pnr` does not pass for every unit. On the RTL of the shipped tree
-  these runs have not finished:
+- `make pnr` does not pass for every unit, after the fourth round of layout
+  runs. The units below are listed with their best figure and the stage it
+  came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
+  budgets (`make pnr TOPS=<top> UNITS=<unit>`):
   - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
     (Synthesis and layout, section Floorplan of the arrays), finished global
-    routing with no overflow and +69.8 ps of setup slack at WC. Its passes
-    of detailed routing left 10,241, 1,465 and 945 violations, against
-    10,218, 2,724 and 2,324 with the macro placer, with the router at up to
-    17.4 GB. It was in its fourth pass when the run was stopped.
+    routing with no overflow and +69.8 ps of setup slack at WC on e497bd0.
+    Its passes of detailed routing left 10,241, 1,465 and 945 violations,
+    against 10,218, 2,724 and 2,324 with the macro placer, with the router at
+    up to 17.4 GB, and that run was stopped in its fourth pass. Two runs with
+    the new floorplan did not converge, and the unit was not run again on
+    the shipped RTL, whose arrays changed in the snoop drain and tag-write
+    wait ports.
   - rbh_arrays of rbh_top_smt2 finished global routing with the same
-    floorplan, no overflow and +54.7 ps at WC, and was not detail-routed.
-  - rbh_mshr at 4 entries reached global routing on the RTL of beabc1c, before the
-    latest changes to its entries, with +3.1 ps of setup slack at WC, on a
-    path from the `abort_point` input through an entry's slot kill and the
-    store wake-up choice into another entry's spent slots. It has not been
-    laid out on the shipped RTL, and the path needs an RTL change before it
-    can keep the 260 ps margin.
-  - rbh_stpipe of rbh_top_st, now split into rbh_st_port, rbh_st_ccq and
-    rbh_stpipe, finished global routing on a12c0cd with +0.16 ps of setup
-    slack at WC, on a path from the `st_tag_rdata` input (780 ps budget)
-    into the data registers of the store merge buffer. Comparing the
-    forwarding address a stage earlier removed the forwarding path that set
-    the +0.5 ps of the earlier run, and this path now sets the slack. The
-    unit has 43,749 cells after synthesis (32,398 of them in the merge
-    buffer and 8,429 in the held-store buffer), over the 40,000 cells of one
-    layout run, so it must be laid out as two units. rbh_stpipe of
-    rbh_top_smt2 has not been laid out since the split.
-  - rbh_wbuf of both tops and rbh_ldpipe of rbh_top_smt2 have changed since
-    their last layouts and have not been laid out again. rbh_wbuf of rbh_top_st had
-    +121.1 ps of setup slack at WC after clock tree synthesis on a12c0cd.
+    floorplan on e497bd0, with no overflow and +54.7 ps at WC, and was not
+    detail-routed.
+  - rbh_mshr of rbh_top_st at 4 entries, on the shipped RTL (75497cd),
+    finished global routing with +261.1 ps of setup slack at WC (worst path
+    `stm_line` to `ldm_park`). Its first pass of detailed routing left 8,924
+    violations, and the run was stopped in the second pass at the end of the
+    session, on a machine short of memory. rbh_mshr of rbh_top_smt2 was not
+    run.
+  - rbh_wbuf of rbh_top_st, on the shipped RTL (073f279), finished global
+    routing with +85.7 ps at WC (worst path `wsq_line` to `wsq_clean_copy`).
+    Its first pass of detailed routing left 6,383 violations, and the run was
+    stopped in the second pass. rbh_wbuf of rbh_top_smt2 was not run.
+  - rbh_stpipe of rbh_top_st, with the store merge buffer now a unit of its
+    own (rbh_st_smb), finished global routing on ab9821a with +54.1 ps of
+    setup slack at WC, against the 260 ps that it must keep, on a path from
+    the `st_tag_rdata` input through the tag compare and the held-store push
+    into the `hold_push_slot` output. The shipped RTL (587c460) forms the S2
+    decisions per way with the tag match last and registers the free slot of
+    the held-store buffer. Runs of the flow on the intermediate RTL reached
+    +131.4 ps and +174.7 ps after global routing, and one on 587c460
+    +149.0 ps (a report header only, because the run was stopped while it
+    wrote the report). The worst endpoints left are `hold_push_slot`,
+    `hold_pop_slot`, `wb_rsv_req` and `st_tx_busy`, each an input-to-output
+    path through the tag compare or the abort point. rbh_stpipe was not
+    detail-routed on the shipped RTL, and rbh_stpipe of rbh_top_smt2 was not
+    run.
+  - rbh_st_smb of both tops, rbh_snoop of both tops and rbh_ldpipe of
+    rbh_top_smt2 have not been laid out on the shipped RTL.
 
   No release is tagged, because a release needs every unit to pass.
 - The two-core time of `.ci/run` was measured on 45bf6ec, with other jobs
