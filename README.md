@@ -396,7 +396,16 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     rbh_top_smt2 have not been laid out on the shipped RTL.
 
   No release is tagged, because a release needs every unit to pass.
-- The two-core time of `.ci/run` was measured on 45bf6ec, with other jobs
-  on the other six cores. The shipped tree adds 20 directed runs and 12
-  formal tasks, and its `.ci/run` on eight cores took 9,378 s of CPU time
-  against 8,799 s, about 7 % more. Its two-core time has not been measured.
+- `.ci/run` does not keep to the aim of 100 minutes on two cores. A run of
+  237f926 on a clean clone with an empty HOME, pinned to two cores
+  (`taskset -c 0,1`) while other jobs used the other six and the machine
+  was swapping (load average 27.5 at the start), took 6,948 s (116 minutes)
+  with 12,584 s of user and 564 s of system CPU time. It ran with
+  `MAKEFLAGS=k`, so that every target ran although two held-store tests of
+  dir smt2 still had known-failure lines (they passed, and the lines are
+  gone in the shipped tree), and the coverage merge, which needs a passing
+  `make test`, did not run. The four coverage-instrumented top-level builds
+  took 73 to 100 minutes each on those two cores. The 120-minute limit of
+  CI is therefore close on a two-core machine, and no top-level mutant runs
+  in CI. An earlier run of 45bf6ec, with fewer tests and an idle machine
+  beside it, took 79 minutes.
