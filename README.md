@@ -238,10 +238,10 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Eleven unit runs pass `make pnr` on the RTL of the shipped tree (every net
-routed, no router DRC violation, no negative setup or hold slack at WC and
-BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both tops, and
-rbh_ldpipe of rbh_top_st. The RTL of each of these units is unchanged in the
+Thirteen unit runs pass `make pnr` on the RTL of the shipped tree (every
+net routed, no router DRC violation, no negative setup or hold slack at WC
+and BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim and rbh_ldpipe of
+both tops, and rbh_wbuf of rbh_top_st. The RTL of each of these units is unchanged in the
 shipped tree since its run, and rbh_txctl has one netlist for both tops. The
 runs of rbh_snoop listed below passed on ab3272a, but they no longer apply,
 because the snoop pipe now drives one merge-buffer drain per response slot.
@@ -261,11 +261,14 @@ figures.
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
 | rbh_ldpipe | rbh_top_st | a12c0cd | 5,827 | 693 um2 | 40.9 % | +478.9 ps | +746.1 ps | +13.7 ps | +2.1 ps | 6,811 | 0 | 21 min |
+| rbh_ldpipe | rbh_top_smt2 | d3d47b0 | 6,574 | 785 um2 | 41.4 % | +411.2 ps | +719.0 ps | +23.3 ps | +2.4 ps | 7,615 | 0 | 16 min |
+| rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
 | rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
 The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl, rbh_ldpipe and rbh_sig
-of rbh_top_smt2 used the final `syn/config.mk`. The others ran before its
+of rbh_top_smt2 and of rbh_wbuf of rbh_top_st used the hold-repair margin of
+the final `syn/config.mk`. The others ran before its
 hold-repair margin of 5 ps was added, and they pass without it. The reason
 for the margin, for the larger die of rbh_coh and for the hand-placed macros
 of rbh_arrays is given in Synthesis and layout, section Layout results.
@@ -370,14 +373,10 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     detail-routed.
   - rbh_mshr of rbh_top_st at 4 entries, on the shipped RTL (75497cd),
     finished global routing with +261.1 ps of setup slack at WC (worst path
-    `stm_line` to `ldm_park`). Its first pass of detailed routing left 8,924
-    violations, and the run was stopped in the second pass at the end of the
-    session, on a machine short of memory. rbh_mshr of rbh_top_smt2 was not
-    run.
-  - rbh_wbuf of rbh_top_st, on the shipped RTL (073f279), finished global
-    routing with +85.7 ps at WC (worst path `wsq_line` to `wsq_clean_copy`).
-    Its first pass of detailed routing left 6,383 violations, and the run was
-    stopped in the second pass. rbh_wbuf of rbh_top_smt2 was not run.
+    `stm_line` to `ldm_park`). Its passes of detailed routing left 8,924,
+    2,231 and 1,945 violations on a machine short of memory, and the run was
+    stopped in its fourth pass. rbh_mshr of rbh_top_smt2 was not run.
+  - rbh_wbuf of rbh_top_smt2 was not run on the shipped RTL.
   - rbh_stpipe of rbh_top_st, with the store merge buffer now a unit of its
     own (rbh_st_smb), finished global routing on ab9821a with +54.1 ps of
     setup slack at WC, against the 260 ps that it must keep, on a path from
@@ -392,8 +391,8 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     path through the tag compare or the abort point. rbh_stpipe was not
     detail-routed on the shipped RTL, and rbh_stpipe of rbh_top_smt2 was not
     run.
-  - rbh_st_smb of both tops, rbh_snoop of both tops and rbh_ldpipe of
-    rbh_top_smt2 have not been laid out on the shipped RTL.
+  - rbh_st_smb of both tops and rbh_snoop of both tops have not been laid
+    out on the shipped RTL.
 
   No release is tagged, because a release needs every unit to pass.
 - `.ci/run` does not keep to the aim of 100 minutes on two cores. A run of
