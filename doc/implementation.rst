@@ -240,7 +240,9 @@ the machine at low priority.
 
 Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
 145 minutes, 100 of them in detailed routing, whose first pass left 8,003
-violations and whose fifth left none, and its router peaked at 11.1 GB.
+violations and whose fifth left none, and its router peaked at 11.1 GB. Its
+run on e497bd0, on a machine that was swapping, took 193 minutes, and its
+passes left 6,383, 639, 298, 2 and no violations with the router at 11.1 GB.
 rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
 reached 14.0 GB, and after 108 minutes its first three passes had left
 10,218, 2,724 and 2,324 violations, when it was stopped. That run used the
