@@ -48,11 +48,23 @@ fails, which does not fail the run. When it passes it is reported as
 into its report.
 
 The APB slave has zero wait states, so ``s_apb_pready`` is tied high and a
-check of it could never fail. The rbh_csr unit testbench and checker do not
-sample it. They check instead what the interface asks of the port in reset:
-a read returns zero, ``m_irq`` stays low and nothing written is kept. The
-unit test ``APB access in reset`` starts reset in the access phase of a read,
-while the registers still hold written values.
+check of it could never fail. No testbench counts it as a check. The APB
+masters of the two top-level testbenches hold the access phase until
+``s_apb_pready`` is high, and fail the test after 16 wait states. Every
+completed access is then checked against the register map of the interface
+specification: ``s_apb_pslverr`` must be high exactly for the accesses that
+the map refuses, and a read that fails or that completes in reset must return
+zero. In the system testbench a monitor makes this check, so it also covers
+the accesses that a test drives by hand. The rbh_csr unit testbench and
+checker check what the interface asks of the port in reset: a read returns
+zero, ``m_irq`` stays low and nothing written is kept. The unit test ``APB
+access in reset`` starts reset in the access phase of a read, while the
+registers still hold written values.
+
+The testbenches run on Verilator, whose models are two-state, so
+``$isunknown`` is never true in them and they make no check for unknown
+values. An unknown control output after reset is caught by ``make gatesim``,
+which runs the netlist in Icarus from an unknown state.
 
 To follow a directed test cycle by cycle, run its binary with ``+trace``.
 With ``+trace_ready`` it also prints every cycle in which a presented load or

@@ -84,12 +84,37 @@
     else
       fail($sformatf("cache %0d: coherence valid or irq in reset (req %b rsp %b dat %b irq %b)", c,
                      req_valid[c], rsp_valid[c], dat_valid[c], cache_irq[c]));
-    assert property (@(posedge clk) port_checks && rst_n |-> apb_pready[c])
-    else fail($sformatf("cache %0d: pready low", c));
-    assert property (@(posedge clk) port_checks && rst_n |-> !$isunknown(c_ldr_valid[c]) &&
-                     !$isunknown(c_str_valid[c]) && !$isunknown(req_valid[c]) &&
-                     !$isunknown(rsp_valid[c]) && !$isunknown(dat_valid[c]))
-    else fail($sformatf("cache %0d: unknown valid output", c));
+  end
+
+  // Give the PSLVERR that the register map asks of an access
+  function automatic bit apb_error_expected(bit write, bit [11:0] addr);
+    int hart;
+    int offset;
+    if (addr[1:0] != 2'b00) return 1;
+
+    // Common registers, ID and STATUS read-only
+    if (addr <= 12'h014) return write && (addr == 12'h000 || addr == 12'h008);
+
+    // Per-hart blocks, every register read-only
+    if (addr < 12'h040) return 1;
+    hart = (int'(addr) - 'h40) / 'h20;
+    offset = (int'(addr) - 'h40) % 'h20;
+    if (hart >= HARTS || offset > 'h10) return 1;
+    return write;
+  endfunction
+
+  // Check every completed APB access against the register map
+  always @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (port_checks && apb_psel[c] && apb_penable[c] && apb_pready[c]) begin
+        if (rst_n && apb_pslverr[c] != apb_error_expected(apb_pwrite[c], apb_paddr[c]))
+          fail($sformatf("cache %0d: APB %s of 0x%03h gave pslverr %b against the register map", c,
+                         apb_pwrite[c] ? "write" : "read", apb_paddr[c], apb_pslverr[c]));
+        if (!apb_pwrite[c] && (!rst_n || apb_pslverr[c]) && apb_prdata[c] != 0)
+          fail($sformatf("cache %0d: APB read of 0x%03h returned %h with pslverr %b in reset %b", c,
+                         apb_paddr[c], apb_prdata[c], apb_pslverr[c], !rst_n));
+      end
+    end
   end
 
   // Progress watchdog: a run fails when nothing moves while work is outstanding

@@ -44,8 +44,11 @@
   endtask
 
   // APB access, returning read data and the error flag
+  localparam int APB_WAIT_LIMIT = 16;
+
   task automatic apb(int c, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                      output bit err);
+    int waits = 0;
     @(negedge clk);
     apb_psel[c] = 1;
     apb_penable[c] = 0;
@@ -54,7 +57,16 @@
     apb_pwdata[c] = wdata;
     @(negedge clk);
     apb_penable[c] = 1;
+
+    // Hold the access phase until pready
     @(posedge clk);
+    while (!apb_pready[c] && waits < APB_WAIT_LIMIT) begin
+      waits++;
+      @(posedge clk);
+    end
+    if (!apb_pready[c])
+      fail($sformatf("cache %0d: APB access to 0x%03h not completed after %0d wait states", c, addr,
+                     waits));
     rdata = apb_prdata[c];
     err = apb_pslverr[c];
     @(negedge clk);
