@@ -1467,6 +1467,12 @@ module tb_rbh_stpipe;
     snoop_step();
     txctl_step();
     randomize_grants();
+
+    // Let the new inputs settle before reading the store in S2
+    // The probe follows stm_valid, st_upd_valid and m_str_valid of the
+    // coming cycle. Read in the time step that drove the other inputs, their
+    // value would depend on the evaluation order of the simulator.
+    #1;
     probe_step();
   endtask
 
