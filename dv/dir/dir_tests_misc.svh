@@ -83,7 +83,7 @@ task automatic test_reset_first_cycle();
   ts = store(0, ad(q, 1), rnd64(), 8'hff, 0, 0, first);
   tc = command(0, `RBH_CMD_TBEGIN, 0, first);
   do_reset(3, 0);
-  check(cyc == first, $sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
+  if (cyc != first) fail_check($sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
   t = store(0, ad(q, 3), rnd64(), 8'hff, 1, 0, first + 1);
   wait_accepted(tc);
   wait_core();

@@ -382,7 +382,7 @@ task automatic reset_flight_run(int kind, int cycles);
   lim_dat = 8;
   tick(cycles);
   rst_n = 1'b1;
-  check(cyc == first, $sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
+  if (cyc != first) fail_check($sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
   tick(9);
   check(credits_home(), "credits after reset not all granted within 8 cycles");
   wait_core();

@@ -118,7 +118,7 @@ task automatic reset_event_run(bit aborting, int offset, int lat);
   t = load(0, ad(d, 2), 8'hff, 1, 0, first + 1);
   tick(2);
   rst_n = 1'b1;
-  check(cyc == first, $sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
+  if (cyc != first) fail_check($sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
 
   // Nothing written by the transaction reached the home
   check(mem_get(x) == x_mem, "home memory holds transactional data of the clean line");

@@ -667,7 +667,7 @@ task automatic skid_reset_run(int length, int into);
   rst_n = 1'b0;
   tick(length);
   rst_n = 1'b1;
-  check(cyc == first, $sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
+  if (cyc != first) fail_check($sformatf("reset ended in cycle %0d, planned %0d", cyc, first));
   wait_core();
   reset_watch = 1'b0;
   foreach (tickets[i])
