@@ -179,25 +179,32 @@ module tb_rbh_sig;
     check(q_hit == 3'b000, "no hit without a query");
 
     // Directed: seeds are held inside a transaction
+    // The line goes in before the seed inputs change, so a query with
+    // reloaded matrices would miss it.
     $display("sig: seed changes inside and outside a transaction");
-    seed0 = 32'h12345678;
-    seed1 = 32'hCAFEF00D;
     idle_inputs();
     ins_valid = 1;
     ins_line  = line;
     step();
-    ins_valid = 0;
-    q_valid   = 3'b001;
+    idle_inputs();
+    seed0 = 32'h12345678;
+    seed1 = 32'hCAFEF00D;
+    q_valid = 3'b001;
     q_line[0] = line;
     step();
+    step();
     check(q_hit[0], "old matrices kept while the transaction is active");
-    clear = 1;
+
+    // Leave the transaction without a clear, so the new matrices take over
     tx_active = 0;
     step();
-    clear = 0;
     step();
+    check(!q_hit[0] && !model_member(line), "new seeds taken outside a transaction");
+    clear = 1;
+    step();
+    clear = 0;
     tx_active = 1;
-    check(model_seed[0] == 32'h12345678, "model took the new seed outside the transaction");
+    step();
 
     // Random traffic on every port
     $display("sig: random inserts, queries and clears");
@@ -268,14 +275,20 @@ module tb_rbh_sig;
       q_line[0] = line;
       fp_model += model_member(line);
       step();
-      if (n > 0 && q_hit[0]) fp_hits++;
+      if (q_hit[0]) fp_hits++;
+    end
+    check(fp_hits == fp_model, $sformatf("false positives %0d, model %0d", fp_hits, fp_model));
+    check(100.0 * fp_hits / FP_QUERIES <= FP_TARGET, "false-positive rate within target");
+
+    // Query every inserted line, each must hit
+    foreach (members[m]) begin
+      q_valid   = 3'b001;
+      q_line[0] = members[m];
+      step();
+      check(q_hit[0], $sformatf("inserted line %h missed", members[m]));
     end
     q_valid = '0;
     step();
-    if (q_hit[0]) fp_hits++;
-    check(fp_hits == fp_model, $sformatf("false positives %0d, model %0d", fp_hits, fp_model));
-    check(100.0 * fp_hits / FP_QUERIES <= FP_TARGET, "false-positive rate within target");
-    foreach (members[m]) check(model_member(members[m]), "every inserted line is a member");
     $display("MEASURE signature false positives %0d of %0d (%0.2f %%, target %0.1f %%)", fp_hits,
              FP_QUERIES, 100.0 * fp_hits / FP_QUERIES, FP_TARGET);
 
