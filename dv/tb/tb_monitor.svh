@@ -107,12 +107,14 @@
   always @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       if (port_checks && apb_psel[c] && apb_penable[c] && apb_pready[c]) begin
-        if (rst_n && apb_pslverr[c] != apb_error_expected(apb_pwrite[c], apb_paddr[c]))
-          fail($sformatf("cache %0d: APB %s of 0x%03h gave pslverr %b against the register map", c,
-                         apb_pwrite[c] ? "write" : "read", apb_paddr[c], apb_pslverr[c]));
-        if (!apb_pwrite[c] && (!rst_n || apb_pslverr[c]) && apb_prdata[c] != 0)
-          fail($sformatf("cache %0d: APB read of 0x%03h returned %h with pslverr %b in reset %b", c,
-                         apb_paddr[c], apb_prdata[c], apb_pslverr[c], !rst_n));
+        if (rst_n)
+          expect_true(apb_pslverr[c] == apb_error_expected(apb_pwrite[c], apb_paddr[c]),
+                      $sformatf("cache %0d: APB %s of 0x%03h gave pslverr %b against the register map",
+                                c, apb_pwrite[c] ? "write" : "read", apb_paddr[c], apb_pslverr[c]));
+        if (!apb_pwrite[c] && (!rst_n || apb_pslverr[c]))
+          expect_true(apb_prdata[c] == 0, $sformatf(
+                      "cache %0d: APB read of 0x%03h returned %h with pslverr %b in reset %b", c,
+                      apb_paddr[c], apb_prdata[c], apb_pslverr[c], !rst_n));
       end
     end
   end
