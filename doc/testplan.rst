@@ -190,6 +190,17 @@ Coherence
        conflicting snoop aborts the transaction. A victim kept shared by the
        snoop leaves through Evict, one taken before it through
        WriteBackRelease.
+   * - ``clean_copy_eviction_order``
+     - Seven write-set lines leave a line that was dirty before TBEGIN as the
+       only victim of its set, and seven unacknowledged write-backs leave one
+       write-back entry free, so the eviction of a miss on the set waits. The
+       first transactional store to the victim is presented, and the
+       acknowledgments are released from 8 cycles before to 10 cycles after
+       it, each in a run of its own (both builds).
+     - When both a WriteBackKeep and a WriteBackRelease of the line are sent,
+       the WriteBackKeep reaches the home first. Every write-back of the line
+       carries its data from before the transaction, an abort names capacity
+       and the missing line, and memory matches the reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back

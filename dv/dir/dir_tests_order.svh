@@ -1,0 +1,151 @@
+// Write-back buffer order of one line
+
+// Cycles in which the watched line enters the write-back buffer
+// These are read from the buffer's ports only to report how close the two
+// entries came. The checks themselves use the requests seen by the home.
+logic [37:0] entry_line = '0;
+bit          entry_watch = 1'b0;
+longint      copy_entered = -1;
+longint      eviction_offered = -1;
+longint      eviction_entered = -1;
+
+always @(posedge clk) begin
+  if (entry_watch) begin
+    if (dut.u_cache.u_wbuf.cc_alloc_valid && dut.u_cache.u_wbuf.cc_alloc_line == entry_line && copy_entered < 0)
+      copy_entered = cyc;
+    if (dut.u_cache.u_wbuf.wbe_valid && dut.u_cache.u_wbuf.wbe_line == entry_line) begin
+      if (eviction_offered < 0) eviction_offered = cyc;
+      if (dut.u_cache.u_wbuf.wbe_ready && eviction_entered < 0) eviction_entered = cyc;
+    end
+  end
+end
+
+function automatic int open_writebacks();
+  int n = 0;
+  foreach (wb_ids[i]) if (wb_ids[i].busy) n++;
+  return n;
+endfunction
+
+// Closest approach of the clean copy and the eviction over all runs
+longint entry_gap_best = -1;
+int     entry_runs_both = 0;
+
+// Dirty line X is the only victim of its set while the eviction waits for a
+// free write-back entry. The first transactional store to X pushes its clean
+// copy, and the write-back acknowledgments that free the entries for the
+// eviction are released `delay` cycles after the store is presented.
+task automatic copy_eviction_run(int delay);
+  int run = delay + 8;
+  int base = 1800 + 40 * run;
+  logic [37:0] x = ln(base, 50);
+  logic [37:0] m = ln(base + 8, 50);
+  logic [37:0] written[$];
+  logic [37:0] others[$];
+  logic [37:0] misses[$];
+  logic [511:0] prior;
+  abort_rec_t r;
+  longint at;
+  int reqs;
+  int keep_at = -1;
+  int evict_at = -1;
+  int tm;
+  int ts;
+  int t;
+  $display("[%0d] clean copy and eviction run: acknowledgments %0d cycles after the store", cyc, delay);
+  begin_test();
+  entry_watch = 1'b0;
+  for (int i = 1; i <= 7; i++) written.push_back(ln(base + i, 50));
+  for (int i = 0; i < 8; i++) others.push_back(ln(base + 10 + i, 51));
+  for (int i = 0; i < 7; i++) misses.push_back(ln(base + 20 + i, 51));
+  fill_lines(written);
+  fill_lines('{x}, 1);
+  fill_lines(others, 1);
+  prior = arch_line(x);
+
+  // Put the seven other lines of the set into the write set
+  txn(0, `RBH_CMD_TBEGIN);
+  foreach (written[i]) t = store(0, ad(written[i], 0), rnd64(), 8'hff, 1);
+  wait_core();
+
+  // Leave one write-back entry free with seven unacknowledged evictions
+  hold_reads = 1;
+  hold_wb_acks = 1;
+  foreach (misses[i]) t = load(0, ad(misses[i], 0));
+  for (int i = 0; i < 500 && open_writebacks() < 7; i++) tick();
+  tick(10);
+  check(open_writebacks() == 7, $sformatf("%0d write-backs open, expected 7", open_writebacks()));
+  reqs = req_log.size();
+
+  // Miss on the set so that X is chosen and its eviction waits
+  entry_line = x;
+  copy_entered = -1;
+  eviction_offered = -1;
+  eviction_entered = -1;
+  entry_watch = 1'b1;
+  abort_any_ok[0] = 1'b1;
+  tm = load(0, ad(m, 0));
+  tick(30);
+
+  // Store to X and free the entries around it
+  at = cyc + 10;
+  ts = store(0, ad(x, 2), rnd64(), 8'hff, 1, 0, at);
+  until_cycle(at + delay);
+  release_wb_acks();
+  until_cycle((delay > 0 ? at + delay : at) + 8);
+  release_reads();
+  wait_done(ts);
+  wait_done(tm);
+  wait_core();
+
+  // End the transaction, by the capacity abort or explicitly
+  if (abort_log[0].size() != 0) begin
+    r = abort_log[0][0];
+    check(r.cause == `RBH_CAUSE_CAPACITY && r.line == m,
+          $sformatf("abort cause %0d line %h, expected capacity on %h", r.cause, r.line, m));
+  end else begin
+    txn(0, `RBH_CMD_TABORT, 8'h17);
+    wait_abort(0, 0, r);
+  end
+  txn(0, `RBH_CMD_TACK);
+  abort_any_ok[0] = 1'b0;
+  wait_quiet();
+  entry_watch = 1'b0;
+
+  // A clean copy of X reaches the home ahead of any eviction of X
+  for (int i = reqs; i < req_log.size(); i++) begin
+    if (req_log[i].line != x) continue;
+    if (req_log[i].op == `RBH_REQ_WB_KEEP && keep_at < 0) keep_at = i;
+    if ((req_log[i].op == `RBH_REQ_WB_RELEASE || req_log[i].op == `RBH_REQ_EVICT) && evict_at < 0) evict_at = i;
+  end
+  $display("[%0d] line %h: clean copy %s, eviction %s, entered the buffer in cycles %0d and %0d", cyc, x,
+           keep_at >= 0 ? "sent" : "not sent", evict_at >= 0 ? "sent" : "not sent", copy_entered,
+           eviction_entered);
+  if (keep_at >= 0 && evict_at >= 0)
+    check(keep_at < evict_at, $sformatf("eviction of line %h reached the home before its clean copy", x));
+
+  // Every write-back of X holds the data from before the transaction
+  foreach (wb_log[i]) begin
+    if (wb_log[i].line != x || wb_log[i].op == `RBH_REQ_EVICT) continue;
+    check(wb_log[i].data == prior, $sformatf("write-back op %0d of line %h holds %h, expected %h", wb_log[i].op,
+                                             x, wb_log[i].data, prior));
+  end
+
+  // Keep the closest approach of the two entries
+  if (copy_entered >= 0 && eviction_entered >= 0) begin
+    longint gap = eviction_entered > copy_entered ? eviction_entered - copy_entered : copy_entered - eviction_entered;
+    entry_runs_both++;
+    if (entry_gap_best < 0 || gap < entry_gap_best) entry_gap_best = gap;
+  end
+
+  // Read X back
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+endtask
+
+task automatic test_clean_copy_eviction_order();
+  for (int delay = -8; delay <= 10; delay++) copy_eviction_run(delay);
+  $display("[%0d] runs with both entries %0d, closest entries %0d cycles apart", cyc, entry_runs_both,
+           entry_gap_best);
+  flush_check();
+  end_checks();
+endtask
