@@ -117,9 +117,9 @@ task automatic copy_eviction_run(int delay);
     if (req_log[i].op == `RBH_REQ_WB_KEEP && keep_at < 0) keep_at = i;
     if ((req_log[i].op == `RBH_REQ_WB_RELEASE || req_log[i].op == `RBH_REQ_EVICT) && evict_at < 0) evict_at = i;
   end
-  $display("[%0d] line %h: clean copy %s, eviction %s, entered the buffer in cycles %0d and %0d", cyc, x,
-           keep_at >= 0 ? "sent" : "not sent", evict_at >= 0 ? "sent" : "not sent", copy_entered,
-           eviction_entered);
+  $display("[%0d] line %h: clean copy %s, eviction %s, store accepted in %0d, buffer entries in %0d and %0d", cyc,
+           x, keep_at >= 0 ? "sent" : "not sent", evict_at >= 0 ? "sent" : "not sent",
+           acc_cycle.exists(ts) ? acc_cycle[ts] : -1, copy_entered, eviction_entered);
   if (keep_at >= 0 && evict_at >= 0)
     check(keep_at < evict_at, $sformatf("eviction of line %h reached the home before its clean copy", x));
 
@@ -130,10 +130,12 @@ task automatic copy_eviction_run(int delay);
                                              x, wb_log[i].data, prior));
   end
 
-  // Keep the closest approach of the two entries
-  if (copy_entered >= 0 && eviction_entered >= 0) begin
-    longint gap = eviction_entered > copy_entered ? eviction_entered - copy_entered : copy_entered - eviction_entered;
-    entry_runs_both++;
+  // Keep the closest approach of the eviction to the store's S2 cycle
+  // A clean copy is pushed in S2, two cycles after the store is accepted.
+  if (eviction_entered >= 0 && acc_cycle.exists(ts)) begin
+    longint push = copy_entered >= 0 ? copy_entered : acc_cycle[ts] + 2;
+    longint gap = eviction_entered > push ? eviction_entered - push : push - eviction_entered;
+    if (copy_entered >= 0) entry_runs_both++;
     if (entry_gap_best < 0 || gap < entry_gap_best) entry_gap_best = gap;
   end
 
@@ -144,8 +146,8 @@ endtask
 
 task automatic test_clean_copy_eviction_order();
   for (int delay = -8; delay <= 10; delay++) copy_eviction_run(delay);
-  $display("[%0d] runs with both entries %0d, closest entries %0d cycles apart", cyc, entry_runs_both,
-           entry_gap_best);
+  $display("[%0d] runs with both entries %0d, eviction closest to the store's S2 cycle by %0d cycles", cyc,
+           entry_runs_both, entry_gap_best);
   flush_check();
   end_checks();
 endtask
