@@ -144,8 +144,82 @@ task automatic copy_eviction_run(int delay);
   wait_quiet();
 endtask
 
+// Clean copy of X, commit, then the eviction of X with the clean copy still
+// unacknowledged. The two WriteBacks of X are then open at the home together.
+task automatic copy_then_eviction_run();
+  logic [37:0] x = ln(2800, 52);
+  logic [37:0] m = ln(2808, 52);
+  logic [37:0] written[$];
+  logic [511:0] prior;
+  logic [511:0] committed;
+  longint e;
+  int reqs;
+  int keep_at = -1;
+  int evict_at = -1;
+  int t;
+  $display("[%0d] clean copy and eviction run: eviction after the commit", cyc);
+  begin_test();
+  for (int i = 1; i <= 7; i++) written.push_back(ln(2800 + i, 52));
+  fill_lines(written);
+  fill_lines('{x}, 1);
+  prior = arch_line(x);
+  hold_wb_acks = 1;
+  reqs = req_log.size();
+  entry_line = x;
+  copy_entered = -1;
+  eviction_offered = -1;
+  eviction_entered = -1;
+  entry_watch = 1'b1;
+
+  // Push the clean copy and commit
+  txn(0, `RBH_CMD_TBEGIN);
+  t = store(0, ad(x, 2), rnd64(), 8'hff, 1);
+  wait_core();
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 0, e);
+  committed = arch_line(x);
+
+  // Leave X as the only victim of its set and miss on the set
+  txn(0, `RBH_CMD_TBEGIN);
+  foreach (written[i]) t = store(0, ad(written[i], 0), rnd64(), 8'hff, 1);
+  wait_core();
+  t = load(0, ad(m, 0));
+  wait_done(t);
+  wait_req(`RBH_REQ_WB_RELEASE, x);
+  tick(10);
+  release_wb_acks();
+  txn(0, `RBH_CMD_TCOMMIT);
+  wait_commit(0, 1, e);
+  wait_quiet();
+  entry_watch = 1'b0;
+
+  // The clean copy reaches the home first, and each WriteBack holds its own data
+  for (int i = reqs; i < req_log.size(); i++) begin
+    if (req_log[i].line != x) continue;
+    if (req_log[i].op == `RBH_REQ_WB_KEEP && keep_at < 0) keep_at = i;
+    if (req_log[i].op == `RBH_REQ_WB_RELEASE && evict_at < 0) evict_at = i;
+  end
+  $display("[%0d] line %h: buffer entries in %0d and %0d", cyc, x, copy_entered, eviction_entered);
+  check(keep_at >= 0 && evict_at >= 0 && keep_at < evict_at,
+        $sformatf("line %h: WriteBackKeep request %0d and WriteBackRelease request %0d, expected both in that order",
+                  x, keep_at, evict_at));
+  foreach (wb_log[i]) begin
+    if (wb_log[i].line != x) continue;
+    if (wb_log[i].op == `RBH_REQ_WB_KEEP)
+      check(wb_log[i].data == prior, $sformatf("clean copy of line %h holds %h, expected %h", x, wb_log[i].data, prior));
+    else
+      check(wb_log[i].data == committed, $sformatf("eviction of line %h holds %h, expected %h", x, wb_log[i].data,
+                                                   committed));
+  end
+
+  // Read X back
+  for (int d = 0; d < 8; d++) t = load(0, ad(x, d));
+  wait_quiet();
+endtask
+
 task automatic test_clean_copy_eviction_order();
   for (int delay = -8; delay <= 10; delay++) copy_eviction_run(delay);
+  copy_then_eviction_run();
   $display("[%0d] runs with both entries %0d, eviction closest to the store's S2 cycle by %0d cycles", cyc,
            entry_runs_both, entry_gap_best);
   flush_check();
