@@ -196,11 +196,15 @@ Coherence
        write-back entry free, so the eviction of a miss on the set waits. The
        first transactional store to the victim is presented, and the
        acknowledgments are released from 8 cycles before to 10 cycles after
-       it, each in a run of its own (both builds).
+       it, each in a run of its own. A last run pushes the clean copy,
+       commits, and evicts the line while the home still holds back the
+       clean copy's acknowledgment (both builds).
      - When both a WriteBackKeep and a WriteBackRelease of the line are sent,
-       the WriteBackKeep reaches the home first. Every write-back of the line
-       carries its data from before the transaction, an abort names capacity
-       and the missing line, and memory matches the reference model.
+       the WriteBackKeep reaches the home first. In the sweep every
+       write-back of the line carries its data from before the transaction,
+       and an abort names capacity and the missing line. In the last run the
+       clean copy carries the data from before the transaction and the
+       eviction the committed data. Memory matches the reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back
