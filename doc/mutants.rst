@@ -523,23 +523,24 @@ hits, N misses``.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The rows were run on the tree of ab9821a with the settings of ``make
-mutants-top``. The line numbers of the table are those of that tree. The runs
-shared the machine, at most two at once and each one row at a time:
+Every row has run on the tree of 2a70170, whose RTL is that of b42c6e9, in
+two runs of ``make mutants-top`` that followed each other in one build
+folder:
 
-- ``make mutants-top MUTANTS_TOP=ci`` from an empty build folder. Its check
-  of the unmutated tree built ``tb-st`` and passed ``random_mixed``, and it
-  then ran its seven rows.
-- Runs of the other rows with ``MUTANT_BASE=0``, in a second build folder.
-  Its compiler cache held the objects of the first run and of a check of the
-  unmutated tree on ``dir-st``.
+- ``make mutants-top MUTANTS_TOP="t17 t03 t13 t19 t20 t21 t04 t05 t06
+  t16"``. Its check of the unmutated tree ran every area test of the four
+  suites (1 test on tb st, 1 on tb smt2, 55 on dir st and 9 on dir smt2), and
+  all of them passed.
+- ``make mutants-top MUTANT_BASE=0`` with the other 14 rows.
 
-The check on ``dir-st`` was stopped after 26 of its 54 area tests, all of
-which passed, to leave the machine to the rows. They are every directed test
-of the areas ``load`` and ``store`` and seven of the nine of ``rwbits``. Every
-killing test in the table passed on the unmutated tree, either there or in
-the first run. The killing test is given as ``<suite>/<test>``, and every
-test ran at seed 1.
+Together they run every row once with one check of the unmutated tree, as
+``make mutants-top`` does. Both ran two rows at a time (``MUTANT_PARALLEL=2``)
+with the runner of 2a70170, which builds each copy at ``-O0`` with DFG off,
+without coverage and without precompiled headers. The compiler cache already
+held the unmutated builds of all four suites from earlier checks with the same
+RTL. The line numbers of the table are those of 2a70170. Rows t07, t08 and
+t09 moved with the store pipe changes since ab9821a and keep their text. The
+killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -570,46 +571,46 @@ test ran at seed 1.
      - ``rtl/rbh_ld_replayq.v:152``
      - ``hold_reg[g] <= push_hold;``
      - ``hold_reg[g] <= ~(push_hold);``
-     - not run
-     -
+     - killed
+     - ``dir-st/held_load_pair_order``
    * - t04
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:31``
      - ``assign data  = {WIDTH{valid_reg}} & data_reg;``
      - ``assign data  = {WIDTH{valid_reg}} | data_reg;``
-     - not run
-     -
+     - killed
+     - ``tb-smt2/random_mixed``
    * - t05
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:19``
      - ``valid_reg <= 1'b0;``
      - ``valid_reg <= 1'b1;``
-     - not run
-     -
+     - killed
+     - ``dir-smt2/smt2_skid_order``
    * - t06
      - rbh_skid
      - ``rtl/lib/rbh_skid.v:21``
      - ``valid_reg <= load;``
      - ``valid_reg <= ~(load);``
-     - not run
-     -
+     - killed
+     - ``tb-smt2/random_mixed``
    * - t07
      - rbh_stpipe
-     - ``rtl/rbh_stpipe.v:500``
+     - ``rtl/rbh_stpipe.v:555``
      - ``s1_late_reg  <= port_skid_valid;``
      - ``s1_late_reg  <= ~(port_skid_valid);``
      - survived, equivalent
      -
    * - t08
      - rbh_st_port
-     - ``rtl/rbh_st_port.v:177``
+     - ``rtl/rbh_st_port.v:178``
      - ``assign skid_drop       = 1'b0;``
      - ``assign skid_drop       = 1'b1;``
      - killed
      - ``tb-st/random_mixed``
    * - t09
      - rbh_stpipe
-     - ``rtl/rbh_stpipe.v:398``
+     - ``rtl/rbh_stpipe.v:411``
      - ``assign match_xw = 1'b0;``
      - ``assign match_xw = 1'b1;``
      - killed
@@ -640,8 +641,8 @@ test ran at seed 1.
      - ``rtl/rbh_sig.v:126``
      - ``bits_next = bits_reg | ({SIG_BITS{ins_valid}} & ins_mask);``
      - ``bits_next = bits_reg & ({SIG_BITS{ins_valid}} & ins_mask);``
-     - not run
-     -
+     - killed
+     - ``dir-st/snoop_signature_shared``
    * - t14
      - rbh_snoop
      - ``rtl/rbh_snoop.v:216``
@@ -661,7 +662,7 @@ test ran at seed 1.
      - ``rtl/rbh_wbuf.v:213``
      - ``stale_reg      <= {WBUF{1'b0}};``
      - ``stale_reg      <= {WBUF{1'b1}};``
-     - not run, equivalent
+     - survived, equivalent
      -
    * - t17
      - rbh_wbuf
@@ -682,22 +683,22 @@ test ran at seed 1.
      - ``rtl/rbh_mshr_wake.v:94``
      - ``st_cut = 1'b1;``
      - ``st_cut = 1'b0;``
-     - not run
+     - survived
      -
    * - t20
      - rbh_mshr_entry
      - ``rtl/rbh_mshr_entry.v:541``
      - ``fly_reg      <= {SLOTS{1'b0}};``
      - ``fly_reg      <= {SLOTS{1'b1}};``
-     - not run
-     -
+     - killed
+     - ``tb-st/random_mixed``
    * - t21
      - rbh_mshr_entry
      - ``rtl/rbh_mshr_entry.v:205``
      - ``if (slot_hart[k] == h[0] && abort_point[h] && slot_tx[k]) begin``
      - ``if (!(slot_hart[k] == h[0] && abort_point[h] && slot_tx[k])) begin``
-     - not finished
-     -
+     - killed
+     - ``tb-st/random_mixed``
    * - t22
      - rbh_credit
      - ``rtl/lib/rbh_credit.v:17``
@@ -720,11 +721,12 @@ test ran at seed 1.
      - killed
      - ``tb-st/random_mixed``
 
-Of the 15 rows with a verdict on ab9821a, 13 were killed, 12 of them by
-``random_mixed``. Row t02, the survivor of the earlier run, is now killed by
-``held_load_pair_order``. Row t07 survived and is equivalent. Row t17
-survived. Rows t08 and t09 moved with the split store pipe (t08 now sits in
-rbh_st_port) and keep their fault.
+
+Of the 24 rows, 20 were killed, 16 of them by ``random_mixed``. Rows t07 and
+t16 survived and are equivalent, and rows t17 and t19 survived, so ``make
+mutants-top`` fails on t17 and t19. Row t19 had not run before. On the
+older tree of eeab5a1 row t03 was killed by ``held_store_order``, which it
+now passes, and it is killed by ``held_load_pair_order``.
 
 Row t02 keeps the hold mask of a replay-queue entry unchanged when a load is
 pushed into it, and loads the mask being pushed into every other entry in
@@ -735,10 +737,11 @@ replay a single load. The directed test ``held_load_pair_order`` replays two
 loads of one doubleword, because the line's MSHR has no free slot, with a
 younger store to that doubleword held between them. It checks both load
 values against the core model for 30 timings of the store, the second load
-and the refill. With the fault in place, 30 of its 426 checks failed, so the
-test kills the row.
+and the refill, and it kills the row.
 
-Row t07 is equivalent on rbh_top_st. The one-hart store port ties
+Row t07 is equivalent on rbh_top_st. The reasons below were worked out on
+the tree of ab9821a and have not been checked again against the store pipe
+of 2a70170, on which the row survived again. The one-hart store port ties
 ``port_skid_valid`` low, so the fault holds ``s1_late_reg`` and
 ``s2_late_reg`` high. They reach these signals:
 
@@ -769,48 +772,110 @@ reports them without failing.
 
 Row t17 drops ``cc_same`` from the order of a new eviction entry of the
 write-back buffer. That term orders an eviction behind a clean copy of the
-same line only when both enter the buffer in one cycle. The row passed
-``random_mixed`` and all 13 directed tests of ``order``, so no test produces
-that cycle yet. It is not shown equivalent, so it stays in the table as a
-survivor. A test that kills it must make a clean copy and an eviction of one
-line enter the buffer in one cycle, and check the order in which the two
-requests reach the home.
+same line only when both enter the buffer in one cycle. The directed test
+``clean_copy_eviction_order`` was written for this case from the interface
+specification. It leaves line X, dirty before TBEGIN, as the only victim of
+its set, because the seven other ways hold write-set lines. The home holds
+back seven write-back acknowledgments, so one entry stays free and the
+eviction of a miss on the set waits for a second one. The test then presents
+the first transactional store to X and releases the acknowledgments from 8
+cycles before to 10 cycles after it, one run for each distance. A last run
+pushes the clean copy of X, commits, and evicts X while the home still holds
+back the clean copy's acknowledgment. In every run the test checks that a
+WriteBackKeep of X reaches the home ahead of any WriteBackRelease of X, that
+each write-back carries the data of the reference model, and memory at the
+end. It also reads the cycles in which the two entries are allocated from
+the buffer's ports and reports how close they came.
 
-Rows t19 and t21 were still being built when the runs were stopped at the
-end of the time given to them, and rows t03, t04 to t06, t13, t16 and t20
-were not started. Rows t04 to t06
-need both two-hart suites, whose first builds did not fit in the time. On
-the older tree of eeab5a1, rows t03 to t06 and t13 were killed (t03 by
-``held_store_order`` and t13 by ``snoop_signature_shared``), and the files
-of t04 to t06 and t13 have not changed since. Until every row has run on one
-tree, ``make mutants-top`` has not passed as a whole.
+The test passes on the unmutated tree of both builds, and it does not kill
+t17, because it does not produce the cycle. In every run of the sweep the
+store waited at the port until the eviction had entered the buffer and was
+accepted 3 cycles later, so its S2 cycle, in which a clean copy is pushed,
+came 5 cycles after the eviction, and it found X gone and missed. In the last
+run the clean copy entered the buffer 26 cycles before the eviction, and
+both WriteBacks of X were open at the home together. The sweep alone ran as
+an area test of t17 in the runs above. The whole test, with the last run,
+ran on c7cdbb8 against t17 alone (``make mutants-top MUTANTS_TOP=t17
+MUTANT_SUITES=dir-st`` with a ``MUTANT_AREA_TESTS`` list that holds only this
+test), and all 3,310 of its checks passed with the fault in place. That the
+port cannot do better follows from the interface specification, and the
+other ways to the cycle are closed by the microarchitecture:
+
+- The store port stays closed while fewer than three entries are free of
+  reservations, and a victim needs two. A store from the port is therefore
+  never accepted while an eviction waits for an entry.
+- An eviction that does not wait enters in the cycle after victim choice,
+  and a store in S2 on the victim line in the victim-choice cycle or in the
+  eviction cycle cancels it.
+- A woken store works on the line of its own MSHR, whose way victim choice
+  excludes.
+
+What is left is a held transactional store, which retries while a single
+entry can be reserved, retrying in a cycle in which an eviction of its line
+waits for a second free entry. A store to a line that is present and dirty
+is held only by a snoop, an older replaying load of its doubleword, a
+pending clean copy, an older held store of its line or, in the two-hart
+build, a conflict with the other hart. No test combines one of these with a
+waiting eviction, and the row is not shown equivalent, so it stays in the
+table as a survivor.
+
+Row t19 stops the store wake-up register of the MSHRs from dropping a
+transactional store that waits there (``wks_ready`` low) at the abort point
+of its hart. It passed ``random_mixed`` and the ten directed tests of
+``abort``. A test that kills it must abort a hart while a woken
+transactional store of that hart waits for the store pipe, and check that
+the store is never performed after the abort. The row is a survivor until
+such a test exists.
 
 Build and run cost
 ~~~~~~~~~~~~~~~~~~
 
-The runs shared eight cores with other builds at a load average of 23 to 26,
-so each process got about a quarter of a core and the wall times below are
-several times the CPU time.
+The runs on 2a70170 used cores 2 to 5 of an eight-core machine, which they
+shared with other builds at a load average of 8 to 12. Each copy was built
+with one compile job and ran one test at a time.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-   * - Empty-cache build of tb st and dir st at ``-O0``
-     - 1,405 s and 1,501 s
+   * - Empty-cache build of tb st, tb smt2, dir st and dir smt2, two at a time
+     - 622 s, 620 s, 586 s and 723 s
+   * - Check of the unmutated tree on a warm cache (four builds of 35 s to
+       69 s, then 66 tests)
+     - 547 s
    * - Warm-cache build of one suite, fault in local logic
-     - 87 s to 193 s
-   * - Warm-cache build of one suite, fault that rebuilds most files (t09, t17)
-     - 1,187 s to 1,357 s
-   * - ``tb-st/random_mixed`` at seed 1 up to its first failure
-     - 0 s to 142 s
-   * - ``random_mixed`` and the directed area tests of a row that reaches dir st
-     - 169 s to 406 s
+     - 41 s to 75 s
+   * - Warm-cache build of one suite, fault that rebuilds most files (t09,
+       t21, t24)
+     - 430 s to 503 s
+   * - ``random_mixed`` at seed 1 up to its first failure
+     - 0 s to 31 s
+   * - Both builds and the tests of a row that reaches the directed suite,
+       except t17
+     - 88 s to 114 s of build, 40 s to 140 s of tests
+   * - Row t17, which rebuilds most files of both suites and survives
+     - 956 s of build, 78 s of tests
 
-``make mutants-top MUTANTS_TOP=ci`` from an empty build folder took 3,063 s
-of wall time and 826 s of CPU time (751 s user and 75 s system), with one row
-at a time. Of the wall time, 1,405 s went to the build of tb st for the check
-of the unmutated tree, and 1,547 s to the seven rows, each of which
-``random_mixed`` killed. The cache starts empty in CI, so every CI run pays
-that first build before its first row.
+The first run (10 rows and the check of the unmutated tree) took 1,857 s of
+wall time and 3,257 s of CPU time (3,035 s user and 222 s system). The second
+run (14 rows) took 1,197 s of wall time and 1,924 s of CPU time (1,744 s user
+and 180 s system). All 24 rows and the check therefore took 3,054 s of wall
+time and 5,181 s of CPU time with two rows at a time on a warm cache. A run
+from an empty build folder also pays the four empty-cache builds in its
+check, which took 586 s to 723 s each here, instead of 35 s to 69 s. That
+adds roughly 1,300 s of wall time with two at a time, an estimate that was
+not measured as one run.
+
+Row t10 alone, which ``random_mixed`` kills, took 81 s of wall time and 81 s
+of CPU time (77 s user and 4 s system) on the warm cache with ``make
+mutants-top MUTANTS_TOP=t10 MUTANT_SUITES=tb-st MUTANT_BASE=0``, while one
+other build ran beside it. Of that, 44 s went to the build of its copy of tb
+st and 37 s to ``random_mixed`` up to its first failure.
+
+The cache starts empty in CI, so every CI run pays the first build of each
+suite before its first row. On the older tree of ab9821a, ``make mutants-top
+MUTANTS_TOP=ci`` from an empty build folder took 3,063 s of wall time and
+826 s of CPU time (751 s user and 75 s system) with one row at a time, at a
+load average of about 24. Of the wall time, 1,405 s went to the build of tb
+st for the check of the unmutated tree, and 1,547 s to the seven rows.
