@@ -6,17 +6,15 @@
 logic [37:0] entry_line = '0;
 bit          entry_watch = 1'b0;
 longint      copy_entered = -1;
-longint      eviction_offered = -1;
 longint      eviction_entered = -1;
 
 always @(posedge clk) begin
   if (entry_watch) begin
     if (dut.u_cache.u_wbuf.cc_alloc_valid && dut.u_cache.u_wbuf.cc_alloc_line == entry_line && copy_entered < 0)
       copy_entered = cyc;
-    if (dut.u_cache.u_wbuf.wbe_valid && dut.u_cache.u_wbuf.wbe_line == entry_line) begin
-      if (eviction_offered < 0) eviction_offered = cyc;
-      if (dut.u_cache.u_wbuf.wbe_ready && eviction_entered < 0) eviction_entered = cyc;
-    end
+    if (dut.u_cache.u_wbuf.wbe_valid && dut.u_cache.u_wbuf.wbe_ready && dut.u_cache.u_wbuf.wbe_line == entry_line &&
+        eviction_entered < 0)
+      eviction_entered = cyc;
   end
 end
 
@@ -79,7 +77,6 @@ task automatic copy_eviction_run(int delay);
   // Miss on the set so that X is chosen and its eviction waits
   entry_line = x;
   copy_entered = -1;
-  eviction_offered = -1;
   eviction_entered = -1;
   entry_watch = 1'b1;
   abort_any_ok[0] = 1'b1;
@@ -167,7 +164,6 @@ task automatic copy_then_eviction_run();
   reqs = req_log.size();
   entry_line = x;
   copy_entered = -1;
-  eviction_offered = -1;
   eviction_entered = -1;
   entry_watch = 1'b1;
 
