@@ -188,6 +188,7 @@ module tb_dir;
   `include "dir_tests_mutants.svh"
   `include "dir_tests_hold.svh"
   `include "dir_tests_order.svh"
+  `include "dir_tests_wake.svh"
   `include "dir_trace.svh"
 
   // Pick the test
@@ -296,6 +297,7 @@ module tb_dir;
   `DIR_TEST(hold_retry_wake_storm)
   `DIR_TEST(held_load_pair_order)
   `DIR_TEST(clean_copy_eviction_order)
+  `DIR_TEST(woken_store_abort)
 
 `ifdef RBH_DIR_SMT2
   `DIR_TEST(smt2_same_line_stores)
