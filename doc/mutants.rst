@@ -461,9 +461,12 @@ Running the rows
 
 ``make mutants-top`` runs every row of the table, and ``make mutants-top
 MUTANTS_TOP="t01 t04"`` runs the rows you name. ``make mutants-top
-MUTANTS_TOP=ci`` runs rows t01, t10, t11, t12, t14, t15 and t18 on ``tb-st``
-alone. These are rows that ``random_mixed`` kills and whose fault changes only
-a few generated files. The runner first checks the
+MUTANTS_TOP=ci`` runs rows t01, t08, t10, t11, t12, t14, t15, t18, t20, t22
+and t23 on ``tb-st`` alone, and CI runs it after the test build of tb st.
+These are the rows that ``random_mixed`` kills on its own and whose fault
+changes only a few generated files. Rows t09, t21 and t24 are killed by
+``random_mixed`` too, but their copies compile most files again, so they are
+left out of the CI set. The runner first checks the
 unmutated tree. It copies the tree to ``<build>/base-<suite>`` and runs every
 area test of each suite that the rows need, and no row is run when one of
 these tests fails. For each row the runner then copies the tree, applies the
@@ -477,18 +480,13 @@ the testbench count as a kill. A build error (``NOBUILD``) and the
 wall-clock limit of a test (``TIMEOUT``) do not. Known failures are not used
 as area tests.
 
-The copies are built through ``ccache`` when it is installed, at ``-O0``,
-without coverage and with Verilator's DFG optimization off (``-fno-dfg``).
-DFG numbers its temporaries across the whole model, so with DFG on a fault
-renames them in many generated files, and every one of them misses the
-cache. With DFG off, a fault that leaves the model's variables as they are
-changes one or two generated files, and everything else is taken from the
-cache that the unmutated copy filled. A fault that makes a variable constant
-or unused, such as a flipped tie-off, removes it from the model's root
-header, which every file includes, so such a row compiles most files again.
-Precompiled headers are switched off for these builds, because a header
-compiled in another copy of the tree never matches. Every copy sits at the
-same depth below the build folder, which is the base directory of the cache.
+The copies are built through ``ccache`` when it is installed, with the flags
+of the top-level test builds (see Verification flow, section Build time), so
+a copy takes from the cache every file that its fault leaves unchanged. A
+fault that makes a variable constant or unused, such as a flipped tie-off,
+removes it from the model's root header, which every file includes, so such
+a row compiles most files again. Every copy sits at the same depth below the
+build folder, which is the base directory of the cache.
 
 .. list-table::
    :header-rows: 1
@@ -683,8 +681,8 @@ killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
      - ``rtl/rbh_mshr_wake.v:94``
      - ``st_cut = 1'b1;``
      - ``st_cut = 1'b0;``
-     - survived
-     -
+     - killed
+     - ``dir-st/woken_store_abort``
    * - t20
      - rbh_mshr_entry
      - ``rtl/rbh_mshr_entry.v:541``
@@ -722,11 +720,12 @@ killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
      - ``tb-st/random_mixed``
 
 
-Of the 24 rows, 20 were killed, 16 of them by ``random_mixed``. Rows t07 and
-t16 survived and are equivalent, and rows t17 and t19 survived, so ``make
-mutants-top`` fails on t17 and t19. Row t19 had not run before. On the
-older tree of eeab5a1 row t03 was killed by ``held_store_order``, which it
-now passes, and it is killed by ``held_load_pair_order``.
+Of the 24 rows, 21 are killed, 16 of them by ``random_mixed``. Rows t07 and
+t16 survived and are equivalent, and row t17 survived, so ``make
+mutants-top`` fails on t17. Row t19 had not run before, survived the runs
+above, and is killed by the new test ``woken_store_abort``. On the older
+tree of eeab5a1 row t03 was killed by ``held_store_order``, which it now
+passes, and it is killed by ``held_load_pair_order``.
 
 Row t02 keeps the hold mask of a replay-queue entry unchanged when a load is
 pushed into it, and loads the mask being pushed into every other entry in
@@ -822,10 +821,19 @@ table as a survivor.
 Row t19 stops the store wake-up register of the MSHRs from dropping a
 transactional store that waits there (``wks_ready`` low) at the abort point
 of its hart. It passed ``random_mixed`` and the ten directed tests of
-``abort``. A test that kills it must abort a hart while a woken
-transactional store of that hart waits for the store pipe, and check that
-the store is never performed after the abort. The row is a survivor until
-such a test exists.
+``abort`` in the runs above. The directed test ``woken_store_abort`` was
+written for it. A transactional store to an absent line waits in an MSHR, and
+its refill is released inside a stream of plain partial stores to one bank,
+which keeps the store pipe from taking the woken store at once. TABORT is
+presented from 2 cycles before to 24 cycles after the refill, one run for
+each distance. The test checks that the store is never answered after the
+abort event, that plain loads of the line after TACK return the data of the
+reference model, and memory at the end. It passes on the unmutated tree of
+both builds. It ran on f471765 against t19 alone (``make mutants-top
+MUTANTS_TOP=t19 MUTANT_SUITES=dir-st MUTANT_BASE=0`` with a
+``MUTANT_AREA_TESTS`` list that holds only this test), where the assertion
+``a_no_store_wake_after_abort`` of the MSHR checker failed in the run with
+TABORT 6 cycles after the refill, so the test kills the row.
 
 Build and run cost
 ~~~~~~~~~~~~~~~~~~

@@ -465,6 +465,15 @@ Transactions
      - A plain access answered after the abort ran on a line read again with
        the same ID, every read gets its CompAck, every plain access
        completes, and nothing hangs.
+   * - ``woken_store_abort``
+     - A transactional store to an absent line parks in an MSHR. Its refill
+       is released inside a stream of plain partial stores to one bank, so
+       that the woken store may wait for the store pipe, and TABORT is
+       presented from 2 cycles before to 24 cycles after the refill, each in
+       a run of its own (both builds).
+     - The transactional store is never answered after the abort event, the
+       plain loads of the line after TACK return the data of the reference
+       model, and memory matches it at the end.
    * - ``tx_commit_with_store``
      - A transactional store accepted in the TCOMMIT cycle to a clean line,
        a dirty line and a write-set line. A plain miss in the same full set
