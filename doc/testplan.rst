@@ -190,6 +190,21 @@ Coherence
        conflicting snoop aborts the transaction. A victim kept shared by the
        snoop leaves through Evict, one taken before it through
        WriteBackRelease.
+   * - ``clean_copy_eviction_order``
+     - Seven write-set lines leave a line that was dirty before TBEGIN as the
+       only victim of its set, and seven unacknowledged write-backs leave one
+       write-back entry free, so the eviction of a miss on the set waits. The
+       first transactional store to the victim is presented, and the
+       acknowledgments are released from 8 cycles before to 10 cycles after
+       it, each in a run of its own. A last run pushes the clean copy,
+       commits, and evicts the line while the home still holds back the
+       clean copy's acknowledgment (both builds).
+     - When both a WriteBackKeep and a WriteBackRelease of the line are sent,
+       the WriteBackKeep reaches the home first. In the sweep every
+       write-back of the line carries its data from before the transaction,
+       and an abort names capacity and the missing line. In the last run the
+       clean copy carries the data from before the transaction and the
+       eviction the committed data. Memory matches the reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back
@@ -450,6 +465,15 @@ Transactions
      - A plain access answered after the abort ran on a line read again with
        the same ID, every read gets its CompAck, every plain access
        completes, and nothing hangs.
+   * - ``woken_store_abort``
+     - A transactional store to an absent line parks in an MSHR. Its refill
+       is released inside a stream of plain partial stores to one bank, so
+       that the woken store may wait for the store pipe, and TABORT is
+       presented from 2 cycles before to 24 cycles after the refill, each in
+       a run of its own (both builds).
+     - The transactional store is never answered after the abort event, the
+       plain loads of the line after TACK return the data of the reference
+       model, and memory matches it at the end.
    * - ``tx_commit_with_store``
      - A transactional store accepted in the TCOMMIT cycle to a clean line,
        a dirty line and a write-set line. A plain miss in the same full set
