@@ -68,11 +68,14 @@ if [ -n "${COVERAGE:-}" ]; then
   mkdir -p "$obj/coverage"
 fi
 
-# Switch off the DFG optimization when asked (DFG=0)
-# It numbers its temporaries across the whole model, so a mutant copy built
-# with it differs from the unmutated build in nearly every generated file.
-dfg=""
-[ "${DFG:-1}" = 0 ] && dfg=-fno-dfg
+# Compile without optimization and without the DFG pass
+# gcc takes five times as long on the generated C++ at -Os as at -O0, more
+# than the tests then save. DFG numbers its temporaries across the whole
+# model, so with it a mutant copy differs from this build in nearly every
+# generated file and misses the compiler cache. DFG=1 switches it back on.
+dfg=-fno-dfg
+[ "${DFG:-0}" = 1 ] && dfg=""
+optimize="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Keep every generated file a compile job of its own
 # A plain -j also sets the number of output groups, which pastes the whole
@@ -84,7 +87,7 @@ start=$(date +%s)
 if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument $dfg \
     --x-initial unique --x-assign unique \
     --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \
-    -MAKEFLAGS "-f $(pwd)/dv/compile.mk" \
+    -MAKEFLAGS "-f $(pwd)/dv/compile.mk $optimize" \
     -Irtl/include -Idv/$bench $define -f rtl/rbh_sva.f -f $files --top-module $top \
     dv/sim_main.cpp \
     -Mdir "$obj" > "$obj/build.log" 2>&1; then

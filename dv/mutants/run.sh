@@ -21,19 +21,17 @@ areatests=${MUTANT_AREA_TESTS:-dv/mutants/tests_top.lst}
 only=${MUTANT_SUITES:-}
 
 # Let a row of a top-level table recompile only the C++ files that its
-# fault changes. The precompiled header is left out because ccache misses
-# on a header compiled in another copy of the tree. Under make the cache of
-# the Makefile is kept, so that unit rows find the objects of the unit builds.
+# fault changes. Under make the cache of the Makefile is kept, so that the
+# rows find the objects of the test builds, which use the same flags.
 if [ -z "${MUTANT_CCACHE+set}" ] && [ -z "${CCACHE_DIR:-}" ] && command -v ccache > /dev/null 2>&1; then
   MUTANT_CCACHE=$build/ccache
 fi
 export MUTANT_CCACHE
-topflags=$cflags
 dfg=${MUTANT_DFG:-0}
 if [ -n "${MUTANT_CCACHE:-}" ]; then
-  export CCACHE_DIR=$MUTANT_CCACHE CCACHE_BASEDIR=$build CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime,pch_defines
-  topflags="$cflags OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW="
+  export CCACHE_DIR=$MUTANT_CCACHE OBJCACHE=ccache CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+  export CCACHE_NOHASHDIR=1 CCACHE_PCH_EXTSUM=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
 # Print one field of a table row
@@ -101,7 +99,7 @@ run_row() {
     case "$test" in
       */*)
         suite=${test%%/*}
-        (cd "$dir/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 PARALLEL=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           ONLY="${test#*/}" sh dv/run_suite.sh "$dir/obj" ${suite%-*} ${suite#*-}) > "$dir/run.log" 2>&1
         label="top: ${suite%-*} ${suite#*-} ${test#*/}"
         built="top: ${suite%-*} ${suite#*-} build FAILED"
@@ -153,7 +151,7 @@ run_row() {
 # Every compile of the copy is logged, so that the hits of the compiler
 # cache can be counted for each suite.
 suite_build() {
-  (cd "$1/tree" && env JOBS=1 PARALLEL=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$topflags" DFG="$dfg" STOP_ON_FAIL=1 \
+  (cd "$1/tree" && env JOBS=1 PARALLEL=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" DFG="$dfg" STOP_ON_FAIL=1 \
     CCACHE_STATSLOG="$1/ccache-$2-$3.log" sh dv/run_suite.sh "$1/obj" "$2" "$3")
   if [ -f "$1/ccache-$2-$3.log" ]; then
     hits=$(grep -Ec '^(direct|preprocessed)_cache_hit$' "$1/ccache-$2-$3.log")
