@@ -36,3 +36,8 @@ ifneq ($(OBJCACHE),)
 $(VK_OBJS_FAST): $(VK_PCH_H).fast.gch.sum
 $(VK_OBJS_SLOW) $(PROCESS_OBJS): $(VK_PCH_H).slow.gch.sum
 endif
+
+# Take the level of the model files from RBH_OPT_FAST when it is given
+ifneq ($(RBH_OPT_FAST),)
+OPT_FAST = $(RBH_OPT_FAST)
+endif
