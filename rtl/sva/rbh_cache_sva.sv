@@ -167,6 +167,10 @@ module rbh_cache_sva #(
   reg [LINES-1:0] unique_before;
   reg [LINES-1:0] granted_before;
   reg [SETS-1:0] set_alias;
+  reg [LINES-1:0] valid_before;
+  reg [SETS-1:0] alias_before;
+  reg tw_before;
+  reg [SET_W-1:0] tw_set_before;
   integer s;
   integer w;
   integer v;
@@ -177,14 +181,35 @@ module rbh_cache_sva #(
     granted_before <= fill_line | upg_line;
   end
 
+  // Compare the tags of a set again only when its valid bits or a tag change
+  // A scan of all 128 sets in every cycle took about a quarter of the
+  // simulation time of the top-level tests. The valid bits clear in reset,
+  // so the kept flags start clear there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_before <= '0;
+      alias_before <= '0;
+      tw_before    <= 1'b0;
+    end else begin
+      valid_before <= line_valid;
+      alias_before <= set_alias;
+      tw_before    <= tw_gnt_c;
+    end
+    tw_set_before <= tw_set;
+  end
+
   always_comb begin
-    set_alias = '0;
+    set_alias = alias_before;
     for (s = 0; s < SETS; s = s + 1) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        for (v = w + 1; v < WAYS; v = v + 1) begin
-          if (line_valid[s*WAYS+w] && line_valid[s*WAYS+v] &&
-              tag_copy[s*WAYS+w] == tag_copy[s*WAYS+v]) begin
-            set_alias[s] = 1'b1;
+      if (line_valid[s*WAYS+:WAYS] != valid_before[s*WAYS+:WAYS] ||
+          (tw_before && tw_set_before == s[SET_W-1:0])) begin
+        set_alias[s] = 1'b0;
+        for (w = 0; w < WAYS; w = w + 1) begin
+          for (v = w + 1; v < WAYS; v = v + 1) begin
+            if (line_valid[s*WAYS+w] && line_valid[s*WAYS+v] &&
+                tag_copy[s*WAYS+w] == tag_copy[s*WAYS+v]) begin
+              set_alias[s] = 1'b1;
+            end
           end
         end
       end
