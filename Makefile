@@ -10,11 +10,11 @@ COVERAGE   ?= 1
 FORMAL_RUN ?= ci
 
 # Scale the runs to the cores that this make may use
-# Half the cores go to the parallel runs inside one target, because make -j
-# starts other targets beside it. nproc counts only the cores of the
-# affinity mask, so a run under taskset scales too.
+# The test command starts one make job per core, so each target runs a
+# quarter of the cores in parallel, at least one. nproc counts only the
+# cores of the affinity mask, so a run under taskset scales too.
 CORES      ?= $(shell nproc 2>/dev/null || echo 2)
-SHARE      := $(shell c=$$(( $(CORES) / 2 )); [ $$c -lt 1 ] && c=1; [ $$c -gt 4 ] && c=4; echo $$c)
+SHARE      := $(shell c=$$(( $(CORES) / 4 )); [ $$c -lt 1 ] && c=1; [ $$c -gt 4 ] && c=4; echo $$c)
 PARALLEL   ?= $(SHARE)
 export MUTANT_PARALLEL ?= $(SHARE)
 export FORMAL_JOBS ?= $(shell [ $(SHARE) -lt 2 ] && echo 2 || echo 3)

@@ -68,14 +68,16 @@ if [ -n "${COVERAGE:-}" ]; then
   mkdir -p "$obj/coverage"
 fi
 
-# Compile without optimization and without the DFG pass
-# gcc takes five times as long on the generated C++ at -Os as at -O0, more
-# than the tests then save. DFG numbers its temporaries across the whole
-# model, so with it a mutant copy differs from this build in nearly every
-# generated file and misses the compiler cache. DFG=1 switches it back on.
+# Compile the model at -Og and the rest without optimization, without DFG
+# gcc takes about five times as long on the model files at -Os as at -Og,
+# and the tests then run about as fast as at -O1. The test programs and the
+# files that run once stay at -O0 (dv/compile.mk). DFG numbers its
+# temporaries across the whole model, so with it a mutant copy differs from
+# this build in nearly every generated file and misses the compiler cache.
+# DFG=1 switches it back on.
 dfg=-fno-dfg
 [ "${DFG:-0}" = 1 ] && dfg=""
-optimize="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+optimize="RBH_OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Keep every generated file a compile job of its own
 # A plain -j also sets the number of output groups, which pastes the whole

@@ -8,9 +8,9 @@ build=${MUTANT_BUILD:-build/mutants}
 parallel=${MUTANT_PARALLEL:-4}
 limit=${MUTANT_TIMEOUT:-1200}
 
-# Compile the testbench C++ without optimization, which halves the build
-# and leaves the Verilator flags and the test as they are.
-cflags=${MUTANT_MAKEFLAGS-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+# Pass no compile levels of its own by default, so that a copy is compiled
+# like the test build of its testbench and takes its objects from the cache
+cflags=${MUTANT_MAKEFLAGS-}
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
