@@ -37,7 +37,7 @@ endif
 
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
-SUITES     := tb-st tb-smt2 dir-st dir-smt2
+SUITES     := tb-st dir-smt2 dir-st tb-smt2
 
 .PHONY: all lint test elab mutants mutants-top coverage formal unit top model model-full model-bounded soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
@@ -90,9 +90,13 @@ mutants: unit
 # the rows that the system test kills and whose copies recompile only the
 # files of their fault, and runs them on that suite alone.
 MUTANTS_TOP    ?= all
-MUTANTS_TOP_CI := t01 t10 t11 t12 t14 t15 t18
+MUTANTS_TOP_CI := t01 t08 t10 t11 t12 t14 t15 t18 t20 t22 t23
 
-mutants-top:
+# Start the rows after the test builds of their suites when the same make
+# runs those, so that the copies take the unchanged objects from the cache
+MUTANTS_TOP_AFTER := $(if $(filter test top,$(MAKECMDGOALS)),$(if $(filter ci,$(MUTANTS_TOP)),tb-st,top))
+
+mutants-top: | $(MUTANTS_TOP_AFTER)
 	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
 	  MUTANT_CCACHE=$(CCACHE_DIR) $(if $(filter ci,$(MUTANTS_TOP)),MUTANT_SUITES=tb-st) \
 	  sh dv/mutants/run.sh $(if $(filter ci,$(MUTANTS_TOP)),$(MUTANTS_TOP_CI),$(MUTANTS_TOP))

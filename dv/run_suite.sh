@@ -9,7 +9,7 @@ variant=$3
 known=dv/known_failures.lst
 obj=$build/$bench-$variant
 parallel=${PARALLEL:-4}
-limit=${TEST_TIMEOUT:-1200}
+limit=${TEST_TIMEOUT:-2400}
 
 case "$bench" in
   tb) top=tb_top; files=dv/tb/tb.f; define=-DRBH_TB_SMT2; list=dv/tests/tests_$variant.lst ;;

@@ -66,7 +66,7 @@ and Synthesis and layout.
 
 ## Building and testing
 
-Test command: `make -j6 mutants formal lint test elab coverage`.
+Test command: `make -j$(nproc) MUTANTS_TOP=ci formal test mutants mutants-top lint elab coverage`.
 
 CI runs this command through `.ci/run` on a clean clone. The other targets
 run outside CI.
