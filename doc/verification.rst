@@ -30,10 +30,10 @@ Each line gives a test and its seed.
      - 2
      - C++ compile jobs of one Verilator build
    * - ``PARALLEL``
-     - 4
+     - a quarter of the cores, at least 1
      - Tests of one suite run at the same time
    * - ``TEST_TIMEOUT``
-     - 1200
+     - 2400 (1200 for a unit run)
      - Wall-clock limit of one test in seconds
    * - ``COVERAGE``
      - 1
@@ -78,236 +78,143 @@ the ``coverage`` folder of the build instead, which is the data that
 Build time
 ----------
 
-The test command names ``mutants`` and ``formal`` first. ``make mutants``
-depends on the unit runs, so make starts the unit builds first, and the
-formal tasks and top-level builds follow as job slots free up. Each
-Verilator build runs ``JOBS`` compile jobs. The runners pass
-``--build-jobs``, ``--output-groups`` and ``--verilate-jobs 1`` to Verilator
-instead of ``-j``, because ``-j`` also pastes the generated C++ into that many
-files and runs the passes of Verilator itself on that many threads, which
-spin on a loaded machine.
+The test command starts one make job per core (``make -j$(nproc)``) and
+names ``formal`` first, so that the formal tasks start at once and the
+top-level suites and unit runs fill the other job slots. Every target then
+runs a quarter of the cores in parallel, at least one: ``PARALLEL`` tests of
+a suite, ``MUTANT_PARALLEL`` mutant rows, and ``FORMAL_JOBS`` formal tasks
+(2 when the quarter is one core, 3 otherwise). ``nproc`` counts only the
+cores that the process may use, so a run under ``taskset`` scales down with
+it. The Makefile takes ``CORES`` from ``nproc`` and you can set it by hand.
 
-A top-level testbench is compiled one generated file per job, with the RTL
-model at ``-Os``. Its test programs are the exception. Verilator turns each
-into a coroutine, and gcc takes many minutes to optimize one with a few
-hundred suspension points, although it does little work per cycle. A file
-with more than 128 ``co_await`` points is therefore compiled at ``-O0``
-(``dv/compile.mk``). Unit testbenches are compiled at ``-O0``, one
-generated file per job.
+Each Verilator build runs ``JOBS`` compile jobs. The runners pass
+``--build-jobs``, ``--output-groups 0`` and ``--verilate-jobs 1`` to
+Verilator instead of ``-j``, because ``-j`` also pastes the generated C++ into
+that many files and runs the passes of Verilator itself on that many
+threads, which spin on a loaded machine.
+
+Compile levels
+~~~~~~~~~~~~~~
+
+A top-level testbench is compiled one generated file per job, with the model
+files at ``-Og`` and the test programs, the initialization code and the
+Verilator runtime at ``-O0``. Verilator turns each test program into a
+coroutine, and gcc takes many minutes to optimize one with a few hundred
+suspension points, although it does little work per cycle. Files with more
+than 128 ``co_await`` points therefore take the level of the slow files
+(``dv/compile.mk``). The DFG optimization is off (``-fno-dfg``), for the
+compiler cache described below. Unit testbenches are compiled at ``-O0``,
+one generated file per job, with DFG off.
+
+Coverage instrumentation makes the model files of a top-level testbench
+about 60 % larger (165 MB of C++ against 103 MB for the rbh_top_st system
+testbench), and gcc at ``-Os`` spends most of a build on them. The table
+gives the CPU time (user and system) of builds and runs of the rbh_top_st
+testbenches with coverage at b42c6e9 and at the checker change below, taken
+on the eight-core machine with two cores for each measurement and other
+builds on the remaining cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of the rbh_top_st testbench
+     - Build
+     - Tests
+   * - System testbench, every model file at ``-Os``, DFG on (the earlier flow)
+     - 1,986 s for the build and the 56 tests together
+     -
+   * - System testbench, ``-Os``, no coverage
+     - 395 s
+     - 110 s
+   * - System testbench, ``-Os``, coverage off for the testbench files only
+     - 1,575 s
+     - not run
+   * - System testbench, every file at ``-O0``, DFG off
+     - 287 s
+     - 866 s
+   * - Directed testbench, every file at ``-O0``, DFG off
+     - 364 s
+     - 1,297 s for its 88 tests
+   * - Directed testbench, model files at ``-O1``
+     - 505 s
+     -
+   * - Directed testbench, model files at ``-Og``
+     - 373 s
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - CPU time of a directed rbh_top_st test
+     - ``-O0``
+     - ``-Og``
+     - ``-O1``
+     - ``-O0``, new tag check
+   * - ``measure_sig_false_conflicts``
+     - 719 s
+     - 224 s
+     - 209 s
+     - 557 s
+   * - ``measure_abort_latency``
+     - 173 s
+     - 58 s
+     - 49 s
+     - 128 s
+   * - ``measure_commit_latency``
+     - 41 s
+     - 14 s
+     - 13 s
+     - 31 s
+
+At ``-Og`` a build costs about what it costs at ``-O0``, and the tests run
+about as fast as at ``-O1``. Excluding the testbench files from coverage
+(a Verilator configuration file with ``coverage_off``) saved little, because
+nearly all of the instrumentation is in the RTL.
+
+A profile of ``measure_sig_false_conflicts`` at ``-O0`` put about a quarter
+of the time in one check of the cache checker: whether a line sits in two
+ways of a set, which compared the tags of every way pair of all 128 sets in
+every cycle. The checker now compares the tags of a set only in the cycle
+after its valid bits or a tag of it changed, and keeps the flag of every
+other set. The two forms were checked equal in every cycle after reset by a
+SymbiYosys proof at 4 sets of 4 ways (k-induction), which fails when the
+tag-write term is dropped. The test took 23 % to 26 % less CPU time with it
+(last column).
 
 Compiler cache
 ~~~~~~~~~~~~~~
 
 When ``ccache`` is on the path, the Makefile compiles every Verilator build
 through it, with the cache in ``build/ccache``. ``.ci/run`` installs it. A
-mutant copy of a unit testbench differs from the test build of that
-testbench in one RTL line, so only the few generated files that the fault
-changes are compiled again. For this to work, three settings are needed:
+mutant copy differs from the test build of its testbench in one RTL line, so
+only the few generated files that the fault changes are compiled again. For
+this to work, these settings are needed:
 
-- Unit builds run with ``-fno-dfg``. The DFG optimization numbers its
+- Every build runs with ``-fno-dfg``. The DFG optimization numbers its
   temporaries across the whole model, so one changed line renames them in
   nearly every file. With DFG on, 97 of the 113 generated files of the
   rbh_mshr testbench differed after a one-line fault in ``rbh_wbuf``, and
   with DFG off, 2 of them.
 - gcc writes a different precompiled header in every build. ``dv/compile.mk``
   writes a checksum of the preprocessed header beside it, and ccache hashes
-  that file instead (``CCACHE_PCH_EXTSUM``).
-- Mutant rows are built with coverage, like the unit test builds, and
-  ``make mutants`` runs the unit tests first, so that the mutant copies find
-  the objects in the cache.
+  that file instead (``CCACHE_PCH_EXTSUM``). ``CCACHE_BASEDIR`` makes the
+  paths inside the tree relative, so copies at other depths still hit.
+- Mutant copies are built with the flags and the coverage of the test
+  builds. ``make mutants`` runs the unit tests first, and ``make
+  mutants-top`` in the test command waits for the system test build of
+  rbh_top_st.
 
 The main program (``dv/sim_main.cpp``) takes the class name of its model from
 ``dv/compile.mk``, and not from ``-CFLAGS``, which Verilator passes to every
 compile. The Verilator runtime objects then compile alike in every build of
-one compile level, so the unit builds and the top-level builds each compile
-them once and take them from the cache after that.
+one compile level, so they are compiled once and taken from the cache after
+that.
 
-The top-level test builds go through the cache too, but no two of them share
-their generated files, so the cache saves them little within one run. They
-keep DFG on. The copies of ``make mutants-top`` are built with DFG off (see
-Mutation testing). The figures below were taken from the rbh_top_st system
-testbench without coverage, Verilated at DFG on and off from e497bd0 and
-from copies carrying row t01 (a line of the load replay queue) or row t14 (a
-line of the snoop pipe). A file is compiled again when it changed or when a
-header that it includes changed. Every model file but one includes
-``Vtb_top___024root.h``, and with DFG on, t14 changed that header.
-
-.. list-table::
-   :header-rows: 1
-
-   * - DFG
-     - Generated C++
-     - Files changed by t01
-     - Files changed by t14
-     - Files compiled again for t14
-   * - On
-     - 74 files, 97 MB
-     - 1 (1.0 MB)
-     - 36 (63 MB) and the root header
-     - 73
-   * - Off
-     - 117 files, 125 MB
-     - 1 (1.9 MB)
-     - 2 (2.5 MB)
-     - 2
-
-Coverage instrumentation adds about half to the generated C++ (128 MB against
-83 MB for the rbh_top_st system testbench). The test builds keep it, because
-``make coverage`` reads the data of the test runs.
-
-The figures below were measured at b78bd8c, one step at a time, on a shared
-eight-core machine while layout runs and other builds were using it. A single
-file was timed by compiling it alone in the build folder of the named target.
-The test CPU times come from two binaries, with the test program files at
-``-Os`` and at ``-O0``, run side by side.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Command
-     - Before
-     - After
-     - Load average
-   * - C++ of the system test program (``Vtb_top___024root__0.cpp``, 1,000
-       ``co_await`` points)
-     - ``make tb-st``
-     - 531 s at ``-Os``
-     - 113 s at ``-O0``
-     - 13 to 30
-   * - C++ of one directed test file (``Vtb_dir_tb_dir__18.cpp``, 250
-       ``co_await`` points)
-     - ``make dir-st``
-     - 872 s at ``-Os``
-     - 16 s at ``-O0``
-     - 22 to 35
-   * - C++ of the rbh_top_st system testbench with 2 jobs
-     - ``make tb-st``
-     - 685 s, every file at ``-Os``
-     - 639 s
-     - 13 to 20
-   * - Whole build of the rbh_top_st system testbench
-     - ``make tb-st``
-     - not finished
-     - 725 s
-     - 15 to 20
-   * - Whole build of the rbh_top_st directed testbench
-     - ``make dir-st``
-     - not measured
-     - 2,173 s
-     - 20 to 36
-   * - CPU time of ``random_races`` 9, ``random_reset`` 7, ``random_mixed`` 1
-       and ``measure_sig_false_conflicts`` 1
-     - ``make tb-st ONLY=<test>``
-     - 6.9, 4.8, 7.1 and 28.2 s
-     - 6.4, 4.9, 7.0 and 29.9 s
-     - about 15
-   * - CPU time of ``measure_abort_latency``, with ``Vtb_dir_tb_dir__18.cpp``
-       and ``__19.cpp`` at ``-Os`` before
-     - ``make dir-st ONLY=measure_abort_latency``
-     - 50.0 s
-     - 50.3 s
-     - 20 to 30
-   * - Mutant rows m05, m06, m09 and m24, two at a time
-     - ``MUTANT_PARALLEL=2 sh dv/mutants/run.sh m05 m06 m09 m24``
-     - not reported
-     - builds 35 to 266 s, simulations 6 s or less
-     - 18 to 20
-
-With these builds at b78bd8c, ``make tb-st ONLY=random_mixed`` passed its 8
-runs and ``make dir-st`` passed 66 tests with its 3 known failures of that
-commit. In the CI run of 8c232c8 every suite was built with this flow.
-``make dir-st`` passed 69 tests with its one known failure, and the whole run
-took 2,083 s. The 30 mutant rows took 1,478 s of it with four at a time, and
-the six formal tasks passed.
-
-The old flow pasted the fast C++ of the system testbench into two files of
-47 MB and 40 MB. Its build was stopped after the two had compiled for three
-minutes, because the machine ran out of free memory. The first of them holds
-the system test program, so it takes at least as long as that file alone at
-``-Os``. Verilator's conversion of the directed testbench with ``-j 2`` ran
-for 16 minutes, nearly all of it in system time, against 34 s on one thread
-at a lower load.
-
-Cache and compile levels
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures below were measured on the shared eight-core machine at a load
-average of 18 to 27, the earlier flow at beabc1c and the others at 9d08063. CPU time is user plus system time. A single
-file was timed by compiling it alone, without the precompiled header, in a
-Verilator output folder of the directed rbh_top_st testbench with coverage.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Flow
-     - Wall time
-     - CPU time
-   * - rbh_mshr unit testbench, no coverage, 1 job
-     - earlier flow (DFG on, pasted into one file)
-     - 303 s
-     - 213 s
-   * - rbh_mshr unit testbench, no coverage, 2 jobs, empty cache
-     - DFG off, one file per job
-     - 352 s
-     - 309 s
-   * - rbh_mshr unit testbench, ``make unit-rbh_mshr JOBS=1``, empty cache
-     - DFG off, one file per job, coverage
-     - 405 s
-     - 320 s
-   * - Mutant row m20 (``rbh_wbuf``) against rbh_mshr, after that build
-     - the same, 112 of 115 compiles taken from the cache
-     - 44 s
-     - not measured alone
-
-Verilator's own passes took 31 s of CPU time for the rbh_mshr testbench and
-49 s for the directed rbh_top_st testbench, so g++ takes nearly all of a
-build. Of the 73 MB of C++ of the rbh_mshr testbench with DFG on, about 60 MB is its test
-program. The 122 MB of the directed rbh_top_st testbench split into 39 MB of
-RTL model, 47 MB of test program files with 1 to 128 ``co_await`` points,
-16 MB of files with more, and 24 MB of slow (initialization) code. The
-rbh_mshr unit run itself takes 3.7 s of CPU time at ``-O0``, so the unit
-builds stay at ``-O0``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File of the directed testbench
-     - ``co_await`` points
-     - Size
-     - CPU time at ``-Os``
-     - CPU time at ``-O1``
-   * - ``Vtb_dir_tb_dir__75.cpp`` (RTL model)
-     - 0
-     - 10.1 MB
-     - 18.5 s
-     - 21.2 s
-   * - ``Vtb_dir_tb_dir__28.cpp``
-     - 32
-     - 1.2 MB
-     - 6.3 s
-     - not measured
-   * - ``Vtb_dir_tb_dir__24.cpp``
-     - 88
-     - 1.1 MB
-     - 12.2 s
-     - not measured
-   * - ``Vtb_dir_tb_dir__55.cpp``
-     - 61
-     - 2.3 MB
-     - 18.9 s
-     - not measured
-   * - ``Vtb_dir_tb_dir__31.cpp``
-     - 102
-     - 4.3 MB
-     - 50.4 s
-     - not measured
-
-``-O1`` is no faster to compile than ``-Os`` on the RTL model, and test
-program files below the limit of 128 ``co_await`` points compile at about
-the rate of ``-O0`` files (16 s for 1.4 MB, measured at b78bd8c). The
-top-level builds therefore keep their levels.
+A copy of the rbh_top_st system testbench with row t01 of the top-level
+table took 141 of its 142 compiles from the cache, and the row was built in
+48 s and killed in 1 s. A row whose fault changes how Verilator splits the
+model into files compiles most of them again (rows t09, t21 and t24 of the
+top-level table, about 450 s each), so these rows stay out of CI.
 
 Coverage
 --------

@@ -79,7 +79,7 @@ run outside CI.
 | `make unit-<name>` | one unit testbench |
 | `make elab` | Yosys elaboration of both tops, rejecting latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against the test its row names (see Mutation testing) |
-| `make mutants-top` | the 24 planted faults of `dv/mutants/mutants_top.tsv`, each run against the system test and the directed tests of its area (outside CI). `MUTANTS_TOP=ci` runs rows t01, t10, t11, t12, t14, t15 and t18 against the system test of rbh_top_st alone |
+| `make mutants-top` | the 24 planted faults of `dv/mutants/mutants_top.tsv`, each run against the system test and the directed tests of its area. `MUTANTS_TOP=ci`, which the test command uses, runs rows t01, t08, t10, t11, t12, t14, t15, t18, t20, t22 and t23 against the system test of rbh_top_st alone |
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys proofs, bounded checks and reach covers of the cache body at proof size, started from a legal cache state (see Formal proofs) |
 | `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
@@ -300,12 +300,26 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   after the CompAck (dir `hold_retry_wake_storm`). The interface
   specification sets no bound on that wait and does not say which freed
   slot counts.
-- The top-level testbenches check that `s_apb_pready` is high in every
-  access (`dv/tb/tb_monitor.svh`, `dv/dir/dir_apb.svh`). The RTL ties it
-  high, so these checks cannot fail.
-- The unit testbench of the store pipe reads `st_upd_valid` and `stm_valid`
-  in the time step in which it changes other inputs of the unit, so the
-  value it sees depends on the simulator's evaluation order.
+- The APB masters of the top-level testbenches fail a test after 16 wait
+  states, a bound that the shipped RTL cannot reach, because it ties
+  `s_apb_pready` high. The bound is kept so that the masters follow the APB
+  protocol, and it is not counted as a passed check.
+- The testbenches make no check for unknown values, because their Verilator
+  models are two-state. Unknown control outputs after reset are checked by
+  `make gatesim` only.
+- The assertion `a_apb_setup_access` of the rbh_csr checker checks the
+  testbench's own APB master (a setup phase before every access phase), not
+  the design. It is kept as a check of the unit's inputs.
+- The unit testbench of the store pipe ties `stblk_hit` low, because it has
+  no load pipe, so the assertion `a_order_block` of the store-pipe checker is
+  enabled only in the top-level tests, and no cover point shows that they
+  reach it.
+- The tests `measure_sig_false_conflicts` of both top-level testbenches
+  check that every signature hit is one that the hash formula predicts, but
+  not that every predicted hit is seen, because the design chooses which 8
+  of the 264 lines read stay in the cache. A signature that never hits
+  would pass them. The directed test `snoop_signature_shared` fails on such
+  a signature.
 - The wall-clock limits of a test (1,200 s), of a formal task (3,600 s from
   the start of sby, waiting time included) and of a mutant row are close on
   a loaded or two-core machine. On a machine at a load average of about 25,
