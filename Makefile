@@ -6,9 +6,18 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= 2
-PARALLEL   ?= 4
 COVERAGE   ?= 1
 FORMAL_RUN ?= ci
+
+# Scale the runs to the cores that this make may use
+# The test command starts one make job per core, so each target runs a
+# quarter of the cores in parallel, at least one. nproc counts only the
+# cores of the affinity mask, so a run under taskset scales too.
+CORES      ?= $(shell nproc 2>/dev/null || echo 2)
+SHARE      := $(shell c=$$(( $(CORES) / 4 )); [ $$c -lt 1 ] && c=1; [ $$c -gt 4 ] && c=4; echo $$c)
+PARALLEL   ?= $(SHARE)
+export MUTANT_PARALLEL ?= $(SHARE)
+export FORMAL_JOBS ?= $(shell [ $(SHARE) -lt 2 ] && echo 2 || echo 3)
 
 VFLAGS     := -Wall -Irtl/include
 
@@ -28,7 +37,7 @@ endif
 
 UNITS      := $(sort $(notdir $(wildcard dv/unit/*)))
 UNIT_RUNS  := $(addprefix unit-,$(UNITS))
-SUITES     := tb-st tb-smt2 dir-st dir-smt2
+SUITES     := tb-st dir-smt2 dir-st tb-smt2
 
 .PHONY: all lint test elab mutants mutants-top coverage formal unit top model model-full model-bounded soak synth pnr gatesim clean $(UNIT_RUNS) $(SUITES)
 
@@ -81,9 +90,13 @@ mutants: unit
 # the rows that the system test kills and whose copies recompile only the
 # files of their fault, and runs them on that suite alone.
 MUTANTS_TOP    ?= all
-MUTANTS_TOP_CI := t01 t10 t11 t12 t14 t15 t18
+MUTANTS_TOP_CI := t01 t08 t10 t11 t12 t14 t15 t18 t20 t22 t23
 
-mutants-top:
+# Start the rows after the test builds of their suites when the same make
+# runs those, so that the copies take the unchanged objects from the cache
+MUTANTS_TOP_AFTER := $(if $(filter test top,$(MAKECMDGOALS)),$(if $(filter ci,$(MUTANTS_TOP)),tb-st,top))
+
+mutants-top: | $(MUTANTS_TOP_AFTER)
 	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
 	  MUTANT_CCACHE=$(CCACHE_DIR) $(if $(filter ci,$(MUTANTS_TOP)),MUTANT_SUITES=tb-st) \
 	  sh dv/mutants/run.sh $(if $(filter ci,$(MUTANTS_TOP)),$(MUTANTS_TOP_CI),$(MUTANTS_TOP))
