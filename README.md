@@ -132,7 +132,7 @@ time is given under Known issues.
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
 | Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,881 of 1,885), 99.9 % of branches (737 of 738), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
-| Top-level mutants | none set | both tops | 15 of 24 run on ab9821a: 13 killed, 1 equivalent (t07), 1 survived (t17) | `make mutants-top` (outside CI) |
+| Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`) |
 
 `make coverage` merged the 11 unit runs and the runs of both tops with no
 line or branch exclusion. The two mutants of `make mutants` that survived are
@@ -358,17 +358,18 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
 - The pipeline model's held-store buffer has two entries, and every store
   goes to line 0. A store that passes a held store of another line, and a
   store held behind an older load of its hart, are not checked there.
-- Of the 24 top-level mutants of `make mutants-top`, 15 have run on
-  ab9821a: 13 killed, t07 equivalent on rbh_top_st and waived with its
-  reason, and one survivor, t17. Row t17 drops the order of an eviction
-  behind a clean copy of the same line that enters the write-back buffer in
-  the same cycle, a case that no area test produces yet. Rows t03 to t06,
-  t13, t16 and t19 to t21 have not run on this tree (t16 is equivalent and
-  waived), so `make mutants-top` has not passed as a whole. None of the rows
-  runs in CI, because the two-core time of `.ci/run` has no room left for
-  them (see below). `make mutants-top MUTANTS_TOP=ci` took 3,063 s of wall
-  time and 826 s of CPU time from an empty build folder on a machine at a
-  load average of about 24 (Mutation testing, section Build and run cost).
+- `make mutants-top` fails, because row t17 survives. Every one of the 24
+  rows has run on the RTL of b42c6e9 (Mutation testing, section Top-level
+  results): 21 were killed, and t07 and t16 are equivalent and waived with
+  their reasons. Row t19 survived the tests of its area until the directed
+  test `woken_store_abort` was added, which killed it in a run of that test
+  alone on its copy. Row t17 drops the order of an eviction behind a clean
+  copy of the same line that enters the write-back buffer in the same cycle.
+  The directed test `clean_copy_eviction_order` checks that order at the
+  home, but its closest approach from the ports put the clean copy 5 cycles
+  after the eviction, so the row is not killed and not shown equivalent.
+  CI runs the 11 rows that the system test kills and whose copies compile
+  only the files of their fault.
 - `make pnr` does not pass for every unit, after the fourth round of layout
   runs. The units below are listed with their best figure and the stage it
   came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
@@ -405,8 +406,11 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     path through the tag compare or the abort point. rbh_stpipe was not
     detail-routed on the shipped RTL, and rbh_stpipe of rbh_top_smt2 was not
     run.
-  - rbh_st_smb of both tops and rbh_snoop of both tops have not been laid
-    out on the shipped RTL.
+  - rbh_st_smb of rbh_top_st, on the shipped RTL (b42c6e9), finished
+    global routing with -144.3 ps of setup slack at WC, on a path from the
+    `snp_drain_way` input through the drain pick into the `smb_aged`
+    output, and its detailed route was stopped. rbh_st_smb of rbh_top_smt2
+    and rbh_snoop of both tops have not been laid out on the shipped RTL.
 
   No release is tagged, because a release needs every unit to pass.
 - `.ci/run` does not keep to the aim of 100 minutes on two cores. A run of
