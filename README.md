@@ -238,20 +238,18 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Thirteen unit runs pass `make pnr` on the RTL of the shipped tree (every
+Fifteen unit runs pass `make pnr` on the RTL of the shipped tree (every
 net routed, no router DRC violation, no negative setup or hold slack at WC
-and BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim and rbh_ldpipe of
+and BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim, rbh_ldpipe and rbh_snoop of
 both tops, and rbh_wbuf of rbh_top_st. The RTL of each of these units is unchanged in the
-shipped tree since its run, and rbh_txctl has one netlist for both tops. The
-runs of rbh_snoop listed below passed on ab3272a, but they no longer apply,
-because the snoop pipe now drives one merge-buffer drain per response slot.
+shipped tree since its run, and rbh_txctl has one netlist for both tops. 
 The units that do not pass are listed under Known issues with their best
 figures.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_snoop (no longer applies) | rbh_top_st | ab3272a | 20,740 | 2,560 um2 | 40.0 % | +286.2 ps | +667.4 ps | +17.3 ps | +3.7 ps | 21,875 | 0 | 54 min |
-| rbh_snoop (no longer applies) | rbh_top_smt2 | ab3272a | 20,395 | 2,656 um2 | 39.3 % | +232.5 ps | +646.6 ps | +19.5 ps | +1.8 ps | 21,535 | 0 | 51 min |
+| rbh_snoop | rbh_top_st | b42c6e9 | 20,541 | 2,586 um2 | 38.8 % | +290.1 ps | +681.6 ps | +15.6 ps | +3.8 ps | 21,666 | 0 | 30 min |
+| rbh_snoop | rbh_top_smt2 | b42c6e9 | 20,197 | 2,622 um2 | 39.0 % | +253.2 ps | +648.4 ps | +22.0 ps | +4.0 ps | 21,342 | 0 | 29 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
 | rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
 | rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
@@ -410,19 +408,12 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     global routing with -144.3 ps of setup slack at WC, on a path from the
     `snp_drain_way` input through the drain pick into the `smb_aged`
     output, and its detailed route was stopped. rbh_st_smb of rbh_top_smt2
-    and rbh_snoop of both tops have not been laid out on the shipped RTL.
+    has not been laid out on the shipped RTL.
 
   No release is tagged, because a release needs every unit to pass.
-- `.ci/run` does not keep to the aim of 100 minutes on two cores. A run of
-  237f926 on a clean clone with an empty HOME, pinned to two cores
-  (`taskset -c 0,1`) while other jobs used the other six and the machine
-  was swapping (load average 27.5 at the start), took 6,948 s (116 minutes)
-  with 12,584 s of user and 564 s of system CPU time. It ran with
-  `MAKEFLAGS=k`, so that every target ran although two held-store tests of
-  dir smt2 still had known-failure lines (they passed, and the lines are
-  gone in the shipped tree), and the coverage merge, which needs a passing
-  `make test`, did not run. The four coverage-instrumented top-level builds
-  took 73 to 100 minutes each on those two cores. The 120-minute limit of
-  CI is therefore close on a two-core machine, and no top-level mutant runs
-  in CI. An earlier run of 45bf6ec, with fewer tests and an idle machine
-  beside it, took 79 minutes.
+- `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
+  cores (`taskset -c 0,1`) while a layout run used two other cores, passed in
+  3,450 s (58 minutes) with 6,000 s of user and 404 s of system CPU time,
+  within the aim of 100 minutes. No eight-core run of this tree was timed.
+  The last timed run on more cores is the six-core run of d19c63a under
+  Measured results, made with the older build options.
