@@ -28,15 +28,16 @@ endif
 # sets so that their RAMs stay macros, and lose ways instead. The signature
 # is laid out at a quarter of its bits. Both are over 40,000 cells at full
 # size. The MSHR unit, with its entries, wake-up, refill buffers and
-# allocation, is laid out whole at 4 of its 16 entries, because at 16 it is
-# about 100,000 cells.
+# allocation, is laid out whole at 2 of its 16 entries, the size of the
+# formal proofs. At 16 it is about 100,000 cells, and the detailed route of
+# 4 entries did not finish within the time one run can have.
 HARTS_rbh_top_st   = 1
 HARTS_rbh_top_smt2 = 2
 HART_UNITS   = rbh_arrays rbh_ldpipe rbh_stpipe rbh_st_smb rbh_mshr \
                rbh_mshr_entry rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc \
                rbh_wbuf rbh_snoop rbh_victim rbh_csr
 UNIT_PARAMS_rbh_arrays = SETS 128 WAYS 2
-UNIT_PARAMS_rbh_mshr   = MSHRS 4
+UNIT_PARAMS_rbh_mshr   = MSHRS 2
 UNIT_PARAMS_rbh_sig    = SIG_BITS 1024 STORE_QUERY $(if $(filter rbh_top_smt2,$(TOP)),1,0)
 ifneq ($(UNIT),)
 ifneq ($(SIZE),full)
@@ -74,12 +75,15 @@ endif
 
 # Floorplan of the arrays
 # Detailed routing of the arrays did not converge with the 22 RAMs where the
-# macro placer put them. Their die is fixed at about 26 % utilization, the RAMs
-# are placed in columns by syn/arrays_floorplan.tcl with every pin edge on an
-# open channel, and rows keep 4.32 um clear of each RAM.
+# macro placer put them. The RAMs are placed in columns by
+# syn/arrays_floorplan.tcl with every pin edge on an open channel, and rows
+# keep 4.32 um clear of each RAM. The die is as high as a column of eight data
+# RAMs and as narrow as the edge channels and the line-state logic between the
+# columns allow (about 32 % utilization), because the router's memory and time
+# grow with the die.
 ifeq ($(UNIT),rbh_arrays)
-export DIE_AREA       = 0 0 199.584 216
-export CORE_AREA      = 2.16 2.16 197.424 213.84
+export DIE_AREA       = 0 0 164.16 216
+export CORE_AREA      = 2.16 2.16 162.0 213.84
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/arrays_floorplan.tcl
 export MACRO_ROWS_HALO_X = 4.32
 export MACRO_ROWS_HALO_Y = 2.16
