@@ -1,7 +1,7 @@
 # Ribadeo-HTM protocol models
 
 BUILD   ?= ../build/model
-MODELS  := rbh_msg rbh_pipe rbh_pipe2 rbh_pipe3
+MODELS  := rbh_msg rbh_msg_two_lines rbh_pipe rbh_pipe2 rbh_pipe3
 THREADS ?= 4
 LIMIT   := 300
 FULL_LIMIT ?= 10800
@@ -61,6 +61,12 @@ $(BUILD)/rbh_msg_full.m: rbh_msg.m
 	@echo "model: deriving $@ (TWO_LINES true)"
 	sed 's/^  TWO_LINES: false;/  TWO_LINES: true;/' $< > $@
 	@grep -q '^  TWO_LINES: true;' $@ || { echo "model: TWO_LINES not set in $@"; rm -f $@; exit 1; }
+
+# Derive the cut-down two-line run of make model
+$(BUILD)/rbh_msg_two_lines.m: $(BUILD)/rbh_msg_full.m
+	@echo "model: deriving $@ (CUT_DOWN true)"
+	sed 's/^  CUT_DOWN: false;/  CUT_DOWN: true;/' $< > $@
+	@grep -q '^  CUT_DOWN: true;' $@ || { echo "model: CUT_DOWN not set in $@"; rm -f $@; exit 1; }
 
 # Derive the two-line run at two caches, which finishes
 $(BUILD)/rbh_msg_two_caches.m: $(BUILD)/rbh_msg_full.m

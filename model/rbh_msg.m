@@ -1,8 +1,12 @@
 -- Ribadeo-HTM coherence message model
 
--- Two lines run past the five-minute limit of make model, so LINES is cut to
--- one. TWO_LINES selects the run of make model-full, which also checks
--- serializability across lines and false signature hits.
+-- TWO_LINES gives the model the required two lines. With CUT_DOWN also set it
+-- is the two-line run of make model, which must finish in five minutes, so
+-- each cache has one request at a time (a read or one write-back entry, never
+-- both), read-set lines are never evicted, so the signature stays empty, and
+-- TABORT is not issued. make model-full runs two lines without these cuts,
+-- which also checks false signature hits, and make model-bounded runs them to
+-- a fixed depth. The one-line run of make model keeps every behaviour.
 --
 -- BACK_TO_BACK starts the next transaction in the step that commits or aborts
 -- the last one. A cache between transactions takes every message exactly as
@@ -16,11 +20,15 @@
 -- Both drop intermediate states but no outcome that the properties can see.
 const
   TWO_LINES: false;
+  CUT_DOWN: false;
   CACHES: 3;
   LINES: TWO_LINES ? 2 : 1;
-  WB_SLOTS: 2;
+  WB_SLOTS: CUT_DOWN ? 1 : 2;
   BACK_TO_BACK: true;
   SHORT_STEPS: TWO_LINES;
+  ONE_REQUEST: CUT_DOWN;
+  READ_SET_EVICTIONS: !CUT_DOWN;
+  EXPLICIT_ABORTS: !CUT_DOWN;
 
 type
   Cache: scalarset(CACHES);
@@ -124,7 +132,12 @@ begin
   for l: Line do
     total := total + wbcount[c][l];
   end;
-  return total < WB_SLOTS;
+  return total < WB_SLOTS & (!ONE_REQUEST | mshr_free(c));
+end;
+
+function can_request(c: Cache): boolean;
+begin
+  return mshr_free(c) & (!ONE_REQUEST | forall l: Line do wbcount[c][l] = 0 end);
 end;
 
 function tx_parked(c: Cache): boolean;
@@ -540,7 +553,7 @@ ruleset c: Cache do
   end;
 
   rule "tabort"
-    tx[c] = ACTIVE
+    EXPLICIT_ABORTS & tx[c] = ACTIVE
   ==>
   begin
     abort_tx(c);
@@ -556,7 +569,7 @@ ruleset c: Cache; l: Line do
   end;
 
   rule "load miss"
-    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LI
+    tx[c] = ACTIVE & can_request(c) & line[c][l].state = LI
   ==>
   begin
     start_read(c, l, OP_RS, ACC_LOAD);
@@ -574,14 +587,14 @@ ruleset c: Cache; l: Line do
   end;
 
   rule "store upgrade"
-    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LS
+    tx[c] = ACTIVE & can_request(c) & line[c][l].state = LS
   ==>
   begin
     start_read(c, l, OP_UPG, ACC_STORE);
   end;
 
   rule "store miss"
-    tx[c] = ACTIVE & mshr_free(c) & line[c][l].state = LI
+    tx[c] = ACTIVE & can_request(c) & line[c][l].state = LI
   ==>
   begin
     start_read(c, l, OP_RU, ACC_STORE);
@@ -593,6 +606,7 @@ end;
 ruleset c: Cache; l: Line do
   rule "evict"
     valid(line[c][l].state) & !line[c][l].wbit
+    & (READ_SET_EVICTIONS | !line[c][l].rbit)
     & mshr[c][l].state = MS_FREE & wb_room(c)
   ==>
   begin
