@@ -1,7 +1,7 @@
 # Ribadeo-HTM protocol models
 
 BUILD   ?= ../build/model
-MODELS  := rbh_msg rbh_msg_two_lines rbh_pipe rbh_pipe2 rbh_pipe3
+MODELS  := rbh_msg rbh_msg_two_lines rbh_pipe rbh_pipe2 rbh_pipe3 rbh_pipe4
 THREADS ?= 4
 LIMIT   := 300
 FULL_LIMIT ?= 10800

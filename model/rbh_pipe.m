@@ -1,20 +1,29 @@
 -- Ribadeo-HTM pipeline model
 
--- CONFIG picks one of three runs, because the whole model does not finish in
+-- CONFIG picks one of four runs, because the whole model does not finish in
 -- five minutes. Run 1 has three lines in two ways, so that misses need
 -- victims, and no transactions. Run 2 has one line, two MSHR slots and
--- transactions. Run 3 has two lines, one slot and transactions. Stores,
--- snoops and transactional loads go to line 0 only.
+-- transactions. Run 3 has two lines, one slot and transactions. In these
+-- runs stores, snoops and transactional loads go to line 0 only, and a store
+-- waits at the port while an older load of its line may still replay.
+--
+-- Run 4 checks the order of held stores. It has two lines and one slot like
+-- run 3 but no transactions, and stores and loads go to both lines, so a
+-- store can pass a held store of the other line. Stores are also accepted
+-- behind older loads of their line, and a store in S2 that finds such a load
+-- waiting to replay is held until a load has been in L2, as the RTL does.
+-- Run 4 with transactions does not finish in five minutes.
 const
   CONFIG: 1;
   WAYS: 2;
   LINES: CONFIG = 1 ? 3 : (CONFIG = 2 ? 1 : 2);
-  STORE_LINES: 1;
+  STORE_LINES: CONFIG = 4 ? 2 : 1;
+  LOAD_HOLD: CONFIG = 4;
   SNOOP_LINES: 1;
   SLOTS: CONFIG = 2 ? 2 : 1;
   SMB_ENTRIES: 2;
   HOLD_ENTRIES: 2;
-  TRANSACTIONS: CONFIG != 1;
+  TRANSACTIONS: CONFIG = 2 | CONFIG = 3;
 
 type
   Way: 0..WAYS - 1;
@@ -42,7 +51,7 @@ type
   SnpSource: enum {SRC_NONE, SRC_ARRAY, SRC_WBUF};
   -- HW_READY also covers a store held behind an older held store of its
   -- line, because the retry itself waits for those to enter the pipe.
-  HoldWait: enum {HW_READY, HW_SLOT, HW_MSHR};
+  HoldWait: enum {HW_READY, HW_SLOT, HW_MSHR, HW_LOAD};
 
   CacheWay: record
     valid: boolean;
@@ -65,6 +74,10 @@ type
     rsv: boolean;
     retry: boolean;
     entry: HoldIndex;
+    -- loads only, in run 4: passed through the replay queue, and the held
+    -- stores that are older than the load
+    replayed: boolean;
+    older: array [HoldIndex] of boolean;
   end;
 
   HeldStore: record
@@ -172,6 +185,8 @@ begin
   undefine a.rsv;
   undefine a.retry;
   undefine a.entry;
+  undefine a.replayed;
+  undefine a.older;
 end;
 
 procedure clear_hold(i: HoldIndex);
@@ -313,6 +328,48 @@ begin
   return st.valid & st.line = ld.line & (st.woken | !ld.woken);
 end;
 
+-- A load that has passed through the replay queue is older than every port
+-- store in S0 to S2 and waits only for the held stores in its mask. A fresh
+-- load treats every held or retried store as older.
+function store_before(ld: Access; st: Access; port_older: boolean): boolean;
+begin
+  if !st.valid | st.line != ld.line then return false; end;
+  if st.woken then return true; end;
+  if ld.woken then return false; end;
+  if st.retry then return !ld.replayed | ld.older[st.entry]; end;
+  return port_older & !ld.replayed;
+end;
+
+-- Find an older load of the line that waits to replay. A retried store is
+-- younger only than the loads whose mask lacks its entry.
+function load_before(st: Access; ld: Access): boolean;
+begin
+  if !ld.valid | ld.woken | ld.line != st.line then return false; end;
+  if !ld.replayed then return false; end;
+  return !st.retry | !ld.older[st.entry];
+end;
+
+procedure set_older(var ld: Access);
+begin
+  for i: HoldIndex do
+    ld.older[i] := hold[i].valid;
+  end;
+end;
+
+-- Drop freed entries from a load's mask and follow the entries when they move
+procedure update_older(var ld: Access; move: boolean);
+begin
+  if ld.valid & !ld.woken & !isundefined(ld.older[0]) then
+    for i: HoldIndex do
+      ld.older[i] := ld.older[i] & hold[i].valid;
+    end;
+    if move then
+      ld.older[0] := ld.older[HOLD_ENTRIES - 1];
+      ld.older[HOLD_ENTRIES - 1] := false;
+    end;
+  end;
+end;
+
 function free_slot(): SlotIndex;
 begin
   for s: SlotIndex do
@@ -381,8 +438,15 @@ end;
 
 -- Keep held stores at the front. Retries in flight follow their entry.
 procedure compact_hold();
+var move: boolean;
 begin
-  if HOLD_ENTRIES > 1 & !hold[0].valid & hold[HOLD_ENTRIES - 1].valid then
+  move := HOLD_ENTRIES > 1 & !hold[0].valid & hold[HOLD_ENTRIES - 1].valid;
+  if LOAD_HOLD then
+    update_older(ld1, move);
+    update_older(ld2, move);
+    update_older(replay, move);
+  end;
+  if move then
     hold[0] := hold[HOLD_ENTRIES - 1];
     clear_hold(HOLD_ENTRIES - 1);
     if st1.valid & st1.retry then st1.entry := 0; end;
@@ -569,6 +633,7 @@ var
   value: boolean;
 
   -- store S2
+  s2order: boolean;
   s2perform: boolean;
   s2way: WayOrNone;
   s2push: boolean;
@@ -616,6 +681,7 @@ var
   old2: Access;
   oreplay: Access;
   oldloads: 0..2;
+  older: boolean;
   wascommit: boolean;
   conflict: boolean;
 begin
@@ -651,6 +717,10 @@ begin
     if ld2.woken then return_slot(ld2, true); end;
     clear_access(ld2);
   end;
+
+  -- Find an older load that stops the store in S2, which then takes no MSHR
+  s2order := LOAD_HOLD & st2.valid & !st2.woken
+             & (load_before(st2, ld2) | load_before(st2, replay) | load_before(st2, ld1));
   if ld2.valid then
     l := ld2.line;
     w := ld2way;
@@ -671,7 +741,7 @@ begin
       clear_access(ld2);
     elsif w != WAYS then
       l2hit := w;
-    elsif !mshr.valid & !(st2.valid & !st2.woken) then
+    elsif !mshr.valid & !(st2.valid & !st2.woken & !s2order) then
       -- store S2 allocates first when both miss, see below
       mshr.valid := true;
       mshr.line := l;
@@ -777,6 +847,9 @@ begin
     if !st2.woken & older_held(l, st2.retry ? st2.entry : HOLD_ENTRIES) then
       tohold := st2;
       holdwait := HW_READY;
+    elsif s2order then
+      tohold := st2;
+      holdwait := HW_LOAD;
     elsif !st2.woken & mshr.valid & mshr.line = l then
       if has_free_slot() then
         park(true, st2);
@@ -1148,11 +1221,12 @@ begin
     hold[retryentry].inflight := true;
   elsif stin != LINES & hold_count() < HOLD_ENTRIES & stcount = 0 & reserved < SMB_ENTRIES
         & (txs = TX_IDLE | txs = TX_ACTIVE)
-        & !(old1.valid & !old1.woken & old1.line = stin)
-        & !(old2.valid & !old2.woken & old2.line = stin)
-        & !(oreplay.valid & oreplay.line = stin) then
-    -- An older load to the line may still replay, and a younger store must
-    -- not pass it, so the store waits at the port.
+        & (LOAD_HOLD
+           | (!(old1.valid & !old1.woken & old1.line = stin)
+              & !(old2.valid & !old2.woken & old2.line = stin)
+              & !(oreplay.valid & oreplay.line = stin))) then
+    -- In runs 1 to 3 an older load to the line that may still replay keeps
+    -- the store at the port, so that the store cannot pass it.
     if txs = TX_ACTIVE & (wb.valid | wbrsv) then
       -- a transactional store needs a write-back reservation
     else
@@ -1182,10 +1256,18 @@ begin
   if ld1.valid then
     l := ld1.line;
     -- same-hart stores in S0 to S2 and the held-store buffer
-    if bankbusy | smbwrite != WAYS | tagwrite
-       | store_ahead(ld1, newst) | store_ahead(ld1, ost1)
-       | store_ahead(ld1, ost2)
-       | (!ld1.woken & exists i: HoldIndex do ohold[i].valid & ohold[i].line = l end) then
+    if LOAD_HOLD then
+      if !ld1.woken & !ld1.replayed then set_older(ld1); end;
+      older := store_before(ld1, newst, false) | store_before(ld1, ost1, false)
+               | store_before(ld1, ost2, true)
+               | (!ld1.woken & exists i: HoldIndex do
+                    hold[i].valid & hold[i].line = l & (!ld1.replayed | ld1.older[i]) end);
+    else
+      older := store_ahead(ld1, newst) | store_ahead(ld1, ost1)
+               | store_ahead(ld1, ost2)
+               | (!ld1.woken & exists i: HoldIndex do ohold[i].valid & ohold[i].line = l end);
+    end;
+    if bankbusy | smbwrite != WAYS | tagwrite | older then
       if ld1.woken then
         return_slot(ld1, false);
       else
@@ -1230,10 +1312,12 @@ begin
     newld.woken := false;
     undefine newld.slot;
     undefine newld.rsv;
+    if LOAD_HOLD then newld.replayed := false; end;
   end;
   if toreplay.valid then
     assert !replay.valid "replay queue overflow";
     replay := toreplay;
+    if LOAD_HOLD then replay.replayed := true; end;
   end;
 
   -- Advance the snoop pipe
@@ -1366,6 +1450,8 @@ begin
          & (!mshr.valid | mshr.line != hold[i].line | has_free_slot()) then
         hold[i].wait := HW_READY;
       elsif hold[i].wait = HW_MSHR & !mshr.valid then
+        hold[i].wait := HW_READY;
+      elsif hold[i].wait = HW_LOAD & (old2.valid | ap) then
         hold[i].wait := HW_READY;
       end;
     end;
