@@ -1718,9 +1718,12 @@ Protocol models
 ---------------
 
 The protocol is checked by two Rumur models, run by ``make model`` outside CI.
-``make model-full`` runs the message model at one line without shortcuts and
-then at two lines, first at two caches and then at three, and ``make
-model-bounded`` runs it at three caches and two lines to a fixed depth. The
+``make model`` runs the message model at three caches with one line and with
+two lines, the second cut down to finish within its limit, and four runs of
+the pipeline model, each within 300 s. ``make model-full`` runs the message
+model at one line without shortcuts and then at two lines without the cuts,
+first at two caches and then at three, and ``make model-bounded`` runs it
+without the cuts at three caches and two lines to a fixed depth. The
 message model (``model/rbh_msg.m``) covers the coherence messages between
 caches and the home, and the pipeline model (``model/rbh_pipe.m``) covers the
 pipes of one cache cycle by cycle. You can
@@ -1730,8 +1733,8 @@ rules, the home-node contract above and the ordering rules of the core port.
 Message model
 ~~~~~~~~~~~~~
 
-The model has three caches, a home node and one line. Each cache holds the
-line in I, S, E or M with one R and one W bit, a transaction state, a
+The model has three caches, a home node and one or two lines. Each cache holds
+a line in I, S, E or M with one R and one W bit, a transaction state, a
 signature bit, one MSHR and a write-back buffer of two entries. A signature
 query may also report a false hit when another line is a member. Evictions
 happen at any time to any line that is not in the write set and has no MSHR,
@@ -1792,6 +1795,29 @@ every run. ``make model`` runs one line with the first shortcut only, to stay
 within five minutes on a loaded machine. ``make model-full`` starts with one
 line and no shortcut, so the one-line result does not depend on them.
 
+The two-line run of ``make model`` sets the constant ``CUT_DOWN`` beside
+``TWO_LINES`` and has all three shortcuts. It keeps three caches, the R and W
+bits, requester-wins, clean copies, every invariant and the liveness check,
+and it leaves out these behaviours:
+
+- Each cache has one request at a time. It sends no read while a write-back
+  entry waits, and it pushes no entry (an eviction or a clean copy) while its
+  MSHR is busy, so its write-back buffer holds one entry. A read that waits
+  for a write-back of its line, a write-back beside a read of the other line
+  and two buffer entries of one line are therefore not reached.
+- Read-set lines are never evicted, so the signature stays empty. Signature
+  hits, false hits from the other line and the silent drop of read-set lines
+  are not reached.
+- TABORT is not issued. Conflict aborts still discard the write set of both
+  lines.
+
+The one-line run of ``make model`` checks each of these at one line, except
+false hits, which need a second line. ``make model-full`` checks all of them
+at two lines with two caches, and ``make model-bounded`` at three caches to
+13 steps. A form of the cut-down run that sent reads behind a write-back, but
+had no clean copies, found 2,829,029 states, and its liveness check did not
+end within five minutes.
+
 .. list-table::
    :header-rows: 1
 
@@ -1802,10 +1828,16 @@ line and no shortcut, so the one-line result does not depend on them.
      - Run time
      - Result
    * - 3 caches, 1 line, back to back (``make model``)
-     - 2
+     - 4
      - 314,584
      - 2,694,408
-     - 182 s
+     - 30 s
+     - no error
+   * - 3 caches, 2 lines, cut down (``make model``)
+     - 4
+     - 355,007
+     - 3,166,424
+     - 61 s
      - no error
    * - 3 caches, 1 line, no shortcut (``make model-full``)
      - 1
@@ -1832,9 +1864,11 @@ line and no shortcut, so the one-line result does not depend on them.
      - 3,572 s
      - no error to that depth
 
-Every run was made on a shared machine under full load, a load average of
-about 25 on eight cores for every run but the one at two caches. The runs that
-finished include the liveness check, except ``make model-bounded``, which has
+The two rows of ``make model`` come from one ``make model`` run with its
+default of four threads, pinned to two cores of a shared machine at a load
+average of about 19 on eight cores. The other runs were made on that machine
+under full load, a load average of about 25, except the one at two caches.
+The runs that finished include the liveness check, except ``make model-bounded``, which has
 none. With two threads on that machine, one line without shortcuts explored
 every state in about 200 s, and the 300 s limit of ``make model`` stopped it
 during its liveness check.
@@ -1879,6 +1913,14 @@ and without the shortcuts.
      - unexpected refill data
      - 49,770
 
+The cut-down two-line run of ``make model``, with one thread, fails on the
+first fault after 82 states and on the fourth after 13,194 states. It cannot
+reach the second, because it evicts no read-set line, and it explores all
+318,549 states without finding the third, because a clean copy waits in its
+write-back buffer only while the home is busy with the line. The one-line run
+of ``make model`` fails on the second after 1,408 states and on the third
+after 28,910 states.
+
 Exhaustive symmetry reduction finds the same number of states for one line
 and takes twice as long. At two lines it finds a fifth fewer states to a depth
 of 12 steps but runs five times slower, so the model uses Rumur's default
@@ -1889,13 +1931,15 @@ What the model leaves out
 
 The model is cut down as follows.
 
-- One line and back-to-back transactions in ``make model``, to stay within
-  five minutes. Serializability across two lines, false signature hits and
-  the sharing of the MSHR and the write-back buffer between lines are checked
-  only by ``make model-full`` and ``make model-bounded``. The first finishes
-  at two caches, but not at the required three (see the table).
-  Simulation covers them, through the serial-order check of the system
-  testbench and the signature tests.
+- Back-to-back transactions in ``make model``, and in its two-line run one
+  request per cache, no eviction of a read-set line and no TABORT, to stay
+  within five minutes (see above). Serializability across two lines and the
+  sharing of the MSHR between lines are checked by that run. False signature
+  hits, and reads and write-backs of two lines that are in progress together,
+  are checked only by ``make model-full`` and ``make model-bounded``. The
+  first finishes at two caches, but not at the required three (see the
+  table), and the second stops at 13 steps. Simulation covers them, through
+  the serial-order check of the system testbench and the signature tests.
 - Every access is transactional. Plain data reaches the caches only through
   committed transactions, and uncacheable accesses are not modeled.
 - One hart per cache, no nesting, and no capacity abort (evictions are
@@ -1958,8 +2002,9 @@ the snoop in P2, eviction cancelled by a hit on the victim in the same cycle,
 and the commit and abort masks for the snoop in P2.
 
 A store is held in S2 for the reasons of `Held stores`_ that the model has: an
-older held store of its line, an MSHR of its line without a free slot, a busy
-MSHR when it needs one, and a clean copy that finds no write-back entry free.
+older held store of its line, an older load of its hart to the line that waits
+to replay (run 4 only), an MSHR of its line without a free slot, a busy MSHR
+when it needs one, and a clean copy that finds no write-back entry free.
 Each entry records the event that it waits for. At the end of every cycle, an
 entry that waits for a slot becomes ready when the MSHR has a free slot, has
 finished or serves another line, and an entry that waits for an MSHR becomes
@@ -1971,6 +2016,18 @@ while it passes through the pipe and goes back to it when it is held again. In
 S2 a store is held behind every older entry of its line, so the stores of one
 line are performed in order of entry. New stores are accepted while the buffer
 has room.
+
+In runs 1 to 3 a store waits at the port while an older load of its line can
+still replay. Run 4 accepts it, as the RTL does, and orders the two with the
+load's hold mask. A fresh load takes as its mask the held-store entries in use
+when it checks the held stores, and an entry leaves every mask when it frees.
+A load that has passed through the replay queue waits only for the held and
+retried stores in its mask. A store in S2 for the first time is younger than
+every such load, and a retried store is younger than each one whose mask
+lacks its entry. A store that meets an older load of its line in the replay
+queue, L1 or L2 is held until a load has been in L2 (or the abort point has
+passed), and it takes no MSHR in that cycle, so a load that misses beside it
+allocates the MSHR.
 
 The home is abstract. It keeps a memory value and a directory state for each
 line, answers requests after any delay, and sends a snoop of either kind to
@@ -2001,10 +2058,12 @@ leaked always changes a value that is checked. The model checks that:
   discarded).
 
 The whole model does not finish within five minutes, so the constant
-``CONFIG`` in ``model/rbh_pipe.m`` selects one of three runs, and ``make
+``CONFIG`` in ``model/rbh_pipe.m`` selects one of four runs, and ``make
 model`` checks each of them on its own. Every run has two ways and one hart.
-Stores, snoops and transactional loads go to line 0, and any other line is
-loaded only outside transactions.
+In runs 1 to 3, stores, snoops and transactional loads go to line 0, and any
+other line is loaded only outside transactions. Run 4 checks the order of
+held stores. Its stores and loads go to both lines, so a store can pass a held
+store of the other line, its snoops go to line 0, and it has no transactions.
 
 .. list-table::
    :header-rows: 1
@@ -2021,29 +2080,40 @@ loaded only outside transactions.
      - 1
      - no
      - 170,978
-     - 194 s
+     - 35 s
      - no error
    * - 2 (``rbh_pipe2``)
      - 1
      - 2
      - yes
      - 158,748
-     - 192 s
+     - 28 s
      - no error
    * - 3 (``rbh_pipe3``)
      - 2
      - 1
      - yes
      - 654,058
-     - 835 s
+     - 133 s
+     - no error
+   * - 4 (``rbh_pipe4``)
+     - 2
+     - 1
+     - no
+     - 357,384
+     - 62 s
      - no error
 
-The run times are those of ``make model`` with two threads (``THREADS=2``) on
-a shared machine under full load (a load average of about 25 on eight cores),
-and they include the liveness check. Run 3 ran past the 300 s limit there, so
-its row is the same run with ``LIMIT=2700``. Before the held-store buffer was
-modeled, run 3 had 575,262 states and took 61 s with four threads on a
-lightly loaded machine, so it fits the limit only on such a machine.
+The run times are those of the ``make model`` run of the message model
+table, with four threads on two cores, and they include the liveness check.
+An earlier ``make model`` run with two threads at a load average of about 25
+took 194 s and 192 s for runs 1 and 2, and run 3 ran past its limit there and
+took 835 s with ``LIMIT=2700``.
+
+Run 4 also fails when its load order is removed from a copy. A store in S2
+that ignores older loads waiting to replay fails the load value assertion
+after 13,527 states, and a fresh load that takes an empty mask, so that it
+passes older held stores of its line, fails it after 1,911 states.
 
 Each run is also known to fail when one of the rules that the model decided
 (see below) is removed. The table lists the check that fails, and a dash where
@@ -2102,10 +2172,14 @@ To stay within five minutes the model is cut down as follows.
   bytes. Byte masks, partial merges and the merge buffer's read of the old
   doubleword are not modeled. The second refill beat takes its cycle but holds
   no checked data.
-- The held-store buffer has two entries. Every store goes to line 0, so a
-  store that passes a held store of another line is not checked. A store is
-  never held for an older load of its hart, because the model keeps it at the
-  port instead (see below). An event is taken at the end of its cycle, so a
+- The held-store buffer has two entries. In runs 1 to 3 every store goes to
+  line 0 and waits at the port behind an older load of its line. Run 4, which
+  stores to both lines and holds a store behind an older load, has no
+  transactions, because with them it found 4,190,000 states, with states still
+  queued, when it reached the 300 s limit. The abort point as the
+  event that retries a store held for a load, and transactional held stores
+  beside a held store of the other line, are therefore not checked. An event
+  is taken at the end of its cycle, so a
   slot that frees and is taken again in one cycle wakes no held store, and
   the retry bounds of `Held stores`_ are not checked.
 - Queue depths are the smallest that still collide: one replay entry, two
@@ -2150,6 +2224,13 @@ counterexamples are kept as directed tests.
   mark it stale. The model found the clean copy of an aborted transaction
   marked stale at the next commit, so a SnpShared was answered without data
   and memory lost the line (test ``model_clean_copy_after_abort``).
+- A store that an older load of its hart stops in S2 takes no MSHR in that
+  cycle. The first form of run 4 let every store in S2 allocate ahead of a
+  load in L2, as runs 1 to 3 do. A replayed load that missed beside a younger
+  retried store of its line then replayed, the store was held behind it, and
+  the two met again in L2 and S2 after every retry, which the liveness check
+  reported. The RTL does not present such a store to the MSHRs, so the load
+  allocates.
 - A woken load skips the same-hart store check in L1. Any store to its line
   that is older was parked ahead of it in the same MSHR entry, which wakes
   slots in order, and any other store was accepted after the load parked. The

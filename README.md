@@ -83,9 +83,9 @@ run outside CI.
 | `make coverage` | line and branch coverage of the shipped RTL and the cover points of `rtl/sva/rbh_cover.sv`, merged from the `make test` runs (90 % required, exclusions in `dv/coverage/exclude.lst`) |
 | `make formal` | SymbiYosys proofs, bounded checks and reach covers of the cache body at proof size, started from a legal cache state (see Formal proofs) |
 | `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
-| `make model` | Rumur protocol models (installs rumur) |
-| `make model-full` | the message model at one line without shortcuts, then at two lines with two caches and with three caches, which runs for hours |
-| `make model-bounded` | the message model at three caches and two lines to a depth of 13 steps |
+| `make model` | Rumur protocol models (installs rumur): the message model at three caches with one line and, cut down, with two lines, and four runs of the pipeline model |
+| `make model-full` | the message model at one line without shortcuts, then at two lines without the cuts, with two caches and with three caches, which runs for hours |
+| `make model-bounded` | the message model without the cuts at three caches and two lines to a depth of 13 steps |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state |
 | `make pnr` | OpenROAD layout of each unit of both tops and its layout checks |
@@ -174,19 +174,26 @@ described under Measured results.
 | Commit and abort clears | Proved for every depth | unbounded | 659 | abort with a transactional store in the held-store buffer 5 |
 | Reach covers | Cover | 20 | 442 | all 11 events reached, and the 12th (abort with a held transactional store) in cycle 5 |
 
-`make model` ran the message model at three caches and one line, with
-back-to-back transactions, to completion without error in 182 s (314,584
-states), and runs 1 and 2 of the pipeline model, which now holds the
-held-store buffer, without error (170,978 and 158,748 states). Run 3 of the
-pipeline model ran past its 300 s limit on the loaded machine, so `make
-model` failed there (see Known issues), and it passed with a longer limit
-(654,058 states, 835 s, `make -C model ../build/model/rbh_pipe3.pass
-LIMIT=2700`). The first step of `make model-full` ran one line without
-shortcuts to completion without error (1,035,659 states, 595 s), and `make
-model-bounded` checked three caches and two lines to 13 steps without error
-(5,135,778 states, 3,572 s). The message model at the required three caches
-and two lines without a bound has not finished (see Known issues). The
-figures are given in the interface specification, section Protocol models.
+`make model` passed on the shipped tree with its default of four threads,
+pinned to two cores of the shared machine (`taskset -c 6,7`) at a load
+average of about 19. The message model ran to completion without error at
+three caches and one line with back-to-back transactions (314,584 states,
+30 s), and at three caches and two lines cut down (355,007 states, 61 s). The
+two-line run keeps the R and W bits, requester-wins, clean copies and the
+deadlock check, and it leaves out a read and a write-back of one cache in
+progress together, evictions of read-set lines and TABORT. The one-line run
+checks each of these, and `make model-full` and `make model-bounded` check
+them at two lines. The four runs of the pipeline model passed without error
+(170,978, 158,748, 654,058 and 357,384 states, in 35 s, 28 s, 133 s and 62 s).
+Run 4 checks a store that passes a held store of the other line and a store
+held behind an older load of its hart, without transactions. On an earlier
+tree, with the same model at two lines without the cuts, the first step of
+`make model-full` ran one line without shortcuts to completion without error
+(1,035,659 states, 595 s), and `make model-bounded` checked three caches and
+two lines to 13 steps without error (5,135,778 states, 3,572 s). The message
+model at three caches and two lines without the cuts has not finished (see
+Known issues). The figures are given in the interface specification, section
+Protocol models.
 
 ## Synthesis
 
@@ -339,23 +346,24 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   line holds the marker byte in the start state is argued in Formal proofs
   and not asserted, because the assertion made the data task about eight
   times slower per cycle.
-- The message model does not finish at the required three caches and two
-  lines (`make model-full`). The best run found 24,980,000 states with
-  10,400,000 still queued after 3,345 s on three threads, with no error. A
-  last run with two threads and a 6 GB memory cap found 21,970,000 states,
-  about 10,060,000 still queued, when its 5,700 s limit ran out, and its queue
-  was still growing. Deadlock freedom at three caches and two lines is
-  therefore unchecked, and the invariants hold only in the states reached.
-  `make model-bounded` checks the invariants in every state within 13 steps,
-  and `make model` runs one line to completion.
-- `make model` fails on a loaded machine. Run 3 of the pipeline model
-  (654,058 states) ran past its 300 s limit with two threads at a load
-  average of about 25 on eight cores, and took 835 s with a longer limit.
-  It has not been run on an idle machine since the held-store buffer was
-  added to it.
-- The pipeline model's held-store buffer has two entries, and every store
-  goes to line 0. A store that passes a held store of another line, and a
-  store held behind an older load of its hart, are not checked there.
+- The message model at the required three caches and two lines finishes
+  only with the cuts of `make model` (one request per cache, no eviction of a
+  read-set line, no TABORT). Without them (`make model-full`) the best run
+  found 24,980,000 states with 10,400,000 still queued after 3,345 s on three
+  threads, with no error. A run with two threads and a 6 GB memory cap found
+  21,970,000 states, about 10,060,000 still queued, when its 5,700 s limit ran
+  out. Deadlock freedom with those behaviours at three caches and two lines is
+  therefore unchecked. `make model-bounded` checks the invariants in every
+  state within 13 steps, and the one-line run of `make model` checks them and
+  deadlock freedom at one line.
+- Run 4 of the pipeline model, which checks held stores of two lines and
+  stores held behind older loads, has no transactions. With them it found
+  4,190,000 states and did not finish within its 300 s limit. The abort point
+  as the event that retries a store held for a load, and transactional held
+  stores beside a held store of the other line, are not checked by a model.
+- The 300 s limits of `make model` leave little margin on a heavily loaded
+  machine. Run 3 of the pipeline model took 133 s in the run above, but
+  835 s with two threads at a load average of about 25 in an earlier run.
 - `make mutants-top` fails, because row t17 survives. Every one of the 24
   rows has run on the RTL of b42c6e9 (Mutation testing, section Top-level
   results): 21 were killed, and t07 and t16 are equivalent and waived with
