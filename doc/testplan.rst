@@ -771,6 +771,82 @@ before it.
        bytes follow 1 to 8 cycles later (both builds).
      - The loads return the held store's bytes, and the commit and memory
        match the reference model.
+   * - ``edge_held_store_loads``
+     - A store to doubleword 0 of an absent line is held because every slot
+       of the line's MSHR is taken. A load of the same bytes, of overlapping
+       bytes, of the other bytes of the doubleword or of another doubleword
+       of the line is accepted from 2 cycles before to 4 cycles after the
+       store, or from 1 cycle before to 10 cycles after the refill is
+       released, each in a run of its own, plain and transactional (both
+       builds).
+     - Each load returns the bytes of the youngest older store of its hart
+       to them, so a load accepted before the store never sees it and one
+       accepted with or after it always does. A transaction commits within 3
+       cycles of TCOMMIT, and memory matches the reference model.
+   * - ``edge_store_beside_held``
+     - A store held for a full MSHR, with a store hit to another line
+       accepted from 2 cycles before to 6 cycles after it, or from 1 cycle
+       before to 10 cycles after the refill, and a load of that store's
+       doubleword one cycle later. Then a store to the doubleword of an
+       older load that replays for want of an MSHR slot, 0 to 3 cycles after
+       the load, with a second load behind it and the refill 4 to 10 cycles
+       after the first load. Plain and transactional (both builds).
+     - The store hit responds 3 cycles after entry. The older load returns
+       the data from before the store, except when the two are accepted in
+       one cycle, and the second load returns the store's bytes. Commits and
+       memory match the reference model.
+   * - ``edge_commit_last_store``
+     - Three transactional store hits stream into one line and the last
+       store goes to a clean unique line, to a line dirty before TBEGIN or to
+       an absent line. TCOMMIT is accepted with the last store or 1 to 3
+       cycles after it. A last set of runs holds a transactional store behind
+       an older load that replays for want of an MSHR slot and presents
+       TCOMMIT 1 to 5 cycles after the last load responds, with the refill at
+       three distances (both builds).
+     - The commit point is at most 3 cycles after TCOMMIT for the hits and
+       whenever TCOMMIT follows the last CompAck, and after the refill for
+       the miss. The clean copy holds the line from before the transaction,
+       and memory matches the reference model.
+   * - ``edge_abort_held_store``
+     - A transaction with a read-set line, a write-set line that was dirty
+       before TBEGIN and two transactional stores held for a full MSHR.
+       TABORT, a SnpInvalidate of the read-set line or a SnpShared of the
+       write-set line comes from 1 cycle before to 6 cycles after the first
+       held store, or from 1 cycle before to 10 cycles after the refill is
+       released, each in a run of its own (both builds).
+     - The abort event comes within 6 cycles with the expected cause, no held
+       store responds in or after the abort point, the SnpShared returns I
+       with the clean copy or no data, and every line reads back and flushes
+       with the data from before the transaction.
+   * - ``edge_wbuf_full_stream``
+     - Eight load misses, each to a set of eight dirty lines, fill the
+       write-back buffer while the home withholds every acknowledgment for 0
+       to 200 cycles. From 30 cycles later, four store misses to four more
+       such sets alternate with first transactional stores to ten other
+       dirty lines. The misses
+       are plain, with TCOMMIT one cycle after the last store, or
+       transactional, with TCOMMIT after the last response. The home then
+       acknowledges 30 cycles after the data (both builds).
+     - Each clean-copy line sends exactly one WriteBackKeep with its data
+       from before TBEGIN, each full set exactly one WriteBackRelease with
+       its victim's dirty data, and no ID is reused while open. When the
+       home holds back for 60 cycles or more, at least six write-backs are
+       open at once, and no store is accepted in a cycle that follows one
+       with six or more open, because fewer than three entries are then free.
+       With plain misses the commit point is at most 3 cycles after TCOMMIT.
+       The last run held seven write-backs open at most on rbh_top_st.
+   * - ``edge_snoop_merge_banks``
+     - Four lines, two clean and two dirty, each take a full store, two
+       partial stores to one doubleword and a byte store on banks that differ
+       from line to line, while store hits to other lines fill the other
+       cycles (hart 1 streams them in every cycle in the two-hart build).
+       Each line is snooped with SnpShared or SnpInvalidate from the cycle of
+       its first store to 6 cycles after its last one.
+     - SnpResp comes within 12 cycles and the second data beat within 14.
+       Each doubleword of the snoop data holds every store that responded
+       before the snoop and none accepted in or after its cycle, a dirty line
+       always answers with data, and memory matches the model after the
+       flush.
 
 Races with commands, registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
