@@ -147,8 +147,11 @@ cycle, and every unit removes its transactional requests of hart ``h``:
 The commit point of hart ``h`` is decided at the end of the previous cycle from
 ``commit_pending``, ``st_tx_busy``, ``mshr_tx_busy`` and the absence of any
 detection or registered abort request. ``st_tx_busy[h]`` is high while a
-transactional store of the hart is being accepted, is in S1 or S2 and does not
-perform in this cycle, or waits in the held-store buffer. ``mshr_tx_busy[h]``
+transactional store of the hart is being accepted or presented as a wake-up,
+is in S1 or S2 and does not perform in this cycle, or waits in the held-store
+buffer. A store that the hart's abort point kills in S1 or S2 still counts in
+that cycle, so the abort point and the S0 choice stay off the flag.
+``mshr_tx_busy[h]``
 is high while any MSHR holds a transactional request of the hart. In the commit
 point ``rbh_arrays`` clears the hart's R and W bits and its signature clears.
 
@@ -393,12 +396,16 @@ pipe (``ldchk``):
   this cycle its bytes are forwarded over the merge buffer's bytes, and
   otherwise the load replays. The store pipe drives those bytes on
   ``fwd_mask`` and ``fwd_data`` without waiting for the perform decision,
-  because a load that replays drops its data.
+  because a load that replays drops its data. The doubleword compare is made
+  one cycle earlier. The load pipe compares its load in L1 with the store in
+  S1 (``stchk_dwa``) and registers the result, which it drives as
+  ``ldchk_same_dw`` in L2, because both pipes advance every cycle.
 - A held store to overlapping bytes makes the load replay when it
   is older. A fresh load treats every held store as older, and the hold slots
-  occupied at that point, plus the slot written in the same cycle, become the
-  load's hold mask (``ldchk_hold``). The mask travels with the load through the
-  replay queue and L1 and L2, and a bit is cleared when its slot is freed.
+  occupied at that point, plus the slot that a push takes in the same cycle,
+  become the load's hold mask (``ldchk_hold``). The mask travels with the load
+  through the replay queue and L1 and L2, and a bit is cleared when its slot
+  is freed.
 - A store parked in an MSHR is found by the load's own MSHR match.
 
 A replayed load must not see a younger store. A store in S2 for the first time
@@ -463,8 +470,10 @@ age matrix (the entries that are older) and a row of a same-line matrix (the
 older entries of its line that it must follow). A column clears when its slot
 frees, so a new entry takes any free slot. The lowest free slot is kept in a
 register (``push_oh_reg``), updated with the pushes and frees of each cycle,
-so the late push decision of S2 only gates it on its way to the entry and to
-``hold_push_slot``.
+so the late push decision of S2 only gates it on its way to the entry. The
+load pipe gets this register itself on ``hold_push_slot`` in every cycle, and
+a replaying fresh load takes that slot into its mask whether or not the store
+in S2 is pushed.
 
 A store in S2 from the port is held behind a held entry of its line in these
 cases, and the entry goes into its same-line row when it is pushed:
@@ -527,9 +536,14 @@ the store to it with a new wait.
 At an abort point every transactional entry of the hart that is not in
 flight frees its slot at once. An entry in flight is marked dead and frees
 its slot when it leaves S2, because the pipe still carries the slot number.
-Freed slots are reported to the load pipe on ``hold_pop_slot``, so a load's
-hold mask (``ldchk_hold``) keeps naming the held stores that are older than
-the load.
+Freed slots are reported to the load pipe on ``hold_pop_slot`` in the cycle
+after they are freed, so a load's hold mask (``ldchk_hold``) keeps naming the
+held stores that are older than the load. A slot offered on
+``hold_push_slot`` and not written is reported in the same way. Both are
+taken from a register, so the S2 outcome and the abort point stay off the
+load pipe's masks. A mask bit of such a slot is left for one cycle, in which
+the slot is not live, so it finds no held store and names no store in S2.
+The bit is cleared before a store written into the slot can be live.
 
 A woken load skips the store check, because every older store to its line
 is older in its entry, which wakes requests in age order, or has performed.

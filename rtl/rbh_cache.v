@@ -288,7 +288,9 @@ module rbh_cache #(
   wire [            `RBH_DWA_W-1:0] ldchk_dwa;
   wire [             `RBH_BE_W-1:0] ldchk_be;
   wire [          HOLD_ENTRIES-1:0] ldchk_hold;
+  wire                              ldchk_same_dw;
   wire                              ldchk_hit;
+  wire [            `RBH_DWA_W-1:0] stchk_dwa;
   wire [          HOLD_ENTRIES-1:0] hold_live;
   wire [          HOLD_ENTRIES-1:0] hold_push_slot;
   wire [          HOLD_ENTRIES-1:0] hold_pop_slot;
@@ -663,7 +665,9 @@ module rbh_cache #(
       .ldchk_dwa    (ldchk_dwa),
       .ldchk_be     (ldchk_be),
       .ldchk_hold   (ldchk_hold),
+      .ldchk_same_dw(ldchk_same_dw),
       .ldchk_hit    (ldchk_hit),
+      .stchk_dwa    (stchk_dwa),
       .hold_live    (hold_live),
       .hold_push    (hold_push_slot),
       .hold_pop     (hold_pop_slot),
@@ -785,7 +789,9 @@ module rbh_cache #(
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
       .ldchk_hold        (ldchk_hold),
+      .ldchk_same_dw     (ldchk_same_dw),
       .ldchk_hit         (ldchk_hit),
+      .stchk_dwa         (stchk_dwa),
       .hold_live         (hold_live),
       .hold_push_slot    (hold_push_slot),
       .hold_pop_slot     (hold_pop_slot),

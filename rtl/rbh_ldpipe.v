@@ -72,9 +72,13 @@ module rbh_ldpipe #(
     output wire [ `RBH_DWA_W-1:0] ldchk_dwa,
     output wire [  `RBH_BE_W-1:0] ldchk_be,
     output wire [     HOLD_W-1:0] ldchk_hold,
+    output wire                   ldchk_same_dw,
     input  wire                   ldchk_hit,
 
-    // held-store slots: present, written and freed this cycle
+    // doubleword address of the store in S1, compared with the load in L1
+    input wire [`RBH_DWA_W-1:0] stchk_dwa,
+
+    // held-store slots: present, next to be written, and freed last cycle
     input wire [HOLD_W-1:0] hold_live,
     input wire [HOLD_W-1:0] hold_push,
     input wire [HOLD_W-1:0] hold_pop,
@@ -210,6 +214,7 @@ module rbh_ldpipe #(
 
   reg l1_late_reg;
   reg l2_late_reg;
+  reg l2_same_dw_reg;
 
   reg open_reg;
   reg skid_valid_reg;
@@ -582,6 +587,7 @@ module rbh_ldpipe #(
     l2_uc_reg       <= l1_uc_reg;
     l2_core_tag_reg <= l1_core_tag_reg;
     l2_dwa_reg      <= l1_dwa_reg;
+    l2_same_dw_reg  <= l1_dwa_reg == stchk_dwa;
     l2_be_reg       <= l1_be_reg;
     l2_mshr_id_reg  <= l1_mshr_id_reg;
     l2_slot_reg     <= l1_slot_reg;
@@ -659,6 +665,12 @@ module rbh_ldpipe #(
   assign ldchk_dwa = l2_dwa_reg;
   assign ldchk_be = l2_be_reg;
   assign ldchk_hold = l2_fresh_reg ? hold_live : l2_hold_reg;
+  assign ldchk_same_dw = l2_same_dw_reg;
+
+  // Add the slot a store in S2 would take to a replaying fresh load
+  // The push and the frees reach this pipe a cycle late. A slot that is not
+  // written, or is freed, is cleared in the next cycle, before any store can
+  // use it again.
   assign queue_push_hold = ((l2_fresh_reg ? hold_live : l2_hold_reg) & ~hold_pop) |
       ({HOLD_W{l2_fresh_reg & ~(l2_late_reg & stblk_direct)}} & hold_push);
 

@@ -48,7 +48,7 @@ module rbh_st_hold #(
 
     output wire [CNT_W-1:0] count,
 
-    // occupied slots, and slots written and freed this cycle
+    // occupied slots, the slot a push takes now, and slots freed last cycle
     output wire [DEPTH-1:0] slot_live,
     output wire [DEPTH-1:0] slot_push,
     output wire [DEPTH-1:0] slot_pop,
@@ -155,11 +155,13 @@ module rbh_st_hold #(
   // A transactional store may go only with rsv_ok and away from its hart's
   // abort point, and both settle late. The oldest store is therefore found
   // for every set of harts whose transactional stores may go, and the late
-  // inputs only select one of these picks.
+  // inputs only select one of these picks. Its transactional flag is formed
+  // per set as well, because it feeds the reservation request.
   localparam CASES = 1 << NUM_HARTS;
   wire [NUM_HARTS-1:0] tx_may = {NUM_HARTS{rsv_ok}} & ~abort_point;
   wire [DEPTH-1:0] case_first[0:CASES-1];
   wire [CASES-1:0] case_valid;
+  wire [CASES-1:0] case_tx;
   genvar c;
   generate
     for (c = 0; c < CASES; c = c + 1) begin : g_case
@@ -170,6 +172,7 @@ module rbh_st_hold #(
         assign case_first[c][i] = ready[i] && !(|(older_reg[i] & ready));
       end
       assign case_valid[c] = |ready;
+      assign case_tx[c] = |(case_first[c] & tx_reg);
     end
   endgenerate
 
@@ -202,6 +205,21 @@ module rbh_st_hold #(
       push_oh_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
       push_oh_reg <= ~live_next & (live_next + {{(DEPTH - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  // Report freed slots one cycle late
+  // The S2 outcome and the abort point settle late, so the load pipe gets the
+  // free slot and the freed slots from flops. A fresh load takes the free slot
+  // into its mask before the push is known, so an unused free slot is
+  // reported as freed with the others.
+  reg [DEPTH-1:0] pop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_reg <= {DEPTH{1'b0}};
+    end else begin
+      pop_reg <= free_now | (push_valid ? {DEPTH{1'b0}} : push_oh_reg);
     end
   end
 
@@ -274,7 +292,6 @@ module rbh_st_hold #(
   // Select the oldest eligible store
   integer k;
   reg [`RBH_HART_W-1:0] sel_hart;
-  reg                   sel_tx;
   reg [`RBH_CTAG_W-1:0] sel_tag;
   reg [ `RBH_DWA_W-1:0] sel_dwa;
   reg [  `RBH_BE_W-1:0] sel_be;
@@ -282,14 +299,12 @@ module rbh_st_hold #(
 
   always @(*) begin
     sel_hart = {`RBH_HART_W{1'b0}};
-    sel_tx   = 1'b0;
     sel_tag  = {`RBH_CTAG_W{1'b0}};
     sel_dwa  = {`RBH_DWA_W{1'b0}};
     sel_be   = {`RBH_BE_W{1'b0}};
     sel_data = {`RBH_DATA_W{1'b0}};
     for (k = 0; k < DEPTH; k = k + 1) begin
       sel_hart = sel_hart | ({`RBH_HART_W{first[k]}} & hart_reg[k]);
-      sel_tx   = sel_tx | (first[k] && tx_reg[k]);
       sel_tag  = sel_tag | ({`RBH_CTAG_W{first[k]}} & tag_reg[k]);
       sel_dwa  = sel_dwa | ({`RBH_DWA_W{first[k]}} & dwa_reg[k]);
       sel_be   = sel_be | ({`RBH_BE_W{first[k]}} & be_reg[k]);
@@ -309,7 +324,7 @@ module rbh_st_hold #(
   assign pick_valid = case_valid[tx_may];
   assign pick_slot = first;
   assign pick_hart = sel_hart;
-  assign pick_tx = sel_tx;
+  assign pick_tx = case_tx[tx_may];
   assign pick_tag = sel_tag;
   assign pick_dwa = sel_dwa;
   assign pick_be = sel_be;
@@ -319,7 +334,7 @@ module rbh_st_hold #(
   assign line_wait_hit = |line_wait;
   assign chk_hit = chk_match;
   assign slot_live = live_reg;
-  assign slot_push = push_slot;
-  assign slot_pop = free_now;
+  assign slot_push = push_oh_reg;
+  assign slot_pop = pop_reg;
 
 endmodule

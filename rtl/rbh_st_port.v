@@ -313,10 +313,16 @@ module rbh_st_port #(
 
   wire s0_kill = s0_drop || (s0_tx && sel_hart(abort_point, s0_hart));
 
-  // Ask for a reservation from the three sources directly, which take S0 one
-  // at a time, so the late wake-up and retry grants skip the S0 mux.
-  assign wb_rsv_req = (port_take && port_rsv) || (wake_take && wk_tx) ||
-      (retry_go && hold_pick_tx);
+  // Ask for a reservation from the three sources directly
+  // The sources take S0 one at a time. The wake-up and retry grants are
+  // formed again here without the reset term, because the grants themselves
+  // drive the wide S0 mux and sit behind its buffer tree. The write-back
+  // buffer ignores requests in reset.
+  wire rsv_wake_grant = wk_valid && s0_free && (!wk_tx || wb_rsv_ok) &&
+      !(retry_want && retry_turn_reg);
+  wire rsv_wake = rsv_wake_grant && wk_tx;
+  wire rsv_retry = retry_want && hold_pick_tx && s0_free && !rsv_wake_grant;
+  assign wb_rsv_req = (port_take && port_rsv) || rsv_wake || rsv_retry;
 
   // Decide whether the port opens next cycle
   // Only flops of this pipe, wb_rsv_ok and wb_rsv_room feed the decision,
@@ -361,11 +367,13 @@ module rbh_st_port #(
   end
 
   // Transactional stores entering now
+  // A transactional wake-up counts while it is presented, taken or not, so
+  // that the late S0 choice stays off st_tx_busy.
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_accept
       assign accept_tx[h] = (port_take_vec[h] && s_st_tx[h]) ||
           (port_skid_valid && skid_tx && (skid_hart == h)) ||
-          (wake_take && wk_tx_raw && (wk_hart == h));
+          (wk_valid && wk_tx_raw && (wk_hart == h));
     end
   endgenerate
 

@@ -109,7 +109,9 @@ module rbh_stpipe #(
     input  wire [  `RBH_DWA_W-1:0] ldchk_dwa,
     input  wire [   `RBH_BE_W-1:0] ldchk_be,
     input  wire [HOLD_ENTRIES-1:0] ldchk_hold,
+    input  wire                    ldchk_same_dw,
     output wire                    ldchk_hit,
+    output wire [  `RBH_DWA_W-1:0] stchk_dwa,
     output wire [HOLD_ENTRIES-1:0] hold_live,
     output wire [HOLD_ENTRIES-1:0] hold_push_slot,
     output wire [HOLD_ENTRIES-1:0] hold_pop_slot,
@@ -619,10 +621,12 @@ module rbh_stpipe #(
 
 
   // Transactional stores not yet performed
+  // Stores killed at this abort point still count, which keeps the abort
+  // point off st_tx_busy. The hart cannot commit in that cycle anyway.
   generate
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
-      wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_now && (s1_hart_reg == h);
-      wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_now && !perform && (s2_hart_reg == h);
+      wire s1_tx = s1_valid_reg && s1_tx_reg && !s1_kill_reg && (s1_hart_reg == h);
+      wire s2_tx = s2_valid_reg && s2_tx_reg && !s2_kill_reg && !perform && (s2_hart_reg == h);
       assign st_tx_busy[h]   = accept_tx[h] || s1_tx || s2_tx || hold_tx_busy[h];
 
       // Report a skid store that is the hart's last transactional store
@@ -648,17 +652,23 @@ module rbh_stpipe #(
   // than a store beside it that did not.
   wire s2_older_base = ldchk_valid && ldchk_fresh && s2_live_early && !s2_retry_reg &&
       !s2_wake_reg && !(ldchk_late && !s2_late_reg) && (s2_hart_reg == ldchk_hart) &&
-      |(s2_be_reg & ldchk_be) && !tx_kill;
-  wire s2_same_dwa = (s2_dwa_reg == ldchk_dwa);
+      |(s2_be_reg & ldchk_be);
+
+  // Take the doubleword compare from the load pipe
+  // The load pipe compares the pair in L1 and S1 and registers the result, so
+  // the wide address compare stays off the forwarding outputs.
+  wire s2_same_dwa = ldchk_same_dw;
+  assign stchk_dwa = s1_dwa_reg;
   wire s2_older = s2_older_base && s2_same_dwa;
   wire held_older = |(hold_chk_hit & ldchk_hold);
 
   assign ldchk_hit = held_older || (s2_older && !perform);
 
   // Forward S2 bytes over the merge buffer
-  // The bytes go out whether or not the store performs. When it does not,
-  // ldchk_hit replays the load and its data is dropped, so the late perform
-  // decision stays off the wide data mux.
+  // The bytes go out whether or not the store performs, also when the abort
+  // point discards it. When it does not perform, ldchk_hit replays the load
+  // and its data is dropped, so the late perform decision and the abort point
+  // stay off the wide data mux.
   wire [BE_W-1:0] s2_fwd_mask = {BE_W{s2_older}} & s2_be_reg;
   genvar fb;
   generate

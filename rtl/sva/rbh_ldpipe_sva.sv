@@ -5,6 +5,7 @@ module rbh_ldpipe_sva #(
     parameter NUM_HARTS    = 1,
     parameter MSHR_W       = 4,
     parameter REPLAY_DEPTH = 4,
+    parameter HOLD_W       = 4,
     parameter COUNT_W      = $clog2(REPLAY_DEPTH + 1)
 ) (
     input logic                             clk,
@@ -49,7 +50,12 @@ module rbh_ldpipe_sva #(
     input logic                             l2_respond,
     input logic [            `RBH_BE_W-1:0] l2_be_reg,
     input logic                             l3_tx_reg,
-    input logic [            NUM_HARTS-1:0] l3_hart_oh_reg
+    input logic [            NUM_HARTS-1:0] l3_hart_oh_reg,
+    input logic [               HOLD_W-1:0] hold_live,
+    input logic [               HOLD_W-1:0] hold_pop,
+    input logic [               HOLD_W-1:0] l1_hold_reg,
+    input logic [               HOLD_W-1:0] l2_hold_reg,
+    input logic [               HOLD_W-1:0] queue_head_hold
 );
 
   localparam int DEPTH = REPLAY_DEPTH;
@@ -160,6 +166,13 @@ module rbh_ldpipe_sva #(
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) l0_valid |=> l1_valid_reg ##1 l2_valid_reg);
 
+  // Name only live or just-freed slots in hold masks
+  // Freed and unused slots arrive one cycle late on hold_pop, and a mask bit
+  // outside both would let a store written into that slot pass as older.
+  a_hold_mask_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((l1_hold_reg | l2_hold_reg | queue_head_hold) & ~hold_live & ~hold_pop) == '0);
+
   // Bound the replay queue
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_free <= COUNT_W'(DEPTH));
@@ -237,7 +250,8 @@ endmodule
 bind rbh_ldpipe rbh_ldpipe_sva #(
     .NUM_HARTS   (NUM_HARTS),
     .MSHR_W      (MSHR_W),
-    .REPLAY_DEPTH(REPLAY_DEPTH)
+    .REPLAY_DEPTH(REPLAY_DEPTH),
+    .HOLD_W      (HOLD_W)
 ) u_ldpipe_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -281,5 +295,10 @@ bind rbh_ldpipe rbh_ldpipe_sva #(
     .l2_respond    (l2_respond),
     .l2_be_reg     (l2_be_reg),
     .l3_tx_reg     (l3_tx_reg),
-    .l3_hart_oh_reg(l3_hart_oh_reg)
+    .l3_hart_oh_reg(l3_hart_oh_reg),
+    .hold_live     (hold_live),
+    .hold_pop      (hold_pop),
+    .l1_hold_reg   (l1_hold_reg),
+    .l2_hold_reg   (l2_hold_reg),
+    .queue_head_hold(queue_head_hold)
 );

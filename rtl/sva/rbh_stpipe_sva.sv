@@ -28,6 +28,12 @@ module rbh_stpipe_sva #(
     input wire [HOLD_ENTRIES-1:0] hold_again,
     input wire [HOLD_ENTRIES-1:0] hold_live,
     input wire [HOLD_ENTRIES-1:0] hold_free_slot,
+    input wire [HOLD_ENTRIES-1:0] hold_push_slot,
+    input wire [HOLD_ENTRIES-1:0] hold_pop_slot,
+    input wire                  ldchk_valid,
+    input wire                  ldchk_same_dw,
+    input wire [`RBH_DWA_W-1:0] ldchk_dwa,
+    input wire [`RBH_DWA_W-1:0] s2_dwa_reg,
     input wire [HOLD_ENTRIES-1:0] hold_behind,
     input wire [HOLD_ENTRIES-1:0] hold_pick_slot,
     input wire [HOLD_ENTRIES-1:0] hold_flight,
@@ -44,6 +50,7 @@ module rbh_stpipe_sva #(
     input wire                  s2_valid_reg,
     input wire                  s2_rsv_reg,
     input wire                  wb_rsv_req,
+    input wire                  rsv_entry,
     input wire                  wb_rsv_ok,
     input wire                  wb_rsv_rel,
     input wire                  cc_alloc_valid,
@@ -174,6 +181,23 @@ module rbh_stpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_free_slot == (~hold_live & (hold_live + {{(HOLD_ENTRIES - 1) {1'b0}}, 1'b1})));
 
+  // Slots seen by the load pipe
+  // The offered slot is free, a reported slot is never live, and a slot
+  // that left the buffer or was offered without a push is reported one
+  // cycle later.
+  a_hold_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_push_slot & hold_live) == '0);
+  a_hold_pop_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_pop_slot & hold_live) == '0);
+  a_hold_pop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> ($past(hold_live | hold_push_slot) & ~hold_live & ~hold_pop_slot) == '0);
+
+  // The load pipe's registered compare names the store now in S2
+  a_ldchk_same_dw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldchk_valid |-> ldchk_same_dw == (ldchk_dwa == s2_dwa_reg));
+
   // A retried store comes back to its own slot exactly once
   a_hold_slot_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s2_slot_reg));
@@ -208,6 +232,8 @@ module rbh_stpipe_sva #(
   // Wbuf reservations are taken when offered and end exactly once at S2
   a_rsv_ok :
   assert property (@(posedge clk) disable iff (!rst_n) wb_rsv_req |-> wb_rsv_ok);
+  a_rsv_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_rsv_req == rsv_entry);
   a_rsv_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s2_valid_reg && s2_rsv_reg) |-> (wb_rsv_rel != cc_alloc_valid));
@@ -278,6 +304,12 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .hold_again    (hold_again),
     .hold_live     (hold_live),
     .hold_free_slot(u_hold.push_oh_reg),
+    .hold_push_slot(hold_push_slot),
+    .hold_pop_slot (hold_pop_slot),
+    .ldchk_valid   (ldchk_valid),
+    .ldchk_same_dw (ldchk_same_dw),
+    .ldchk_dwa     (ldchk_dwa),
+    .s2_dwa_reg    (s2_dwa_reg),
     .hold_behind   (hold_behind),
     .hold_pick_slot(hold_pick_slot),
     .hold_flight   (u_hold.flight_reg),
@@ -294,6 +326,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .s2_valid_reg  (s2_valid_reg),
     .s2_rsv_reg    (s2_rsv_reg),
     .wb_rsv_req    (wb_rsv_req),
+    .rsv_entry     (s0_valid && s0_rsv),
     .wb_rsv_ok     (wb_rsv_ok),
     .wb_rsv_rel    (wb_rsv_rel),
     .cc_alloc_valid(cc_alloc_valid),

@@ -80,6 +80,7 @@ module tb_rbh_stpipe;
   logic [HOLD_ENTRIES-1:0] hold_live;
   logic [HART_W-1:0] ldchk_hart;
   dwa_t ldchk_dwa;
+  dwa_t s2_dwa;
   logic [7:0] ldchk_be;
   logic fwd_valid;
   logic [SET_W-1:0] fwd_set;
@@ -196,13 +197,15 @@ module tb_rbh_stpipe;
       .ldchk_dwa         (ldchk_dwa),
       .ldchk_be          (ldchk_be),
       .ldchk_hold        (hold_live),
+      .ldchk_same_dw     (ldchk_dwa == s2_dwa),
       .ldchk_hit         (ldchk_hit),
+      .stchk_dwa         (),
       .hold_live         (hold_live),
       .hold_push_slot    (),
       .hold_pop_slot     (),
       .stblk_valid       (),
       .stblk_hart        (),
-      .stblk_dwa         (),
+      .stblk_dwa         (s2_dwa),
       .stblk_be          (),
       .stblk_slot        (),
       .stblk_direct      (),
