@@ -390,20 +390,22 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     2,231 and 1,945 violations on a machine short of memory, and the run was
     stopped in its fourth pass. rbh_mshr of rbh_top_smt2 was not run.
   - rbh_wbuf of rbh_top_smt2 was not run on the shipped RTL.
-  - rbh_stpipe of rbh_top_st, with the store merge buffer now a unit of its
-    own (rbh_st_smb), finished global routing on ab9821a with +54.1 ps of
-    setup slack at WC, against the 260 ps that it must keep, on a path from
-    the `st_tag_rdata` input through the tag compare and the held-store push
-    into the `hold_push_slot` output. The shipped RTL (587c460) forms the S2
-    decisions per way with the tag match last and registers the free slot of
-    the held-store buffer. Runs of the flow on the intermediate RTL reached
-    +131.4 ps and +174.7 ps after global routing, and one on 587c460
-    +149.0 ps (a report header only, because the run was stopped while it
-    wrote the report). The worst endpoints left are `hold_push_slot`,
-    `hold_pop_slot`, `wb_rsv_req` and `st_tx_busy`, each an input-to-output
-    path through the tag compare or the abort point. rbh_stpipe was not
-    detail-routed on the shipped RTL, and rbh_stpipe of rbh_top_smt2 was not
-    run.
+  - rbh_stpipe of rbh_top_st finished global routing on de5bcc0 with
+    +282.2 ps of setup slack at WC, above the 260 ps that it must keep. That
+    RTL takes the held-store push and pop, the reservation request, the
+    transaction-busy flag and the forwarding compare off the tag compare and
+    the abort point. The worst paths left run from `ldchk_hart` and
+    `ldchk_dwa` through the held-store compare into `ldchk_hit` (+282.2 ps)
+    and into `fwd_data` (+310.2 ps). Before that change the unit reached
+    +149.0 ps, on paths into `hold_push_slot`, `hold_pop_slot`, `fwd_mask`,
+    `fwd_data`, `wb_rsv_req` and `st_tx_busy`.
+  - rbh_stpipe of rbh_top_smt2 finished global routing on de5bcc0 with
+    +182.9 ps of setup slack at WC, short of the 260 ps. Its worst paths run
+    from `abort_point` through the cross-hart check and the S2 perform
+    decision into `st_late_only` (+182.9 ps), `st_tx_busy` (+197.4 ps),
+    `wb_rsv_rel` (+220.3 ps), `wb_rsv_req` (+227.2 ps), `cc_alloc_valid`
+    (+230.2 ps), `st_late_now` (+246.6 ps) and `st_upd_valid` (+289.1 ps).
+    rbh_stpipe was not detail-routed on this RTL.
   - rbh_st_smb of rbh_top_st, on the shipped RTL (b42c6e9), finished
     global routing with -144.3 ps of setup slack at WC, on a path from the
     `snp_drain_way` input through the drain pick into the `smb_aged`
