@@ -10,6 +10,7 @@ snoop_data snd ctl
 flash
 cover_control cover
 cover_data cover
+cover_order cover
 
 [options]
 ctl: mode bmc
@@ -24,7 +25,9 @@ abort: depth 9
 swmr: depth 13
 snoop: depth 16
 snoop_data: depth 19
-cover: depth 20
+cover_control: depth 20
+cover_data: depth 20
+cover_order: depth 18
 timeout 3600
 ~cover: aigsmt none
 
@@ -49,8 +52,9 @@ read_rtlil rbh_cache_formal.il
 ~flash: delete t:$check n:flash_* %i
 ~cover: delete t:$check n:reach_* %i
 cover: delete t:$check r:FLAVOR=assert %i
-cover_control: delete t:$check n:reach_clean_copy_data n:reach_eviction_data n:reach_snoop_data n:reach_evict_read %u %u %u %i
+cover_control: delete t:$check n:reach_clean_copy_data n:reach_eviction_data n:reach_snoop_data n:reach_evict_read n:reach_clean_copy_victim %u %u %u %u %i
 cover_data: delete t:$check n:reach_* %i n:reach_clean_copy_data n:reach_eviction_data n:reach_snoop_data n:reach_evict_read %u %u %u %d
+cover_order: delete t:$check n:reach_* %i n:reach_clean_copy_victim %d
 ctl: delete t:$check n:*.warm_data_clean %i
 flash: delete t:$check n:*.warm_data_clean %i
 

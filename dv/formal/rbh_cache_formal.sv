@@ -284,6 +284,10 @@ module rbh_cache_formal (
   wire [WBUF-1:0] wbuf_data_valid = u_cache.u_wbuf.data_valid_reg;
   wire [WBUF*`RBH_LINE_BITS-1:0] wbuf_data = u_cache.u_wbuf.data_reg;
   wire [WBUF*`RBH_VK_W-1:0] wbuf_kind = u_cache.u_wbuf.kind_reg;
+  wire clean_copy_push = u_cache.cc_alloc_valid;
+  wire [`RBH_LINE_W-1:0] clean_copy_line = u_cache.cc_alloc_line;
+  wire victim_push = u_cache.wbe_valid && u_cache.wbe_ready;
+  wire [`RBH_LINE_W-1:0] victim_line = u_cache.wbe_line;
 
   // Tags of copies A, B and C and data of every line, from the RAM models
   wire [TAG_W-1:0] tag_a[0:LINES-1];
@@ -587,6 +591,8 @@ module rbh_cache_formal (
       reach_eviction_data :
       cover (marker_live && wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
       reach_snoop_data : cover (marker_live && m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
+      reach_clean_copy_victim :
+      cover (clean_copy_push && victim_push && clean_copy_line == victim_line);
     end
   end
 

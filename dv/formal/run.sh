@@ -6,7 +6,7 @@ run=${2:-ci}
 # List the longest tasks first, because the time limit of a task also runs
 # while it waits for a job slot
 case $run in
-  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_data cover_control abort commit flash" ;;
+  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_order cover_data cover_control abort commit flash" ;;
   *) echo "formal: unknown run '$run', use ci"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
