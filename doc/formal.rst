@@ -6,8 +6,9 @@ every state machine is small enough for a model checker but every unit is the
 shipped RTL. Every task starts from a legal cache state with valid, dirty and
 shared lines instead of from an empty cache, so the events that the properties
 guard come within a few cycles. ``make formal`` elaborates the harness once
-and then runs one task per property group and two cover tasks that find the
-cycle of every event.
+and then runs one task per property group, two cover tasks that find the
+cycle of every event and a third that looks for one ordering case of the
+write-back buffer.
 
 Proof size
 ----------
@@ -352,7 +353,33 @@ cycle c+15.
 cycles from the cover tasks and fails a task whose depth does not take in each
 of its events, or whose event was not reached. For ``flash``, which is proved
 for every depth, it checks only that the event is reached. When you run a few
-tasks with ``FORMAL_TASKS``, the runner adds both cover tasks for this check.
+tasks with ``FORMAL_TASKS``, the runner adds ``cover_control`` and
+``cover_data`` for this check.
+
+Clean copy and eviction of one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a clean copy and an eviction of one line enter the write-back buffer in
+the same cycle, the buffer orders the eviction behind the clean copy
+(``cc_same`` in ``rbh_wbuf``). No directed test has produced that cycle from
+the ports, so a planted fault that drops the order survives them (Mutation
+testing, section Top-level results). The task ``cover_order`` looks for the
+cycle with the cover point ``reach_clean_copy_victim``, which is reached when
+``cc_alloc_valid`` and an accepted victim entry (``wbe_valid`` and
+``wbe_ready``) name one line. A trace would show how to drive the case from
+the ports. The task checks no property, so no depth check depends on it.
+
+The cover point is not reached within the depth of 18, and the task is
+listed in ``dv/known_failures.lst``. The RTL gives a reason to expect that it
+never is. A clean copy is pushed only by a store that performs in S2, and a
+store in S2 on the line of a waiting or leaving eviction cancels that
+eviction (``e_cancel`` in ``rbh_mshr_alloc``). Every S2 store takes part in
+that check except a store woken by an MSHR, and a woken store works on the
+line of its own MSHR entry, whose way victim choice excludes while the entry
+is held. This reading is not a proof. A separate ``bmc3`` run with the cover
+point turned into an assertion found no such cycle up to a depth of
+23, and PDR on the same assertion reached frame 9 in 80
+minutes on one core with neither a proof nor a counterexample.
 
 Running the proofs
 ------------------
@@ -387,7 +414,7 @@ so under load the last engine can end close to the limit.
      - ``abc dc2; bmc3 -c``
    * - ``flash``
      - ``abc scorr; dc2; pdr``
-   * - ``cover_control``, ``cover_data``
+   * - ``cover_control``, ``cover_data``, ``cover_order``
      - ``smtbmc yices``
 
 The harness reads internal signals of the body in one block of
@@ -416,12 +443,14 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below except ``cover_control`` ran in one ``make formal`` of
-323baa2 (the RTL and harness of ab9821a) on the shared eight-core machine,
-two tasks at a time (``FORMAL_JOBS=2``), at a load average of 19 to 25 for most of the run. It
-took 51 minutes of wall time and ended with 19 passed, 0 failed and no known
-failure. The engine time is the wall time from the start of a task's engine
-to its end, as the runner prints it.
+Every task below ran in one ``make formal FORMAL_JOBS=2`` of 347195b, whose
+RTL is that of 91c56fd, at low priority (``nice``) on the shared eight-core
+machine. The load average was 16 at the start, 16 to 19 during the run and 17
+at the end, with other jobs beside it. The run took 24 minutes of wall time
+(1,459 seconds) and ended with 20 passed (11 tasks and the depth checks of
+9), 0 failed and 1 known failure (``cover_order``). The engine time is the
+wall time from the start of a task's engine to its end, as the runner prints
+it.
 
 .. list-table::
    :header-rows: 1
@@ -440,35 +469,35 @@ to its end, as the runner prints it.
      - 14
      - snoop line read 5, eviction line read 7
      - Passed
-     - 259
+     - 134
    * - ``isolation_data``
      - Strong isolation, data
      - Bounded
      - 12
      - snoop beat 8, clean-copy beat 9, eviction beat 11
      - Passed
-     - 1,564
+     - 727
    * - ``isolation_wbuf``
      - Strong isolation, data in the buffer
      - Bounded
      - 9
      - eviction line read 7
      - Passed
-     - 78
+     - 56
    * - ``commit``
      - Atomic commit
      - Bounded
      - 12
      - commit with W lines 5
      - Passed
-     - 207
+     - 84
    * - ``abort``
      - Abort cleanliness
      - Bounded
      - 9
      - abort with W lines 5
      - Passed
-     - 97
+     - 49
    * - ``swmr``
      - Single writer or multiple readers
      - Bounded
@@ -476,58 +505,58 @@ to its end, as the runner prints it.
      - refill in E 12, SnpResp of a SnpInvalidate of a unique line 6,
        eviction beat 11
      - Passed
-     - 425
+     - 201
    * - ``snoop``
      - Bounded snoop response
      - Bounded
      - 16
      - SnpInvalidate of a unique line 2, snoop answered with data 2
      - Passed
-     - 216
+     - 90
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
      - 19
      - snoop answered with data 2
      - Passed
-     - 1,048
+     - 456
    * - ``flash``
      - Commit and abort clears
      - Proved for every depth
      - unbounded
      - abort with a held transactional store 5
      - Proved
-     - 659
+     - 158
    * - ``cover_control``
      - Reach of the control events
      - Cover
      - 20
      - all eight reached
      - Passed
-     - 136
+     - 139
    * - ``cover_data``
      - Reach of the data events
      - Cover
      - 20
      - all four reached
      - Passed
-     - 197
+     - 113
+   * - ``cover_order``
+     - Clean copy and eviction of one line in one cycle
+     - Cover
+     - 18
+     - not reached
+     - Known failure
+     - 297
 
-The ``cover_control`` row is from a later run of that task alone, after
-``reach_abort_hold`` was added, on the RTL of bd6a6c2 at a load average of
-about 27. The seven older events were reached in the same cycles as before,
-and the depth check of ``flash`` passed with the new event. ``flash`` and
-``cover_data`` were not run again, so the proof of ``flash`` is that of
-ab9821a, while its event was reached on the later RTL, which differs in the
-store port and store pipe.
-
-In the full run the engine times add up to 4,995 seconds, with 245 seconds for
-``cover_control`` and its seven events. Elaboration took 47 seconds, and
-the last task ended 2,962 seconds after sby started, which is within the
-3,600-second limit but leaves little room on a machine this loaded.
-``isolation_data`` is the longest task, and its cycles 9, 10 and 11 took 60,
-211 and 1,269 seconds of ``bmc3``. The last cycle of ``snoop_data`` (cycle
-18) took 853 of its 912 seconds of ``bmc3``.
+The engine times add up to 2,504 seconds. Elaboration took 49 seconds, and
+the last task ended 1,409 seconds after sby started, within the 3,600-second
+limit. ``isolation_data`` is the longest task, and its cycles 9, 10 and 11
+took 29, 91 and 595 seconds of ``bmc3``. The last cycle of ``snoop_data``
+(cycle 18) took 364 of its 398 seconds of ``bmc3``. In ``cover_order``,
+steps 15 and 16 took 45 and 63 seconds and the last step (17) took 93.
+The RTL of the store pipe and the merge buffer may change after this run, and
+the proofs must then be run again.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
