@@ -738,26 +738,41 @@ younger store to that doubleword held between them. It checks both load
 values against the core model for 30 timings of the store, the second load
 and the refill, and it kills the row.
 
-Row t07 is equivalent on rbh_top_st. The reasons below were worked out on
-the tree of ab9821a and have not been checked again against the store pipe
-of 2a70170, on which the row survived again. The one-hart store port ties
-``port_skid_valid`` low, so the fault holds ``s1_late_reg`` and
-``s2_late_reg`` high. They reach these signals:
+Row t07 is equivalent on rbh_top_st. The argument was first made on the tree
+of ab9821a. It was checked again by reading the RTL of main at 4a757da, whose
+RTL is that of 91c56fd, following every reader of the two registers through
+``rbh_stpipe``, ``rbh_st_port``, ``rbh_st_hold``, ``rbh_ldpipe``,
+``rbh_txctl`` and ``rbh_mshr_entry``. The one-hart store port and load port
+tie ``port_skid_valid`` low, so the fault holds ``s1_late_reg`` high from the
+first cycle after reset and ``s2_late_reg`` from the second, while the
+unmutated registers stay low. They reach these signals:
 
-- ``stblk_direct`` and the term ``!(ldchk_late && !s2_late_reg)`` are read
-  only together with ``l2_late_reg`` of the load pipe, which stays low in the
-  one-hart build.
-- ``push_pair`` and ``line_late`` of rbh_st_hold order a store behind a
-  store of the other hart. With one hart, the term of the same hart is
-  always true.
-- ``st_late_only`` reaches rbh_txctl only through ``late_next``, which also
-  needs ``commit_age_reg[1]`` (exactly 2 cycles after an outermost TCOMMIT)
-  and no held or MSHR-parked transactional store. The core sends TCOMMIT
-  only after every store is accepted and the store pipe never stalls, so a
-  port store is past S1 by then. A store retried from the hold buffer keeps
-  its slot present, and a store woken by an MSHR keeps its slot live, until
-  it leaves S2. ``late_next`` therefore stays low.
-- ``st_late_now`` is read only together with ``late_reg``.
+- ``stblk_direct`` is read by the load pipe only as ``l2_late_reg &
+  stblk_direct``. ``l2_late_reg`` follows the load port's own
+  ``port_skid_valid`` and stays low in the one-hart build, and it is also
+  ``ldchk_late``, so the term ``!(ldchk_late && !s2_late_reg)`` of the store
+  check is true with and without the fault.
+- ``push_pair`` and ``line_late`` of ``rbh_st_hold`` reach only
+  ``line_order``, where they are ORed with ``hart_reg == push_hart``. With one
+  hart both are 0 (``RBH_HART_W`` is 1, and every store is hart 0), so that
+  term is always true.
+- ``st_late_only`` reaches ``rbh_txctl`` only through ``late_next``, which
+  also needs ``commit_age_reg[1]``, two cycles after an outermost TCOMMIT was
+  accepted, and no MSHR-parked transactional store (``mshr_tx_busy``). The
+  port hold closes the store port from the cycle after that TCOMMIT, and S0,
+  S1 and S2 never stall, so a port store is in S2 or later by then. A
+  transactional store in S1 is therefore a retried held store, whose entry
+  stays present and keeps ``hold_tx_busy`` high until it leaves S2, or a store
+  woken by an MSHR, whose slot stays live and keeps ``mshr_tx_busy`` high
+  until its outcome returns from S3. Either one keeps ``late_next`` low.
+- ``st_late_now`` is read only together with ``late_reg``, which stays low
+  because ``late_next`` does.
+
+No eqy run was made for the row. The third point was put to PDR on the formal
+harness at proof size, as an assertion that the mutated ``st_late_only``
+never meets the other terms of ``late_next`` in the unmutated design. The run
+reached frame 4 and stopped at its 40-minute limit without a result, so the
+waiver rests on the reading above.
 
 The row runs on rbh_top_st only, like every row of its area.
 
@@ -796,27 +811,36 @@ both WriteBacks of X were open at the home together. The sweep alone ran as
 an area test of t17 in the runs above. The whole test, with the last run,
 ran on c7cdbb8 against t17 alone (``make mutants-top MUTANTS_TOP=t17
 MUTANT_SUITES=dir-st`` with a ``MUTANT_AREA_TESTS`` list that holds only this
-test), and all 3,310 of its checks passed with the fault in place. That the
-port cannot do better follows from the interface specification, and the
-other ways to the cycle are closed by the microarchitecture:
+test), and all 3,310 of its checks passed with the fault in place.
 
-- The store port stays closed while fewer than three entries are free of
-  reservations, and a victim needs two. A store from the port is therefore
-  never accepted while an eviction waits for an entry.
-- An eviction that does not wait enters in the cycle after victim choice,
-  and a store in S2 on the victim line in the victim-choice cycle or in the
-  eviction cycle cancels it.
-- A woken store works on the line of its own MSHR, whose way victim choice
-  excludes.
+The cycle was then searched for at proof size. The task ``cover_order`` of
+``make formal`` (Formal proofs, section Clean copy and eviction of one line)
+covers it from the legal start states of the harness, with an unconstrained
+snoop source. In the run of 347195b the cover point was not reached within the
+task's depth of 18 cycles. A separate ``bmc3`` run of the same harness, with
+the cover point turned into an assertion that the case never happens, found
+no such cycle up to a depth of 23.
 
-What is left is a held transactional store, which retries while a single
-entry can be reserved, retrying in a cycle in which an eviction of its line
-waits for a second free entry. A store to a line that is present and dirty
-is held only by a snoop, an older replaying load of its doubleword, a
-pending clean copy, an older held store of its line or, in the two-hart
-build, a conflict with the other hart. No test combines one of these with a
-waiting eviction, and the row is not shown equivalent, so it stays in the
-table as a survivor.
+Reading the RTL of 4a757da explains why the directed test cannot reach the
+cycle, and it closes the path that an earlier reading left open through a
+held store:
+
+- A clean copy is pushed only in the S2 cycle in which its store performs.
+- An eviction waits in the last stage of the MSHR allocation until the buffer
+  can take it. In each of those cycles, and in the cycle in which it enters, a
+  store in S2 on its line cancels it (``e_cancel`` in ``rbh_mshr_alloc``).
+  Port stores and retried held stores take part in that check, so neither can
+  push a clean copy in the cycle in which an eviction of its line enters.
+- A store woken by an MSHR does not take part, but it works on the line of its
+  own entry. The entry holds its way from allocation, or from creation for an
+  Upgrade, until it is idle again after its last woken store has returned from
+  S3, and victim choice excludes the ways of held entries.
+
+This reading is not a proof. PDR (``abc scorr; dc2; pdr``) on the same
+assertion ran for 80 minutes on one core and reached frame 9 with neither a
+proof nor a counterexample. No directed test was added, because there is no
+trace to build one from, and without a proof the row cannot be waived. Row
+t17 therefore stays a survivor and ``cover_order`` a known failure.
 
 Row t19 stops the store wake-up register of the MSHRs from dropping a
 transactional store that waits there (``wks_ready`` low) at the abort point

@@ -153,26 +153,30 @@ abort point with a transactional store in the held-store buffer at proof size
 (cycle 5), so that part of the proof is not vacuous. The other properties are
 bounded. The reach covers run in CI in the same environment, and `make
 formal` fails when a depth is less than the cycle of a property's last event
-plus the time the property allows. The figures below are those of one `make
-formal` run of 323baa2, two tasks at a time on a machine at a load average of
-19 to 25: 19 checks passed (11 tasks and the depth check of 8 bounded tasks)
-with no known failure, in 4,995 seconds of engine time and 51 minutes of wall
-time. The held-store cover was added after it and reached in a run of
-`cover_control` alone (136 s). The run inside the final `.ci/run` is
-described under Measured results.
+plus the time the property allows. A third cover task looks for a clean copy
+and an eviction of one line entering the write-back buffer in one cycle, the
+case of top-level mutant t17. It is not reached within its depth of 18 and
+is a known failure (see Known issues). The figures below are those of one
+`make formal FORMAL_JOBS=2` run of 347195b, whose RTL is that of 91c56fd, at
+a load average of 16 to 19 on the shared eight-core machine: 20 checks passed
+(11 tasks and the depth checks of 9 bounded tasks) with 1 known failure, in
+2,504 seconds of engine time and 24 minutes of wall time. The run inside the
+final `.ci/run` is described under Measured results.
 
-| Property | Proved or bounded | CI depth | Engine time (s) | Events (first cycle) |
-|---|---|---|---|---|
-| Strong isolation, line reads | Bounded | 14 | 259 | snoop line read 5, eviction line read 7 |
-| Strong isolation, data on DAT-out | Bounded | 12 | 1,564 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data in the write-back buffer | Bounded | 9 | 78 | eviction line read 7 |
-| Atomic commit | Bounded | 12 | 207 | commit with W lines 5 |
-| Abort cleanliness | Bounded | 9 | 97 | abort with W lines 5 |
-| Single writer or multiple readers | Bounded | 13 | 425 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
-| Bounded snoop response | Bounded | 16 | 216 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | Bounded | 19 | 1,048 | snoop answered with data 2 |
-| Commit and abort clears | Proved for every depth | unbounded | 659 | abort with a transactional store in the held-store buffer 5 |
-| Reach covers | Cover | 20 | 442 | all 11 events reached, and the 12th (abort with a held transactional store) in cycle 5 |
+| Property | Task | Proved or bounded | CI depth | Result | Engine time (s) | Events (first cycle) |
+|---|---|---|---|---|---|---|
+| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 134 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out | `isolation_data` | Bounded | 12 | passed | 727 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 56 | eviction line read 7 |
+| Atomic commit | `commit` | Bounded | 12 | passed | 84 | commit with W lines 5 |
+| Abort cleanliness | `abort` | Bounded | 9 | passed | 49 | abort with W lines 5 |
+| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 201 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | `snoop` | Bounded | 16 | passed | 90 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 19 | passed | 456 | snoop answered with data 2 |
+| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 158 | abort with a transactional store in the held-store buffer 5 |
+| Reach of the control events | `cover_control` | Cover | 20 | passed | 139 | all 8 reached |
+| Reach of the data events | `cover_data` | Cover | 20 | passed | 113 | all 4 reached |
+| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 297 | none |
 
 `make model` ran the message model at three caches and one line, with
 back-to-back transactions, to completion without error in 182 s (314,584
@@ -365,8 +369,11 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   copy of the same line that enters the write-back buffer in the same cycle.
   The directed test `clean_copy_eviction_order` checks that order at the
   home, but its closest approach from the ports put the clean copy 5 cycles
-  after the eviction, so the row is not killed and not shown equivalent.
-  CI runs the 11 rows that the system test kills and whose copies compile
+  after the eviction. The formal reach cover of that cycle (`make formal`,
+  task `cover_order`, listed in `dv/known_failures.lst`) is not reached
+  within 18 cycles at proof size, a separate `bmc3` run found no such cycle
+  up to depth 23, and PDR gave no proof that it is unreachable in 80
+  minutes. The row is therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
 - `make pnr` does not pass for every unit, after the fourth round of layout
   runs. The units below are listed with their best figure and the stage it
