@@ -309,6 +309,18 @@ doubleword, but it writes only after the hold clears, so a snoop that waits
 behind the clean copy finds only the write left. Entries for one doubleword
 write in creation order.
 
+The bank requests (``smb_rd_*``, ``smb_wr_*`` and ``smb_aged``) are formed
+from registers of the merge buffer alone. Each entry compares its line with
+every drain (``snp_drain_*``, ``ev_drain_*`` and the clean-copy line) and
+registers the result as its urgent flags, so an entry turns urgent in the
+second cycle of a drain. The busy outputs (``snp_drain_busy``,
+``ev_drain_busy`` and ``smb_cc_busy``) still compare in the cycle itself,
+because the line read must never pass an entry of its line. No drain input
+reaches a bank request in its own cycle, which keeps the unit's paths from
+input to output off the bank priority. In the first cycle of a drain the
+bank picks stay as they were, which can delay the line read by one cycle.
+The snoop data bound of the interface specification leaves room for it.
+
 The load pipe sends the forwarding address (``fwd_set``, ``fwd_dw``) from L1,
 one cycle ahead of ``fwd_valid`` and ``fwd_way_oh``. The merge buffer
 compares it with every entry at the end of L1, and with the fill address for

@@ -100,6 +100,9 @@ module rbh_st_smb #(
   // dep_reg[i][j]: entry j holds the same doubleword and must write first
   reg  [      ENTRIES-1:0] dep_reg      [0:ENTRIES-1];
   reg  [      ENTRIES-1:0] fwd_addr_reg;
+  reg  [      ENTRIES-1:0] snp_urgent_reg;
+  reg  [      ENTRIES-1:0] ev_urgent_reg;
+  reg  [      ENTRIES-1:0] cc_urgent_reg;
 
   // Per-entry decode
   wire [      ENTRIES-1:0] blocked;
@@ -110,10 +113,11 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] fill_match;
   wire [      ENTRIES-1:0] fwd_hit;
   wire [      ENTRIES-1:0] fwd_seen;
-  wire [      ENTRIES-1:0] snp_hit;
-  wire [SNP_SLOTS*ENTRIES-1:0] snp_slot_hit;
   wire [      ENTRIES-1:0] ev_hit;
   wire [      ENTRIES-1:0] cc_hit;
+  wire [      ENTRIES-1:0] snp_urgent;
+  wire [      ENTRIES-1:0] ev_urgent;
+  wire [      ENTRIES-1:0] cc_urgent;
   wire [      ENTRIES-1:0] clr_hit;
   wire [      ENTRIES-1:0] discard;
   wire [      ENTRIES-1:0] make_plain;
@@ -147,15 +151,14 @@ module rbh_st_smb #(
 
       assign blocked[i] = |(dep_reg[i] & valid_reg);
       assign aged[i] = (age_reg[i] == AGE_LIMIT[AGE_W-1:0]);
-      for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_slot
-        assign snp_slot_hit[i*SNP_SLOTS+d] = drain_match[d*ENTRIES+i];
-      end
-      assign snp_hit[i] = |snp_slot_hit[i*SNP_SLOTS+:SNP_SLOTS];
       assign ev_hit[i] = valid_reg[i] && ev_drain_valid &&
           (set_reg[i] == ev_drain_set) && (way_reg[i] == ev_drain_way);
       assign cc_hit[i] = valid_reg[i] && !hold_reg[i] && cc_valid &&
           (set_reg[i] == cc_set) && (way_reg[i] == cc_way);
-      assign urgent[i] = snp_hit[i] || ev_hit[i] || cc_hit[i];
+      assign snp_urgent[i] = snp_urgent_reg[i];
+      assign ev_urgent[i] = ev_urgent_reg[i];
+      assign cc_urgent[i] = cc_urgent_reg[i] && !hold_reg[i];
+      assign urgent[i] = snp_urgent[i] || ev_urgent[i] || cc_urgent[i];
       assign clr_hit[i] = hold_clr_valid &&
           (set_reg[i] == hold_clr_set) && (way_reg[i] == hold_clr_way);
       assign full[i] = (mask_reg[i] == FULL_MASK);
@@ -209,9 +212,9 @@ module rbh_st_smb #(
 
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
         assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
-        assign bank_snp[i] = bank_cand[i] && snp_hit[i];
-        assign bank_cc[i] = bank_cand[i] && cc_hit[i];
-        assign bank_ev[i] = bank_cand[i] && ev_hit[i];
+        assign bank_snp[i] = bank_cand[i] && snp_urgent[i];
+        assign bank_cc[i] = bank_cand[i] && cc_urgent[i];
+        assign bank_ev[i] = bank_cand[i] && ev_urgent[i];
         assign pool[i] = |bank_snp ? bank_snp[i] : |bank_cc ? bank_cc[i] :
             |bank_ev ? bank_ev[i] : bank_cand[i];
         assign rd_cand[i] = pool[i] && !full[i];
@@ -291,6 +294,38 @@ module rbh_st_smb #(
           fwd_addr_reg[i] <= (fill_set == fwd_set) && (fill_dw == fwd_dw);
         end else begin
           fwd_addr_reg[i] <= (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw);
+        end
+      end
+    end
+  endgenerate
+
+  // Flag the entries of drained lines for the next cycle
+  // The bank picks use these registered flags, so no drain input reaches a
+  // bank request in its own cycle. A drain is urgent from its second cycle
+  // on, and the busy outputs still compare in the cycle itself. An entry
+  // created now is compared with its fill address.
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_urgent
+      wire [SET_W-1:0] set_next = fill_new[i] ? fill_set : set_reg[i];
+      wire [WAY_W-1:0] way_next = fill_new[i] ? fill_way : way_reg[i];
+      wire [SNP_SLOTS-1:0] slot_next;
+
+      for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_slot
+        assign slot_next[d] = snp_drain_valid[d] &&
+            (set_next == snp_drain_set[d*SET_W+:SET_W]) &&
+            (way_next == snp_drain_way[d*WAY_W+:WAY_W]);
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          snp_urgent_reg[i] <= 1'b0;
+          ev_urgent_reg[i]  <= 1'b0;
+          cc_urgent_reg[i]  <= 1'b0;
+        end else begin
+          snp_urgent_reg[i] <= |slot_next;
+          ev_urgent_reg[i] <= ev_drain_valid && (set_next == ev_drain_set) &&
+              (way_next == ev_drain_way);
+          cc_urgent_reg[i] <= cc_valid && (set_next == cc_set) && (way_next == cc_way);
         end
       end
     end

@@ -5,7 +5,8 @@ module rbh_st_smb_sva #(
     parameter ENTRIES = 8,
     parameter SET_W   = 7,
     parameter WAY_W   = 3,
-    parameter DW_W    = 3
+    parameter DW_W    = 3,
+    parameter SLOTS   = 4
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -19,6 +20,10 @@ module rbh_st_smb_sva #(
     input wire [ENTRIES-1:0] blocked,
     input wire [ENTRIES-1:0] aged,
     input wire [ENTRIES-1:0] denied,
+    input wire [SLOTS*ENTRIES-1:0] drain_match,
+    input wire [ENTRIES-1:0] ev_hit,
+    input wire [ENTRIES-1:0] snp_urgent,
+    input wire [ENTRIES-1:0] ev_urgent,
     input wire               fill_valid,
     input wire               fill_tx,
     input wire [  SET_W-1:0] set_reg  [0:ENTRIES-1],
@@ -28,9 +33,15 @@ module rbh_st_smb_sva #(
     input wire [ENTRIES-1:0] dep_reg  [0:ENTRIES-1]
 );
 
-  genvar i;
+  genvar i, d;
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
+      wire [SLOTS-1:0] slot_hit;
+      for (d = 0; d < SLOTS; d = d + 1) begin : g_slot
+        assign slot_hit[d] = drain_match[d*ENTRIES+i];
+      end
+      wire snp_hit = |slot_hit;
+
       // No merge across transactional and plain bytes
       a_same_kind :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -50,6 +61,14 @@ module rbh_st_smb_sva #(
       a_age_restart :
       assert property (@(posedge clk) disable iff (!rst_n)
           (wr_done[i] || rd_start[i]) |=> !aged[i]);
+
+      // A drain that lasts a second cycle makes its entries urgent
+      a_snp_urgent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_hit |=> (!snp_hit || snp_urgent[i]));
+      a_ev_urgent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_hit[i] |=> (!ev_hit[i] || ev_urgent[i]));
     end
   endgenerate
 
@@ -82,7 +101,8 @@ bind rbh_st_smb rbh_st_smb_sva #(
     .ENTRIES(ENTRIES),
     .SET_W  (SET_W),
     .WAY_W  (WAY_W),
-    .DW_W   (DW_W)
+    .DW_W   (DW_W),
+    .SLOTS  (SNP_SLOTS)
 ) u_smb_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -96,6 +116,10 @@ bind rbh_st_smb rbh_st_smb_sva #(
     .blocked   (blocked),
     .aged      (aged),
     .denied    (denied),
+    .drain_match(drain_match),
+    .ev_hit    (ev_hit),
+    .snp_urgent(snp_urgent),
+    .ev_urgent (ev_urgent),
     .fill_valid(fill_valid),
     .fill_tx   (fill_tx),
     .set_reg   (set_reg),
