@@ -184,21 +184,39 @@ module rbh_st_smb #(
     end
   endgenerate
 
-  // Pick the oldest partial entry to read and the oldest full entry to write
+  // Rank every pair of entries for the bank picks
   // While a drained line has an entry on the bank, only entries of drained
   // lines are picked, snoop drains first, then the clean copy that a snoop
   // may wait for, then evictions. An older entry of another line could
   // otherwise take the bank, or the macro of the drained line, for several
-  // cycles and push the snoop data past its bound.
+  // cycles and push the snoop data past its bound. Entry j is ranked ahead of
+  // entry i when its drain class is higher, or when the class is the same and
+  // j is older and of the same kind (read or write). The ranks come from
+  // registers alone, so a pick is one mask test on the bank candidates.
+  wire [ENTRIES-1:0] class_rank[0:ENTRIES-1];
+  wire [ENTRIES-1:0] rd_rank[0:ENTRIES-1];
+  wire [ENTRIES-1:0] wr_rank[0:ENTRIES-1];
+
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_rank
+      for (k = 0; k < ENTRIES; k = k + 1) begin : g_other
+        wire higher = (snp_urgent[k] && !snp_urgent[i]) ||
+            (cc_urgent[k] && !snp_urgent[i] && !cc_urgent[i]) || (ev_urgent[k] && !urgent[i]);
+        wire lower = (snp_urgent[i] && !snp_urgent[k]) ||
+            (cc_urgent[i] && !snp_urgent[k] && !cc_urgent[k]) || (ev_urgent[i] && !urgent[k]);
+        wire same_older = !higher && !lower && older_reg[i][k];
+        assign class_rank[i][k] = higher;
+        assign rd_rank[i][k] = higher || (same_older && !full[k]);
+        assign wr_rank[i][k] = higher || (same_older && full[k]);
+      end
+    end
+  endgenerate
+
+  // Pick the oldest partial entry to read and the oldest full entry to write
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire    [ENTRIES-1:0] bank_cand;
-      wire    [ENTRIES-1:0] bank_snp;
-      wire    [ENTRIES-1:0] bank_cc;
-      wire    [ENTRIES-1:0] bank_ev;
       wire    [ENTRIES-1:0] pool;
-      wire    [ENTRIES-1:0] rd_cand;
-      wire    [ENTRIES-1:0] wr_cand;
       wire    [ENTRIES-1:0] rd_pick;
       wire    [ENTRIES-1:0] wr_pick;
       reg     [  SET_W-1:0] rd_set_mux;
@@ -212,15 +230,9 @@ module rbh_st_smb #(
 
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
         assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
-        assign bank_snp[i] = bank_cand[i] && snp_urgent[i];
-        assign bank_cc[i] = bank_cand[i] && cc_urgent[i];
-        assign bank_ev[i] = bank_cand[i] && ev_urgent[i];
-        assign pool[i] = |bank_snp ? bank_snp[i] : |bank_cc ? bank_cc[i] :
-            |bank_ev ? bank_ev[i] : bank_cand[i];
-        assign rd_cand[i] = pool[i] && !full[i];
-        assign wr_cand[i] = pool[i] && full[i];
-        assign rd_pick[i] = rd_cand[i] && !(|(rd_cand & older_reg[i]));
-        assign wr_pick[i] = wr_cand[i] && !(|(wr_cand & older_reg[i]));
+        assign pool[i] = bank_cand[i] && !(|(bank_cand & class_rank[i]));
+        assign rd_pick[i] = bank_cand[i] && !full[i] && !(|(bank_cand & rd_rank[i]));
+        assign wr_pick[i] = bank_cand[i] && full[i] && !(|(bank_cand & wr_rank[i]));
         assign rd_sel[i*BANKS+b] = rd_pick[i];
         assign wr_sel[i*BANKS+b] = wr_pick[i];
       end
@@ -245,10 +257,10 @@ module rbh_st_smb #(
       end
 
       assign smb_aged[b] = |(bank_cand & urgent) | |((rd_pick | wr_pick) & aged);
-      assign smb_rd_req[b] = |rd_cand;
+      assign smb_rd_req[b] = |(pool & ~full);
       assign smb_rd_set[b*SET_W+:SET_W] = rd_set_mux;
       assign smb_rd_way[b*WAY_W+:WAY_W] = rd_way_mux;
-      assign smb_wr_req[b] = |wr_cand;
+      assign smb_wr_req[b] = |(pool & full);
       assign smb_wr_set[b*SET_W+:SET_W] = wr_set_mux;
       assign smb_wr_way[b*WAY_W+:WAY_W] = wr_way_mux;
       assign smb_wdata[b*DATA_W+:DATA_W] = data_mux;
