@@ -316,10 +316,15 @@ registers the result as its urgent flags, so an entry turns urgent in the
 second cycle of a drain. The busy outputs (``snp_drain_busy``,
 ``ev_drain_busy`` and ``smb_cc_busy``) still compare in the cycle itself,
 because the line read must never pass an entry of its line. No drain input
-reaches a bank request in its own cycle, which keeps the unit's paths from
-input to output off the bank priority. In the first cycle of a drain the
+reaches a bank request in its own cycle. In the first cycle of a drain the
 bank picks stay as they were, which can delay the line read by one cycle.
 The snoop data bound of the interface specification leaves room for it.
+
+For every pair of entries, a rank bit per kind (read or write) tells whether
+the other entry goes first, either by a higher drain class or by the same
+class and an earlier creation. A bank pick is one test of the bank
+candidates against the entry's rank mask, and it picks the same entry as the
+class choice followed by the oldest pick.
 
 The load pipe sends the forwarding address (``fwd_set``, ``fwd_dw``) from L1,
 one cycle ahead of ``fwd_valid`` and ``fwd_way_oh``. The merge buffer
