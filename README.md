@@ -404,11 +404,14 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
     path through the tag compare or the abort point. rbh_stpipe was not
     detail-routed on the shipped RTL, and rbh_stpipe of rbh_top_smt2 was not
     run.
-  - rbh_st_smb of rbh_top_st, on the shipped RTL (b42c6e9), finished
-    global routing with -144.3 ps of setup slack at WC, on a path from the
-    `snp_drain_way` input through the drain pick into the `smb_aged`
-    output, and its detailed route was stopped. rbh_st_smb of rbh_top_smt2
-    has not been laid out on the shipped RTL.
+  - rbh_st_smb of rbh_top_st finished global routing with -144.3 ps of
+    setup slack at WC on b42c6e9, on a path from the `snp_drain_way` input
+    through the drain pick into the `smb_aged` output. The merge buffer now
+    registers its drain flags and ranks its bank picks from registers alone,
+    and the unit then finished global routing with +131.9 ps after the first
+    of these changes and +221.9 ps after both (worst path from the
+    `fwd_way_oh` input to the `fwd_data` output). It was not detail-routed on
+    the new RTL, and rbh_st_smb of rbh_top_smt2 was not run.
 
   No release is tagged, because a release needs every unit to pass.
 - `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
