@@ -312,6 +312,23 @@ doubleword, but it writes only after the hold clears, so a snoop that waits
 behind the clean copy finds only the write left. Entries for one doubleword
 write in creation order.
 
+The bank requests (``smb_rd_*``, ``smb_wr_*`` and ``smb_aged``) are formed
+from registers of the merge buffer alone. Each entry compares its line with
+every drain (``snp_drain_*``, ``ev_drain_*`` and the clean-copy line) and
+registers the result as its urgent flags, so an entry turns urgent in the
+second cycle of a drain. The busy outputs (``snp_drain_busy``,
+``ev_drain_busy`` and ``smb_cc_busy``) still compare in the cycle itself,
+because the line read must never pass an entry of its line. No drain input
+reaches a bank request in its own cycle. In the first cycle of a drain the
+bank picks stay as they were, which can delay the line read by one cycle.
+The snoop data bound of the interface specification leaves room for it.
+
+For every pair of entries, a rank bit per kind (read or write) tells whether
+the other entry goes first, either by a higher drain class or by the same
+class and an earlier creation. A bank pick is one test of the bank
+candidates against the entry's rank mask, and it picks the same entry as the
+class choice followed by the oldest pick.
+
 The load pipe sends the forwarding address (``fwd_set``, ``fwd_dw``) from L1,
 one cycle ahead of ``fwd_valid`` and ``fwd_way_oh``. The merge buffer
 compares it with every entry at the end of L1, and with the fill address for

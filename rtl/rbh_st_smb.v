@@ -100,6 +100,9 @@ module rbh_st_smb #(
   // dep_reg[i][j]: entry j holds the same doubleword and must write first
   reg  [      ENTRIES-1:0] dep_reg      [0:ENTRIES-1];
   reg  [      ENTRIES-1:0] fwd_addr_reg;
+  reg  [      ENTRIES-1:0] snp_urgent_reg;
+  reg  [      ENTRIES-1:0] ev_urgent_reg;
+  reg  [      ENTRIES-1:0] cc_urgent_reg;
 
   // Per-entry decode
   wire [      ENTRIES-1:0] blocked;
@@ -110,10 +113,11 @@ module rbh_st_smb #(
   wire [      ENTRIES-1:0] fill_match;
   wire [      ENTRIES-1:0] fwd_hit;
   wire [      ENTRIES-1:0] fwd_seen;
-  wire [      ENTRIES-1:0] snp_hit;
-  wire [SNP_SLOTS*ENTRIES-1:0] snp_slot_hit;
   wire [      ENTRIES-1:0] ev_hit;
   wire [      ENTRIES-1:0] cc_hit;
+  wire [      ENTRIES-1:0] snp_urgent;
+  wire [      ENTRIES-1:0] ev_urgent;
+  wire [      ENTRIES-1:0] cc_urgent;
   wire [      ENTRIES-1:0] clr_hit;
   wire [      ENTRIES-1:0] discard;
   wire [      ENTRIES-1:0] make_plain;
@@ -147,15 +151,14 @@ module rbh_st_smb #(
 
       assign blocked[i] = |(dep_reg[i] & valid_reg);
       assign aged[i] = (age_reg[i] == AGE_LIMIT[AGE_W-1:0]);
-      for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_slot
-        assign snp_slot_hit[i*SNP_SLOTS+d] = drain_match[d*ENTRIES+i];
-      end
-      assign snp_hit[i] = |snp_slot_hit[i*SNP_SLOTS+:SNP_SLOTS];
       assign ev_hit[i] = valid_reg[i] && ev_drain_valid &&
           (set_reg[i] == ev_drain_set) && (way_reg[i] == ev_drain_way);
       assign cc_hit[i] = valid_reg[i] && !hold_reg[i] && cc_valid &&
           (set_reg[i] == cc_set) && (way_reg[i] == cc_way);
-      assign urgent[i] = snp_hit[i] || ev_hit[i] || cc_hit[i];
+      assign snp_urgent[i] = snp_urgent_reg[i];
+      assign ev_urgent[i] = ev_urgent_reg[i];
+      assign cc_urgent[i] = cc_urgent_reg[i] && !hold_reg[i];
+      assign urgent[i] = snp_urgent[i] || ev_urgent[i] || cc_urgent[i];
       assign clr_hit[i] = hold_clr_valid &&
           (set_reg[i] == hold_clr_set) && (way_reg[i] == hold_clr_way);
       assign full[i] = (mask_reg[i] == FULL_MASK);
@@ -181,21 +184,39 @@ module rbh_st_smb #(
     end
   endgenerate
 
-  // Pick the oldest partial entry to read and the oldest full entry to write
+  // Rank every pair of entries for the bank picks
   // While a drained line has an entry on the bank, only entries of drained
   // lines are picked, snoop drains first, then the clean copy that a snoop
   // may wait for, then evictions. An older entry of another line could
   // otherwise take the bank, or the macro of the drained line, for several
-  // cycles and push the snoop data past its bound.
+  // cycles and push the snoop data past its bound. Entry j is ranked ahead of
+  // entry i when its drain class is higher, or when the class is the same and
+  // j is older and of the same kind (read or write). The ranks come from
+  // registers alone, so a pick is one mask test on the bank candidates.
+  wire [ENTRIES-1:0] class_rank[0:ENTRIES-1];
+  wire [ENTRIES-1:0] rd_rank[0:ENTRIES-1];
+  wire [ENTRIES-1:0] wr_rank[0:ENTRIES-1];
+
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_rank
+      for (k = 0; k < ENTRIES; k = k + 1) begin : g_other
+        wire higher = (snp_urgent[k] && !snp_urgent[i]) ||
+            (cc_urgent[k] && !snp_urgent[i] && !cc_urgent[i]) || (ev_urgent[k] && !urgent[i]);
+        wire lower = (snp_urgent[i] && !snp_urgent[k]) ||
+            (cc_urgent[i] && !snp_urgent[k] && !cc_urgent[k]) || (ev_urgent[i] && !urgent[k]);
+        wire same_older = !higher && !lower && older_reg[i][k];
+        assign class_rank[i][k] = higher;
+        assign rd_rank[i][k] = higher || (same_older && !full[k]);
+        assign wr_rank[i][k] = higher || (same_older && full[k]);
+      end
+    end
+  endgenerate
+
+  // Pick the oldest partial entry to read and the oldest full entry to write
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire    [ENTRIES-1:0] bank_cand;
-      wire    [ENTRIES-1:0] bank_snp;
-      wire    [ENTRIES-1:0] bank_cc;
-      wire    [ENTRIES-1:0] bank_ev;
       wire    [ENTRIES-1:0] pool;
-      wire    [ENTRIES-1:0] rd_cand;
-      wire    [ENTRIES-1:0] wr_cand;
       wire    [ENTRIES-1:0] rd_pick;
       wire    [ENTRIES-1:0] wr_pick;
       reg     [  SET_W-1:0] rd_set_mux;
@@ -209,15 +230,9 @@ module rbh_st_smb #(
 
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_pick
         assign bank_cand[i] = cand[i] && (dw_reg[i] == BANK_IDX);
-        assign bank_snp[i] = bank_cand[i] && snp_hit[i];
-        assign bank_cc[i] = bank_cand[i] && cc_hit[i];
-        assign bank_ev[i] = bank_cand[i] && ev_hit[i];
-        assign pool[i] = |bank_snp ? bank_snp[i] : |bank_cc ? bank_cc[i] :
-            |bank_ev ? bank_ev[i] : bank_cand[i];
-        assign rd_cand[i] = pool[i] && !full[i];
-        assign wr_cand[i] = pool[i] && full[i];
-        assign rd_pick[i] = rd_cand[i] && !(|(rd_cand & older_reg[i]));
-        assign wr_pick[i] = wr_cand[i] && !(|(wr_cand & older_reg[i]));
+        assign pool[i] = bank_cand[i] && !(|(bank_cand & class_rank[i]));
+        assign rd_pick[i] = bank_cand[i] && !full[i] && !(|(bank_cand & rd_rank[i]));
+        assign wr_pick[i] = bank_cand[i] && full[i] && !(|(bank_cand & wr_rank[i]));
         assign rd_sel[i*BANKS+b] = rd_pick[i];
         assign wr_sel[i*BANKS+b] = wr_pick[i];
       end
@@ -242,10 +257,10 @@ module rbh_st_smb #(
       end
 
       assign smb_aged[b] = |(bank_cand & urgent) | |((rd_pick | wr_pick) & aged);
-      assign smb_rd_req[b] = |rd_cand;
+      assign smb_rd_req[b] = |(pool & ~full);
       assign smb_rd_set[b*SET_W+:SET_W] = rd_set_mux;
       assign smb_rd_way[b*WAY_W+:WAY_W] = rd_way_mux;
-      assign smb_wr_req[b] = |wr_cand;
+      assign smb_wr_req[b] = |(pool & full);
       assign smb_wr_set[b*SET_W+:SET_W] = wr_set_mux;
       assign smb_wr_way[b*WAY_W+:WAY_W] = wr_way_mux;
       assign smb_wdata[b*DATA_W+:DATA_W] = data_mux;
@@ -291,6 +306,38 @@ module rbh_st_smb #(
           fwd_addr_reg[i] <= (fill_set == fwd_set) && (fill_dw == fwd_dw);
         end else begin
           fwd_addr_reg[i] <= (set_reg[i] == fwd_set) && (dw_reg[i] == fwd_dw);
+        end
+      end
+    end
+  endgenerate
+
+  // Flag the entries of drained lines for the next cycle
+  // The bank picks use these registered flags, so no drain input reaches a
+  // bank request in its own cycle. A drain is urgent from its second cycle
+  // on, and the busy outputs still compare in the cycle itself. An entry
+  // created now is compared with its fill address.
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_urgent
+      wire [SET_W-1:0] set_next = fill_new[i] ? fill_set : set_reg[i];
+      wire [WAY_W-1:0] way_next = fill_new[i] ? fill_way : way_reg[i];
+      wire [SNP_SLOTS-1:0] slot_next;
+
+      for (d = 0; d < SNP_SLOTS; d = d + 1) begin : g_slot
+        assign slot_next[d] = snp_drain_valid[d] &&
+            (set_next == snp_drain_set[d*SET_W+:SET_W]) &&
+            (way_next == snp_drain_way[d*WAY_W+:WAY_W]);
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          snp_urgent_reg[i] <= 1'b0;
+          ev_urgent_reg[i]  <= 1'b0;
+          cc_urgent_reg[i]  <= 1'b0;
+        end else begin
+          snp_urgent_reg[i] <= |slot_next;
+          ev_urgent_reg[i] <= ev_drain_valid && (set_next == ev_drain_set) &&
+              (way_next == ev_drain_way);
+          cc_urgent_reg[i] <= cc_valid && (set_next == cc_set) && (way_next == cc_way);
         end
       end
     end
