@@ -847,6 +847,40 @@ before it.
        before the snoop and none accepted in or after its cycle, a dirty line
        always answers with data, and memory matches the model after the
        flush.
+   * - ``edge2_held_loads``
+     - Hart 0's loads take every slot of the MSHR of an absent line, so hart
+       0's store to the low bytes of doubleword 0 and hart 1's store to its
+       high bytes one cycle later are both held. One hart loads its own bytes
+       from 2 cycles before to 4 cycles after the other hart's store, or from
+       1 cycle before to 10 cycles after the refill is released, each in a
+       run of its own (two-hart build).
+     - Each load returns the bytes of the youngest older store of its own
+       hart. Hart 1's store, which missed while hart 0's store waited for a
+       slot, responds after it, and memory matches the reference model.
+   * - ``edge2_tx_held_other``
+     - Hart 0's transactional loads take every slot of the MSHR of an absent
+       line and its transactional store to the line is held. Hart 1 stores to
+       or loads another doubleword of the line, plain or in a transaction of
+       its own, from 2 cycles before to 4 cycles after the held store, or
+       from 1 cycle before to 10 cycles after the refill is released.
+     - Every abort is one conflict on the line, and hart 0 aborts no earlier
+       than 4 cycles after hart 1's access is accepted and at most 6 cycles
+       after that access is performed. A transaction that commits saw no
+       conflicting access of the other hart performed between its own access
+       and its commit point. Loads, commits and memory match the reference
+       model, so nothing of an aborted transaction survives.
+   * - ``edge2_commit_other_store``
+     - Hart 0 holds a line in its read and write sets and sends TCOMMIT from
+       3 cycles before to 3 cycles after hart 1's plain or transactional
+       store to the line. Then hart 0's transactional store waits behind its
+       older load that replays for want of an MSHR slot, TCOMMIT comes 1 to
+       5 cycles after the last load responds, and hart 1 stores to the line
+       from 2 cycles before to 3 cycles after the TCOMMIT.
+     - With hart 1's store entering in n and the commit point C, hart 0
+       aborts with cause conflict and the event in n + 4 exactly when
+       n + 2 < C, and otherwise commits within 3 cycles of a TCOMMIT with
+       no miss outstanding. A store to a write-set line is performed after
+       the abort point or after C. Memory matches the reference model.
 
 Races with commands, registers and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
