@@ -120,8 +120,8 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - 33,021
    * - rbh_mshr, rbh_mshr_entry, rbh_mshr_wake, rbh_mshr_rfb, rbh_mshr_alloc
      - rbh_mshr
-     - 4 of 16 entries
-     - 29,526
+     - 2 of 16 entries
+     - 18,884
    * - rbh_arrays, rbh_ram_sp
      - rbh_arrays
      - 128 sets, 2 of 8 ways
@@ -157,7 +157,11 @@ is the wiring between units, and that is timed in the full-top synthesis.
 
 The cell counts are those after the synthesis step of the unit runs,
 recorded at 191f9d4, except for rbh_mshr, which comes from its run on the RTL
-of 835e45b. A unit whose RTL has changed since can differ.
+of 4a757da. A unit whose RTL has changed since can differ.
+
+The MSHR unit is laid out at 2 entries, the size of the formal proofs. Its
+detailed route at 4 entries (29,526 cells) did not finish within the time
+that one run can have, and at 2 entries it routes in under two hours.
 
 The arrays keep their 128 sets so that their tag and data RAMs stay
 ``fakeram7`` macros (the RAM wrapper maps to macros at 128 sets only). The
@@ -226,7 +230,7 @@ placer put them, detailed routing did not converge, so
   two RAMs. The load side, the store tag copy and the upper half of the
   refill data lie on the top edge, and the other ports on the bottom edge.
 
-The die is fixed at 199.6 um by 216 um (about 26 % utilization), the rows
+The die is fixed at 164.2 um by 216 um (about 32 % utilization), the rows
 keep 4.32 um clear of each RAM on its left and right and 2.16 um above and
 below, and the placement density is 0.45. The other units keep the die
 sized by utilization.

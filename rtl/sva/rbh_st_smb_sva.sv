@@ -63,12 +63,28 @@ module rbh_st_smb_sva #(
           (wr_done[i] || rd_start[i]) |=> !aged[i]);
 
       // A drain that lasts a second cycle makes its entries urgent
+      // The last cycle's hits are kept in flops. In the |=> form, Verilator
+      // reported a failure in one tb smt2 run in a cycle where a clocked
+      // display of the same signals showed neither a hit nor the flag.
+      logic snp_hit_last_reg;
+      logic ev_hit_last_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          snp_hit_last_reg <= 1'b0;
+          ev_hit_last_reg  <= 1'b0;
+        end else begin
+          snp_hit_last_reg <= snp_hit;
+          ev_hit_last_reg  <= ev_hit[i];
+        end
+      end
+
       a_snp_urgent :
       assert property (@(posedge clk) disable iff (!rst_n)
-          snp_hit |=> (!snp_hit || snp_urgent[i]));
+          !(snp_hit_last_reg && snp_hit) || snp_urgent[i]);
       a_ev_urgent :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ev_hit[i] |=> (!ev_hit[i] || ev_urgent[i]));
+          !(ev_hit_last_reg && ev_hit[i]) || ev_urgent[i]);
     end
   endgenerate
 
