@@ -282,6 +282,14 @@ routing with +261.1 ps at WC. Its router passed 6 GB in the first pass of
 detailed routing on a machine that was swapping, and that pass took about 70
 minutes.
 
+rbh_mshr at 2 entries routed in 112 minutes in rbh_top_st and 63 minutes in
+rbh_top_smt2. The first of these shared the machine with a run of the
+arrays and swapped for part of the time. Its passes left 5,505, 1,205, 969, 28, 3, 3 and no
+violations, and its router stayed under 8 GB. The run of the arrays on the narrower die of 164.2 um used 19.4 % of
+the routing resources after global routing, against 13.9 % on the wider die,
+and its router still grew to 16 GB in the first pass of detailed routing,
+so the narrower die alone does not bring the unit within one session.
+
 The store pipe is laid out as two units, rbh_stpipe and the store merge
 buffer rbh_st_smb, which rbh_cache now instantiates beside it. The worst
 paths of rbh_stpipe run from the tag read data of the arrays through the tag

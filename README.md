@@ -208,18 +208,18 @@ are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
-| rbh_top_st | d19c63a | 387,390 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,137 um2 | +375.4 ps | 10 minutes (9.7 CPU minutes) |
-| rbh_top_smt2 | d19c63a | 505,395 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 89,410 um2 | +364.3 ps | 14 minutes (13.3 CPU minutes) |
+| rbh_top_st | bdfb003 | 393,739 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,874 um2 | +429.2 ps | 15 minutes (7.6 CPU minutes) |
+| rbh_top_smt2 | bdfb003 | 518,211 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,841 um2 | +369.1 ps | 10 minutes (10.3 CPU minutes) |
 
-Both tops keep the 260 ps margin on the RTL of the shipped tree. The two
-syntheses ran one after the other at low priority beside a `.ci/run`. The
-worst path of rbh_top_st runs from the S2 state of the store pipe into the
-age register of the store merge buffer, and that of rbh_top_smt2 from the
-snoop select of the arrays into the spent slots of an MSHR entry. `make
-gatesim` passes on both netlists of d19c63a (23 checks each, every control
-output known after reset and through the test). An earlier synthesis of
-ab9821a, before the store pipe's per-way S2 decisions, gave 387,724 and
-503,434 cells with +377.0 ps and +381.7 ps.
+Both tops keep the 260 ps margin on the RTL of the shipped tree (bdfb003
+differs from it only in a checker of the merge buffer, which synthesis does
+not read). The two syntheses ran one after the other with two cores beside
+layout runs and a `.ci/run`. The worst path of both tops runs from the snoop
+select of the arrays into the spent slots of an MSHR entry. `make gatesim`
+passes on both netlists of bdfb003 (23 checks each, every control output
+known after reset and through the test). The earlier synthesis of d19c63a,
+before the store pipe and merge buffer changes, gave 387,390 and 505,395
+cells with +375.4 ps and +364.3 ps.
 
 The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
 cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
@@ -249,13 +249,14 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Fifteen unit runs pass `make pnr` on the RTL of the shipped tree (every
+Twenty-one unit runs pass `make pnr` on the RTL of the shipped tree (every
 net routed, no router DRC violation, no negative setup or hold slack at WC
-and BC): rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim, rbh_ldpipe and rbh_snoop of
-both tops, and rbh_wbuf of rbh_top_st. The RTL of each of these units is unchanged in the
-shipped tree since its run, and rbh_txctl has one netlist for both tops. 
-The units that do not pass are listed under Known issues with their best
-figures.
+and BC): rbh_stpipe, rbh_mshr, rbh_ldpipe, rbh_sig, rbh_snoop, rbh_coh,
+rbh_csr, rbh_txctl and rbh_victim of both tops, and rbh_wbuf of rbh_top_st.
+The RTL of each of these units is unchanged in the shipped tree since its
+run, and rbh_txctl has one netlist for both tops. The MSHR unit is laid out
+at 2 of its 16 entries (Synthesis and layout, section Layout). The units
+that do not pass are listed under Known issues with their best figures.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -269,18 +270,25 @@ figures.
 | rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
-| rbh_ldpipe | rbh_top_st | a12c0cd | 5,827 | 693 um2 | 40.9 % | +478.9 ps | +746.1 ps | +13.7 ps | +2.1 ps | 6,811 | 0 | 21 min |
-| rbh_ldpipe | rbh_top_smt2 | d3d47b0 | 6,574 | 785 um2 | 41.4 % | +411.2 ps | +719.0 ps | +23.3 ps | +2.4 ps | 7,615 | 0 | 16 min |
+| rbh_stpipe | rbh_top_st | 9d928a2 | 13,934 | 1,797 um2 | 39.0 % | +351.1 ps | +697.1 ps | +20.4 ps | +2.6 ps | 14,474 | 0 | 38 min |
+| rbh_stpipe | rbh_top_smt2 | 9d928a2 | 15,635 | 2,005 um2 | 39.0 % | +230.1 ps | +651.3 ps | +18.4 ps | +2.3 ps | 16,330 | 0 | 45 min |
+| rbh_mshr | rbh_top_st | 4a757da | 20,407 | 2,749 um2 | 37.7 % | +391.6 ps | +723.0 ps | +20.4 ps | +3.9 ps | 20,986 | 0 | 112 min |
+| rbh_mshr | rbh_top_smt2 | 4a757da | 20,743 | 2,752 um2 | 38.0 % | +339.8 ps | +701.6 ps | +13.3 ps | +3.2 ps | 21,341 | 0 | 63 min |
+| rbh_ldpipe | rbh_top_st | 9d928a2 | 6,100 | 714 um2 | 41.6 % | +479.9 ps | +759.7 ps | +12.5 ps | +2.4 ps | 7,122 | 0 | 18 min |
+| rbh_ldpipe | rbh_top_smt2 | 9d928a2 | 6,924 | 818 um2 | 41.5 % | +405.6 ps | +716.3 ps | +21.0 ps | +3.5 ps | 8,003 | 0 | 13 min |
 | rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
 | rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
-The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl, rbh_ldpipe and rbh_sig
-of rbh_top_smt2 and of rbh_wbuf of rbh_top_st used the hold-repair margin of
-the final `syn/config.mk`. The others ran before its
-hold-repair margin of 5 ps was added, and they pass without it. The reason
-for the margin, for the larger die of rbh_coh and for the hand-placed macros
-of rbh_arrays is given in Synthesis and layout, section Layout results.
+The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl and rbh_sig of
+rbh_top_smt2, of rbh_wbuf of rbh_top_st and of rbh_stpipe, rbh_mshr and
+rbh_ldpipe of both tops used the hold-repair margin of the final
+`syn/config.mk`. The others ran before its hold-repair margin of 5 ps was
+added, and they pass without it. The reason for the margin, for the larger
+die of rbh_coh and for the hand-placed macros of rbh_arrays is given in
+Synthesis and layout, section Layout results. The six runs of rbh_stpipe,
+rbh_mshr and rbh_ldpipe ran up to four at a time with two cores each, beside
+test builds, on a machine that swapped for part of the time.
 
 ## Known issues
 
@@ -383,52 +391,39 @@ of rbh_arrays is given in Synthesis and layout, section Layout results.
   up to depth 23, and PDR gave no proof that it is unreachable in 80
   minutes. The row is therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- `make pnr` does not pass for every unit, after the fourth round of layout
+- `make pnr` does not pass for every unit, after the fifth round of layout
   runs. The units below are listed with their best figure and the stage it
   came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
   budgets (`make pnr TOPS=<top> UNITS=<unit>`):
   - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
-    (Synthesis and layout, section Floorplan of the arrays), finished global
-    routing with no overflow and +69.8 ps of setup slack at WC on e497bd0.
-    Its passes of detailed routing left 10,241, 1,465 and 945 violations,
-    against 10,218, 2,724 and 2,324 with the macro placer, with the router at
-    up to 17.4 GB, and that run was stopped in its fourth pass. Two runs with
-    the new floorplan did not converge, and the unit was not run again on
-    the shipped RTL, whose arrays changed in the snoop drain and tag-write
-    wait ports.
-  - rbh_arrays of rbh_top_smt2 finished global routing with the same
-    floorplan on e497bd0, with no overflow and +54.7 ps at WC, and was not
-    detail-routed.
-  - rbh_mshr of rbh_top_st at 4 entries, on the shipped RTL (75497cd),
-    finished global routing with +261.1 ps of setup slack at WC (worst path
-    `stm_line` to `ldm_park`). Its passes of detailed routing left 8,924,
-    2,231 and 1,945 violations on a machine short of memory, and the run was
-    stopped in its fourth pass. rbh_mshr of rbh_top_smt2 was not run.
-  - rbh_wbuf of rbh_top_smt2 was not run on the shipped RTL.
-  - rbh_stpipe of rbh_top_st finished global routing on de5bcc0 with
-    +282.2 ps of setup slack at WC, above the 260 ps that it must keep. That
-    RTL takes the held-store push and pop, the reservation request, the
-    transaction-busy flag and the forwarding compare off the tag compare and
-    the abort point. The worst paths left run from `ldchk_hart` and
-    `ldchk_dwa` through the held-store compare into `ldchk_hit` (+282.2 ps)
-    and into `fwd_data` (+310.2 ps). Before that change the unit reached
-    +149.0 ps, on paths into `hold_push_slot`, `hold_pop_slot`, `fwd_mask`,
-    `fwd_data`, `wb_rsv_req` and `st_tx_busy`.
-  - rbh_stpipe of rbh_top_smt2 finished global routing on de5bcc0 with
-    +182.9 ps of setup slack at WC, short of the 260 ps. Its worst paths run
-    from `abort_point` through the cross-hart check and the S2 perform
-    decision into `st_late_only` (+182.9 ps), `st_tx_busy` (+197.4 ps),
-    `wb_rsv_rel` (+220.3 ps), `wb_rsv_req` (+227.2 ps), `cc_alloc_valid`
-    (+230.2 ps), `st_late_now` (+246.6 ps) and `st_upd_valid` (+289.1 ps).
-    rbh_stpipe was not detail-routed on this RTL.
+    (Synthesis and layout, section Floorplan of the arrays), on a die
+    narrowed from 199.6 um to 164.2 um on 4a757da, finished global routing
+    with no overflow (19.4 % of the routing resources) and +9.6 ps of setup
+    slack at WC, on a path from the `vic_st_set` input to the `vic_st_r`
+    output. Its first pass of detailed routing stood at 4,193 violations at
+    60 % after 47 minutes, with the router at 16 GB (3.7 GB of it swapped),
+    and the run was stopped so that the other units could route. The best
+    detailed route is still that of e497bd0 on the wider die, whose passes
+    left 10,241, 1,465 and 945 violations before it was stopped in its
+    fourth pass.
+  - rbh_arrays of rbh_top_smt2 finished global routing on the wider die on
+    e497bd0, with no overflow and +54.7 ps at WC, and was not detail-routed.
+  - rbh_wbuf of rbh_top_smt2 was not run on the shipped RTL. Its router
+    needs about 11 GB for two to three hours, which did not fit beside the
+    runs above.
   - rbh_st_smb of rbh_top_st finished global routing with -144.3 ps of
     setup slack at WC on b42c6e9, on a path from the `snp_drain_way` input
     through the drain pick into the `smb_aged` output. The merge buffer now
     registers its drain flags and ranks its bank picks from registers alone,
-    and the unit then finished global routing with +131.9 ps after the first
-    of these changes and +221.9 ps after both (worst path from the
-    `fwd_way_oh` input to the `fwd_data` output). It was not detail-routed on
-    the new RTL, and rbh_st_smb of rbh_top_smt2 was not run.
+    and the unit then finished global routing with +221.9 ps on 7de2f75,
+    whose merge buffer is that of the shipped tree (worst path from the
+    `fwd_way_oh` input to the `fwd_data` output). It was not detail-routed
+    on that RTL.
+  - rbh_st_smb of rbh_top_smt2 (36,180 cells) finished global routing with
+    +37.6 ps at WC on c4a26a4, on a forwarding path from the `fwd_hart`
+    input to the `fwd_data` output. Its detailed route was stopped in its
+    first pass. The forwarded bytes could be formed per way and per hart
+    from registers to take this path off the inputs.
 
   No release is tagged, because a release needs every unit to pass.
 - `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
