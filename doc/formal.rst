@@ -443,14 +443,13 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below ran in one ``make formal FORMAL_JOBS=2`` of 347195b, whose
-RTL is that of 91c56fd, at low priority (``nice``) on the shared eight-core
-machine. The load average was 16 at the start, 16 to 19 during the run and 17
-at the end, with other jobs beside it. The run took 24 minutes of wall time
-(1,459 seconds) and ended with 20 passed (11 tasks and the depth checks of
-9), 0 failed and 1 known failure (``cover_order``). The engine time is the
-wall time from the start of a task's engine to its end, as the runner prints
-it.
+Every task below ran in one ``make formal`` of 844a317, the RTL of the
+shipped tree, inside the ``.ci/run`` of that commit on a clean clone with an
+empty HOME, on the eight cores of an otherwise idle machine. The runner took
+three tasks at a time beside the test builds of the same ``.ci/run``. The
+run ended with 20 passed (11 tasks and the depth checks of 9), 0 failed and
+1 known failure (``cover_order``). The engine time is the wall time from the
+start of a task's engine to its end, as the runner prints it.
 
 .. list-table::
    :header-rows: 1
@@ -469,35 +468,35 @@ it.
      - 14
      - snoop line read 5, eviction line read 7
      - Passed
-     - 134
+     - 81
    * - ``isolation_data``
      - Strong isolation, data
      - Bounded
      - 12
      - snoop beat 8, clean-copy beat 9, eviction beat 11
      - Passed
-     - 727
+     - 543
    * - ``isolation_wbuf``
      - Strong isolation, data in the buffer
      - Bounded
      - 9
      - eviction line read 7
      - Passed
-     - 56
+     - 29
    * - ``commit``
      - Atomic commit
      - Bounded
      - 12
      - commit with W lines 5
      - Passed
-     - 84
+     - 59
    * - ``abort``
      - Abort cleanliness
      - Bounded
      - 9
      - abort with W lines 5
      - Passed
-     - 49
+     - 30
    * - ``swmr``
      - Single writer or multiple readers
      - Bounded
@@ -505,58 +504,54 @@ it.
      - refill in E 12, SnpResp of a SnpInvalidate of a unique line 6,
        eviction beat 11
      - Passed
-     - 201
+     - 109
    * - ``snoop``
      - Bounded snoop response
      - Bounded
      - 16
      - SnpInvalidate of a unique line 2, snoop answered with data 2
      - Passed
-     - 90
+     - 53
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
      - 19
      - snoop answered with data 2
      - Passed
-     - 456
+     - 555
    * - ``flash``
      - Commit and abort clears
      - Proved for every depth
      - unbounded
      - abort with a held transactional store 5
      - Proved
-     - 158
+     - 112
    * - ``cover_control``
      - Reach of the control events
      - Cover
      - 20
      - all eight reached
      - Passed
-     - 139
+     - 94
    * - ``cover_data``
      - Reach of the data events
      - Cover
      - 20
      - all four reached
      - Passed
-     - 113
+     - 71
    * - ``cover_order``
      - Clean copy and eviction of one line in one cycle
      - Cover
      - 18
      - not reached
      - Known failure
-     - 297
+     - 134
 
-The engine times add up to 2,504 seconds. Elaboration took 49 seconds, and
-the last task ended 1,409 seconds after sby started, within the 3,600-second
-limit. ``isolation_data`` is the longest task, and its cycles 9, 10 and 11
-took 29, 91 and 595 seconds of ``bmc3``. The last cycle of ``snoop_data``
-(cycle 18) took 364 of its 398 seconds of ``bmc3``. In ``cover_order``,
-steps 15 and 16 took 45 and 63 seconds and the last step (17) took 93.
-The RTL of the store pipe and the merge buffer may change after this run, and
-the proofs must then be run again.
+The engine times add up to 1,870 seconds, and the last task ended
+699 seconds after sby started, within the 3,600-second limit.
+``snoop_data`` and ``isolation_data`` are the longest tasks (555 and 543
+seconds). The depth check of ``snoop_data`` needs 18 of its 19 cycles.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to

@@ -100,13 +100,11 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. Every
-figure below comes from one `.ci/run` of d19c63a on a clean clone with an
+figure below comes from one `.ci/run` of 844a317 on a clean clone with an
 empty HOME, whose RTL and tests are those of the shipped tree. It passed in
-2,551 s (43 minutes) on six cores (`taskset -c 2-7`), with 11,492 s of user
-and 554 s of system CPU time, while a second `.ci/run` on the other two
-cores, syntheses and stopped layout runs shared the machine, which was
-swapping (load average 15.8 at the start and 10.0 at the end). The two-core
-time is given under Known issues.
+1,264 s (21 minutes) on the eight cores of an otherwise idle machine (load
+average 1.5 at the start), with 7,220 s of user and 484 s of system CPU
+time. The two-core time is given under Known issues.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -130,7 +128,7 @@ time is given under Known issues.
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,881 of 1,885), 99.9 % of branches (737 of 738), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,894 of 1,898), 99.9 % of branches (739 of 740), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 | Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`) |
 
@@ -138,8 +136,9 @@ time is given under Known issues.
 line or branch exclusion. The two mutants of `make mutants` that survived are
 waived with their reasons in Mutation testing, section Waivers. In the same
 `.ci/run`, `make formal` passed 20 checks (11 tasks and the depth checks of
-9) with no known failure in 1,375 s of engine time, three tasks at a time,
-and every depth took in its events.
+9) with 1 known failure (`cover_order`) in 1,870 s of engine time, three
+tasks at a time, and every depth took in its events, and the 11 rows of
+`MUTANTS_TOP=ci` were killed.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
 with an unconstrained snoop source. Every task starts from a legal cache state
@@ -156,27 +155,26 @@ formal` fails when a depth is less than the cycle of a property's last event
 plus the time the property allows. A third cover task looks for a clean copy
 and an eviction of one line entering the write-back buffer in one cycle, the
 case of top-level mutant t17. It is not reached within its depth of 18 and
-is a known failure (see Known issues). The figures below are those of one
-`make formal FORMAL_JOBS=2` run of 347195b, whose RTL is that of 91c56fd, at
-a load average of 16 to 19 on the shared eight-core machine: 20 checks passed
-(11 tasks and the depth checks of 9 bounded tasks) with 1 known failure, in
-2,504 seconds of engine time and 24 minutes of wall time. The run inside the
-final `.ci/run` is described under Measured results.
+is a known failure (see Known issues). The figures below are those of the
+`make formal` inside the `.ci/run` of 844a317 described under Measured
+results, three tasks at a time: 20 checks passed (11 tasks and the depth
+checks of 9 bounded tasks) with 1 known failure, in 1,870 seconds of engine
+time and 699 seconds from the start of sby to the end of the last task.
 
 | Property | Task | Proved or bounded | CI depth | Result | Engine time (s) | Events (first cycle) |
 |---|---|---|---|---|---|---|
-| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 134 | snoop line read 5, eviction line read 7 |
-| Strong isolation, data on DAT-out | `isolation_data` | Bounded | 12 | passed | 727 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 56 | eviction line read 7 |
-| Atomic commit | `commit` | Bounded | 12 | passed | 84 | commit with W lines 5 |
-| Abort cleanliness | `abort` | Bounded | 9 | passed | 49 | abort with W lines 5 |
-| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 201 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
-| Bounded snoop response | `snoop` | Bounded | 16 | passed | 90 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 19 | passed | 456 | snoop answered with data 2 |
-| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 158 | abort with a transactional store in the held-store buffer 5 |
-| Reach of the control events | `cover_control` | Cover | 20 | passed | 139 | all 8 reached |
-| Reach of the data events | `cover_data` | Cover | 20 | passed | 113 | all 4 reached |
-| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 297 | none |
+| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 81 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out | `isolation_data` | Bounded | 12 | passed | 543 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 29 | eviction line read 7 |
+| Atomic commit | `commit` | Bounded | 12 | passed | 59 | commit with W lines 5 |
+| Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
+| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 19 | passed | 555 | snoop answered with data 2 |
+| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
+| Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
+| Reach of the data events | `cover_data` | Cover | 20 | passed | 71 | all 4 reached |
+| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 134 | none |
 
 `make model` passed on the shipped tree with its default of four threads,
 pinned to two cores of the shared machine (`taskset -c 6,7`) at a load
@@ -349,6 +347,11 @@ test builds, on a machine that swapped for part of the time.
   the C++ that Verilator generated for every testbench, with and without its
   gate optimization, found no other lost write. Line coverage counts such a
   function as run, so it cannot show the loss.
+- The drain checks of the merge buffer checker (`a_snp_urgent`,
+  `a_ev_urgent`) failed in the `|=>` form in tb smt2 `random_races_reset`,
+  in a cycle where a clocked display of the same signals in the same checker
+  showed neither a drain hit nor the flag. They now read the last cycle's
+  hits from flops and pass. The cause in Verilator 5.052 was not traced.
 - The formal checks are bounded except for the commit and abort clears. PDR
   gave no proof of the other properties within 10 to 13 minutes each in
   earlier runs, and the invariants that k-induction would need are not
@@ -429,6 +432,7 @@ test builds, on a machine that swapped for part of the time.
 - `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
   cores (`taskset -c 0,1`) while a layout run used two other cores, passed in
   3,450 s (58 minutes) with 6,000 s of user and 404 s of system CPU time,
-  within the aim of 100 minutes. No eight-core run of this tree was timed.
-  The last timed run on more cores is the six-core run of d19c63a under
-  Measured results, made with the older build options.
+  within the aim of 100 minutes. The shipped tree was not timed on two
+  cores. On all eight cores it took 1,264 s (Measured results), and its
+  `make formal` has one more cover task (about 130 s of engine time) and its
+  test suites nine more directed tests than 4f7d2a7.
