@@ -288,7 +288,8 @@ arrays and swapped for part of the time. Its passes left 5,505, 1,205, 969, 28, 
 violations, and its router stayed under 8 GB. The run of the arrays on the narrower die of 164.2 um used 19.4 % of
 the routing resources after global routing, against 13.9 % on the wider die,
 and its router still grew to 16 GB in the first pass of detailed routing,
-so the narrower die alone does not bring the unit within one session.
+so the narrower die alone does not bring its layout within a run of a few
+hours.
 
 The store pipe is laid out as two units, rbh_stpipe and the store merge
 buffer rbh_st_smb, which rbh_cache now instantiates beside it. The worst
