@@ -84,7 +84,7 @@ run outside CI.
 | `make formal` | SymbiYosys proofs, bounded checks and reach covers of the cache body at proof size, started from a legal cache state (see Formal proofs) |
 | `make soak` | the random tests of both tops for 4 seeds of 2,000 items per core |
 | `make model` | Rumur protocol models (installs rumur): the message model at three caches with one line and, cut down, with two lines, and four runs of the pipeline model |
-| `make model-full` | the message model at one line without shortcuts, then at two lines without the cuts, with two caches and with three caches, which runs for hours |
+| `make model-full` | the message model at one line without shortcuts, then at two lines without the cuts, with two caches and with three caches, which runs for hours and has not finished at three caches (see Known issues) |
 | `make model-bounded` | the message model without the cuts at three caches and two lines to a depth of 13 steps |
 | `make synth` | OpenROAD flow synthesis of both tops on ASAP7 and a timing summary of each netlist |
 | `make gatesim` | Icarus simulation of a synthesized netlist from an unknown state |
@@ -135,10 +135,8 @@ time. The two-core time is given under Known issues.
 `make coverage` merged the 11 unit runs and the runs of both tops with no
 line or branch exclusion. The two mutants of `make mutants` that survived are
 waived with their reasons in Mutation testing, section Waivers. In the same
-`.ci/run`, `make formal` passed 20 checks (11 tasks and the depth checks of
-9) with 1 known failure (`cover_order`) in 1,870 s of engine time, three
-tasks at a time, and every depth took in its events, and the 11 rows of
-`MUTANTS_TOP=ci` were killed.
+`.ci/run` the 11 rows of `MUTANTS_TOP=ci` were killed. Its `make formal` run
+is given below.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
 with an unconstrained snoop source. Every task starts from a legal cache state
@@ -176,9 +174,10 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Reach of the data events | `cover_data` | Cover | 20 | passed | 71 | all 4 reached |
 | Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 134 | none |
 
-`make model` passed on the shipped tree with its default of four threads,
-pinned to two cores of the shared machine (`taskset -c 6,7`) at a load
-average of about 19. The message model ran to completion without error at
+`make model` passed on the model files of the shipped tree, which are
+unchanged since 56dcbe6, with its default of four threads, pinned to two
+cores of the shared machine (`taskset -c 6,7`) at a load average of about
+19. The message model ran to completion without error at
 three caches and one line with back-to-back transactions (314,584 states,
 30 s), and at three caches and two lines cut down (355,007 states, 61 s). The
 two-line run keeps the R and W bits, requester-wins, clean copies and the
@@ -247,7 +246,7 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Twenty-one unit runs pass `make pnr` on the RTL of the shipped tree (every
+Nineteen unit runs pass `make pnr` on the RTL of the shipped tree (every
 net routed, no router DRC violation, no negative setup or hold slack at WC
 and BC): rbh_stpipe, rbh_mshr, rbh_ldpipe, rbh_sig, rbh_snoop, rbh_coh,
 rbh_csr, rbh_txctl and rbh_victim of both tops, and rbh_wbuf of rbh_top_st.
@@ -297,16 +296,18 @@ test builds, on a machine that swapped for part of the time.
   from acceptance.
 - Strided 4-byte stores to one bank of different lines need a read and a
   write of one single-port macro each. They run at 0.726 stores per cycle on
-  rbh_top_st and 0.718 on rbh_top_smt2 (dir `store_byte_burst`), and at 500
-  per 1,000 cycles on both tops (tb `store_byte_burst`).
+  rbh_top_st and 0.718 on rbh_top_smt2 (`make dir-st` and `make dir-smt2`,
+  `store_byte_burst`), and at 500 per 1,000 cycles on both tops (`make tb-st`
+  and `make tb-smt2`, `store_byte_burst`), in the `.ci/run` of 844a317. The
+  four runs are listed in `dv/known_failures.lst`.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
-  rbh_top_smt2 (dir `store_wake_throughput`).
+  rbh_top_smt2 (`make dir-st` and `make dir-smt2`, `store_wake_throughput`).
 - The interface specification leaves free the outcome of a TCOMMIT whose own
   store misses beside the other hart's store to the line. The design
   commits exactly when the other hart's store enters the store pipe first
-  (34 of 68 runs of dir smt2 `smt2_pair_commit_miss_commit`).
+  (34 of 68 runs of `smt2_pair_commit_miss_commit` in `make dir-smt2`).
 - A store held for a free parked-request slot of its line's MSHR retries,
   in practice, only when that MSHR completes, because slots freed while the
   entry wakes its parked requests stay unused until the CompAck. With the
@@ -335,11 +336,12 @@ test builds, on a machine that swapped for part of the time.
   of the 264 lines read stay in the cache. A signature that never hits
   would pass them. The directed test `snoop_signature_shared` fails on such
   a signature.
-- The wall-clock limits of a test (1,200 s), of a formal task (3,600 s from
-  the start of sby, waiting time included) and of a mutant row are close on
-  a loaded or two-core machine. On a machine at a load average of about 25,
-  dir smt2 `measure_sig_false_conflicts` took 2,362 s and ran past its
-  limit, and dir st `measure_abort_latency` took over 11 minutes at `-O0`.
+- The wall-clock limits of a test (2,400 s, or 1,200 s for a unit run), of a
+  formal task (3,600 s from the start of sby, waiting time included) and of a
+  mutant row (1,200 s) are close on a loaded or two-core machine. On a machine
+  at a load average of about 25, dir smt2 `measure_sig_false_conflicts` took
+  2,362 s, past the 1,200 s limit of that time, and dir st
+  `measure_abort_latency` took over 11 minutes at `-O0`.
 - Verilator 5.052 loses the writes through a class handle made by a function
   that is no class method and is called from an `always` block without a
   timing control. The system testbench's entry-order model was such a
