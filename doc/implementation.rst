@@ -22,13 +22,14 @@ unit on its own with port budgets that do not add up across units. Each full
 top must therefore keep at least 10 % of the period (260 ps) of setup slack
 before placement, as room for wire delay.
 
-The Yosys time of rbh_top_st was 7.1 CPU minutes at 79942f6. When the ABC
-area script was adopted at 008dbeb, it took 14 CPU minutes against 27 with
-the speed script, on the RTL of that commit. That older pair is the one given
-in the comment of ``syn/config.mk``.
+In ``make synth`` the Yosys time of rbh_top_st was 7.1 CPU minutes at 79942f6.
+When the ABC area script was adopted at 008dbeb, it took 14 CPU minutes against
+27 with the speed script, on the RTL of that commit. That older pair is the one
+given in the comment of ``syn/config.mk``.
 
-Both tops meet the clock before placement at 79942f6 with no failing endpoint
-and keep the 260 ps margin. These are the worst paths between units:
+In ``make synth`` at 79942f6 both tops met the clock before placement with no
+failing endpoint and kept the 260 ps margin. These were the worst paths
+between units:
 
 .. list-table::
    :header-rows: 1
@@ -58,10 +59,12 @@ and keep the 260 ps margin. These are the worst paths between units:
      - arrays (``rbits_reg``)
      - +393.4 ps
 
-The load-order block of the store pipe (``stblk_dwa``) now sets the worst
-path of rbh_top_smt2, through the MSHR's check of older stores of the hart.
-It keeps the margin with 42 ps to spare, and it is the first path to pipeline
-if the two-hart build grows.
+At 79942f6 the load-order block of the store pipe (``stblk_dwa``) set the
+worst path of rbh_top_smt2, through the MSHR's check of older stores of the
+hart, and kept the margin with 42 ps to spare. In ``make synth`` at bdfb003
+the worst path of both tops runs from the snoop select of the arrays into the
+spent slots of an MSHR entry (+429.2 ps on rbh_top_st and +369.1 ps on
+rbh_top_smt2).
 
 The store port's open register set the worst path of both tops at fc9e81e,
 from ``rst_n`` and from the load pipe's check address through the S2 outcome
@@ -86,8 +89,9 @@ Layout
 ------
 
 ``make pnr`` places and routes the design unit by unit. One layout run can
-take 40,000 cells. rbh_top_st is about 382,000 cells and rbh_top_smt2 about
-514,000 at full size (see Synthesis). A whole top is still about 105,000
+take 40,000 cells. In ``make synth`` at bdfb003, rbh_top_st has 393,739
+standard cells and rbh_top_smt2 518,211 at full size. A whole top is still
+about 105,000
 cells at the smallest size that works (2 sets, 2 ways, 2 MSHRs and 4
 write-back entries), because the snoop, the store merge buffer, the
 write-back buffer and the refill buffers hold whole lines at any size. Each
@@ -155,8 +159,8 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - full
      - 161
 
-The cell counts are those after the synthesis step of the unit runs,
-recorded at 191f9d4, except for rbh_mshr, which comes from its run on the RTL
+The cell counts are those after the synthesis step of the ``make pnr`` unit
+runs, recorded at 191f9d4, except for rbh_mshr, which comes from its run on the RTL
 of 4a757da. A unit whose RTL has changed since can differ.
 
 The MSHR unit is laid out at 2 entries, the size of the formal proofs. Its
@@ -247,7 +251,7 @@ Detailed routing sets the pace and the memory. rbh_wbuf of rbh_top_st took
 violations and whose fifth left none, and its router peaked at 11.1 GB. Its
 run on e497bd0, on a machine that was swapping, took 193 minutes, and its
 passes left 6,383, 639, 298, 2 and no violations with the router at 11.1 GB.
-rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more: its router
+rbh_arrays of rbh_top_st, with its 22 RAM macros, needs more. Its router
 reached 14.0 GB, and after 108 minutes its first three passes had left
 10,218, 2,724 and 2,324 violations, when it was stopped. That run used the
 macro placer. With the floorplan of the arrays given above, on the RTL of
@@ -255,9 +259,8 @@ beabc1c, the arrays of both tops finish global routing with no overflow on
 any layer. They use 13.9 % of the routing resources in rbh_top_st and 17.5 %
 in rbh_top_smt2, with setup slacks at WC of +69.8 ps and +54.7 ps and no hold
 violation. The router of rbh_top_st still passed 13 GB early in its first
-pass. rbh_snoop took about 6
-GB and 51 to 54 minutes, and rbh_ldpipe about 2 GB and half an hour.
-Beside one router of the arrays or of a 35,000-cell unit, only one router of
+pass. rbh_snoop took about 6 GB and 51 to 54 minutes, and rbh_ldpipe about
+2 GB and half an hour. Beside one router of the arrays or of a 35,000-cell unit, only one router of
 a unit of about 20,000 cells fits in the 23 GB of the machine. rbh_sig of
 rbh_top_st was laid out on the RTL of 835e45b in a run of 154 minutes.
 
@@ -283,13 +286,14 @@ detailed routing on a machine that was swapping, and that pass took about 70
 minutes.
 
 rbh_mshr at 2 entries routed in 112 minutes in rbh_top_st and 63 minutes in
-rbh_top_smt2. The first of these shared the machine with a run of the
-arrays and swapped for part of the time. Its passes left 5,505, 1,205, 969, 28, 3, 3 and no
-violations, and its router stayed under 8 GB. The run of the arrays on the narrower die of 164.2 um used 19.4 % of
-the routing resources after global routing, against 13.9 % on the wider die,
-and its router still grew to 16 GB in the first pass of detailed routing,
-so the narrower die alone does not bring its layout within a run of a few
-hours.
+rbh_top_smt2, on the RTL of 4a757da. The first of these shared the machine
+with a run of the arrays and swapped for part of the time. Its passes left
+5,505, 1,205, 969, 28, 3, 3 and no violations, and its router stayed under
+8 GB. The run of the arrays on the narrower die of 164.2 um, on 4a757da, used
+19.4 % of the routing resources after global routing, against 13.9 % on the
+wider die, and its router still grew to 16 GB in the first pass of detailed
+routing, so the narrower die alone does not bring its layout within a run of
+a few hours.
 
 The store pipe is laid out as two units, rbh_stpipe and the store merge
 buffer rbh_st_smb, which rbh_cache now instantiates beside it. The worst
@@ -308,4 +312,4 @@ state, and checks that it leaves reset with every control output known and
 passes the 23 checks of the gate-level test. ``GATE_TOP`` with
 ``make -C syn gatesim-top`` selects one top.
 
-Its results are given in the README under Layout.
+Its results are given in the README under Synthesis.
