@@ -164,7 +164,7 @@ Each property is written as a one-expression assertion on registered history
 in ``dv/formal/rbh_cache_formal.sv``. The same properties are written as
 concurrent SVA in the bound checker ``rtl/sva/rbh_cache_sva.sv``, which is
 listed in ``rtl/rbh_sva.f`` and runs in every top-level test. Its directory
-check is the cache-side half only: a line becomes unique only in the cycle
+check is the cache-side half only. A line becomes unique only in the cycle
 after a fill granted E or an UpgradeGrant.
 
 Isolation is checked on data. Only transactional stores of the first
@@ -236,8 +236,8 @@ point of the harness, and so is the abort point with a held transactional
 store, because ``flash_abort_hold`` would hold vacuously without it. The
 tasks ``cover_control`` and ``cover_data`` find the first cycle in which each
 one is reached, from the same start states and under the assumptions of the
-data tasks. The control tasks drop only the
-start rule on line data, so every cover trace is also a trace of every task. Cycle 0 is the reset cycle,
+data tasks. The control tasks drop only the start rule on line data, so
+every cover trace is also a trace of every task. Cycle 0 is the reset cycle,
 cycle 1 is the first cycle of the start state, and a depth of N covers cycles
 0 to N-1.
 
@@ -377,9 +377,10 @@ eviction (``e_cancel`` in ``rbh_mshr_alloc``). Every S2 store takes part in
 that check except a store woken by an MSHR, and a woken store works on the
 line of its own MSHR entry, whose way victim choice excludes while the entry
 is held. This reading is not a proof. A separate ``bmc3`` run with the cover
-point turned into an assertion found no such cycle up to a depth of
-23, and PDR on the same assertion reached frame 9 in 80
-minutes on one core with neither a proof nor a counterexample.
+point turned into an assertion found no such cycle up to a depth of 23, and
+PDR on the same assertion reached frame 9 in 80 minutes on one core with
+neither a proof nor a counterexample. Both were run by hand, outside
+``make formal``.
 
 Running the proofs
 ------------------

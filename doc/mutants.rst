@@ -17,17 +17,18 @@ every selected row the runner copies ``rtl/`` and ``dv/`` into
 row's test inside the copy. A unit name as the test runs ``dv/run_unit.sh`` on
 that unit testbench. A name of the form ``<suite>/<test>`` (for example
 ``dir-st/snoop_commit_cycle``) builds that top-level suite with
-``dv/run_suite.sh`` and runs only the named test. Four rows run at a time.
+``dv/run_suite.sh`` and runs only the named test. The runner takes four rows
+at a time, and ``make mutants`` a quarter of the cores (``MUTANT_PARALLEL``).
 Without arguments the runner takes the rows whose test is listed in
 ``dv/mutants/enabled.lst``. You can also name rows (``run.sh m03 m17``), take
 every row (``run.sh all``), or show the changed lines without building
 (``run.sh -n``).
 
 A unit test, or a top-level test in its ``<suite>/<test>`` form, is listed in
-``enabled.lst`` once it passes, and from then on its rows run in CI. The runner closes with ``N killed, N
-survived`` and exits nonzero when a selected row survives without a waiver,
-times out, does not build, or has lost its line. The status column of the table
-records the result of the last full run.
+``enabled.lst`` once it passes, and from then on its rows run in CI. The runner
+closes with ``N killed, N survived`` and exits nonzero when a selected row
+survives without a waiver, times out, does not build, or has lost its line. The
+status column of the table records the result of the last full run.
 
 .. list-table::
    :header-rows: 1
@@ -356,10 +357,9 @@ row names the two-hart directed test ``smt2_skid_order``, which kills it.
 Row m22 had lost its line to the change of the load pipe's store check, so it
 left the table earlier, and m31 took its place.
 
-All 30 rows ran in ``make mutants`` in the CI run of 8c232c8. 28 were killed,
-and m01 and m17 survived and are waived. The mutants have not run on the
-shipped RTL, whose store pipe differs from that of 8c232c8 in the port's open
-decision.
+All 30 rows ran in ``make mutants`` in the ``.ci/run`` of 844a317, whose RTL
+is that of the shipped tree. 28 were killed, and m01 and m17 survived and are
+waived.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
@@ -461,24 +461,24 @@ Running the rows
 
 ``make mutants-top`` runs every row of the table, and ``make mutants-top
 MUTANTS_TOP="t01 t04"`` runs the rows you name. ``make mutants-top
-MUTANTS_TOP=ci`` runs rows t01, t08, t10, t11, t12, t14, t15, t18, t20, t22
-and t23 on ``tb-st`` alone, and CI runs it after the test build of tb st.
-These are the rows that ``random_mixed`` kills on its own and whose fault
-changes only a few generated files. Rows t09, t21 and t24 are killed by
-``random_mixed`` too, but their copies compile most files again, so they are
-left out of the CI set. The runner first checks the
-unmutated tree. It copies the tree to ``<build>/base-<suite>`` and runs every
-area test of each suite that the rows need, and no row is run when one of
-these tests fails. For each row the runner then copies the tree, applies the
-fault and builds the suites that ``dv/mutants/tests_top.lst`` lists for the
-area, with each suite's test list in the copy cut down to the area's tests.
-The system testbench runs first with ``random_mixed`` at seed 1, and then the
-directed testbench runs the area's directed tests. The first failing test
-kills the row. The suite stops there (``STOP_ON_FAIL``), and the directed
-suite is not built for a row that the system testbench has killed. A failed check, an assertion and the cycle watchdog of
-the testbench count as a kill. A build error (``NOBUILD``) and the
-wall-clock limit of a test (``TIMEOUT``) do not. Known failures are not used
-as area tests.
+MUTANTS_TOP=ci`` runs rows t01, t08, t10, t11, t12, t14, t15, t18, t20, t22 and
+t23 on ``tb-st`` alone, and CI runs it after the test build of tb st. These are
+the rows that ``random_mixed`` kills on its own and whose fault changes only a
+few generated files. Rows t09, t21 and t24 are killed by ``random_mixed`` too,
+but their copies compile most files again, so they are left out of the CI set.
+The runner first checks the unmutated tree. It copies the tree to
+``<build>/base-<suite>`` and runs every area test of each suite that the rows
+need, and no row is run when one of these tests fails. For each row the runner
+then copies the tree, applies the fault and builds the suites that
+``dv/mutants/tests_top.lst`` lists for the area, with each suite's test list in
+the copy cut down to the area's tests. The system testbench runs first with
+``random_mixed`` at seed 1, and then the directed testbench runs the area's
+directed tests. The first failing test kills the row. The suite stops there
+(``STOP_ON_FAIL``), and the directed suite is not built for a row that the
+system testbench has killed. A failed check, an assertion and the cycle
+watchdog of the testbench count as a kill. A build error (``NOBUILD``) and the
+wall-clock limit of a test (``TIMEOUT``) do not. Known failures are not used as
+area tests.
 
 The copies are built through ``ccache`` when it is installed, with the flags
 of the top-level test builds (see Verification flow, section Build time), so
@@ -739,8 +739,8 @@ values against the core model for 30 timings of the store, the second load
 and the refill, and it kills the row.
 
 Row t07 is equivalent on rbh_top_st. The argument was first made on the tree
-of ab9821a. It was checked again by reading the RTL of main at 4a757da, whose
-RTL is that of 91c56fd, following every reader of the two registers through
+of ab9821a. It was checked again by reading the RTL of 4a757da, which is
+that of 91c56fd, following every reader of the two registers through
 ``rbh_stpipe``, ``rbh_st_port``, ``rbh_st_hold``, ``rbh_ldpipe``,
 ``rbh_txctl`` and ``rbh_mshr_entry``. The one-hart store port and load port
 tie ``port_skid_valid`` low, so the fault holds ``s1_late_reg`` high from the

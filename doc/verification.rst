@@ -13,8 +13,8 @@ Running the tests
 -----------------
 
 ``make test`` runs the four top-level suites (``tb-st``, ``tb-smt2``,
-``dir-st``, ``dir-smt2``) and the unit runs, and starts the suites first. You can run one suite with
-``make dir-smt2``, one test of it with ``make dir-smt2 ONLY=<test>``, and one
+``dir-st``, ``dir-smt2``) and the unit runs, and starts the suites first.
+You can run one suite with ``make dir-smt2``, one test of it with ``make dir-smt2 ONLY=<test>``, and one
 unit with ``make unit-<name>``. The test lists are ``dv/tests/tests_st.lst``
 and ``dv/tests/tests_smt2.lst`` for the system testbench and
 ``dv/dir/tests_st.lst`` and ``dv/dir/tests_smt2.lst`` for the directed one.
@@ -43,8 +43,8 @@ Every test ends with a line ``N passed, N failed``. A test with no such line,
 a nonzero exit or a time-out fails. A test, unit run or formal task listed in
 ``dv/known_failures.lst`` with its reason is reported as ``XFAIL`` when it
 fails, which does not fail the run. When it passes it is reported as
-``XPASS`` and the run fails, so that you remove its line from the list. A measurement prints a line
-``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
+``XPASS`` and the run fails, so that you remove its line from the list. A
+measurement prints a line ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
 
 The APB slave has zero wait states, so ``s_apb_pready`` is tied high and a
@@ -110,8 +110,8 @@ Coverage instrumentation makes the model files of a top-level testbench
 about 60 % larger (165 MB of C++ against 103 MB for the rbh_top_st system
 testbench), and gcc at ``-Os`` spends most of a build on them. The table
 gives the CPU time (user and system) of builds and runs of the rbh_top_st
-testbenches with coverage at b42c6e9 and at the checker change below, taken
-on the eight-core machine with two cores for each measurement and other
+testbenches with coverage at b42c6e9 and at the checker change below
+(938bc75), taken on the eight-core machine with two cores for each measurement and other
 builds on the remaining cores.
 
 .. list-table::
@@ -214,7 +214,8 @@ A copy of the rbh_top_st system testbench with row t01 of the top-level
 table took 141 of its 142 compiles from the cache, and the row was built in
 48 s and killed in 1 s. A row whose fault changes how Verilator splits the
 model into files compiles most of them again (rows t09, t21 and t24 of the
-top-level table, about 450 s each), so these rows stay out of CI.
+top-level table, 430 s to 503 s each in the ``make mutants-top`` runs of
+2a70170), so these rows stay out of CI.
 
 Coverage
 --------
@@ -261,7 +262,8 @@ Hand runs
 
 Longer runs were started by hand on the binaries of the soak of 85f2853,
 with a larger ``+items`` than ``make soak`` then passed by default, and
-recorded at b7fb841 and af5b07a. No make target ran them as listed. All of them passed.
+recorded at b7fb841 and af5b07a. No make target ran them as listed. All of
+them passed.
 
 .. list-table::
    :header-rows: 1
