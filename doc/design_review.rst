@@ -11,7 +11,9 @@ Each row gives the failing case, its severity, the fix and the test or run
 that covers it. Test names are those of the test plan. A test is said to pass
 only where it passed in ``make test`` of the current design, in the system
 testbench (tb) or the directed port-level testbench (dir), on the one-hart
-(st) or two-hart (smt2) top. The protocol models of ``make model`` ran at the
+(st) or two-hart (smt2) top. Unless a row names another run, that is the
+``make test`` in the ``.ci/run`` of 844a317, whose RTL and tests are those of
+the shipped tree. The protocol models of ``make model`` ran at the
 sizes given in the Protocol models section of the interface specification.
 
 First review
@@ -48,9 +50,9 @@ First review
      - ``snoop_after_commit_stale_copy`` passes in tb st and dir st. The
        message model covers it and passes.
    * - DR-3
-     - Two harts: a transactional load in L2 and the other hart's store in S2
-       to one line read each other's bits before either update, so neither
-       aborts.
+     - In the two-hart build, a transactional load in L2 and the other hart's
+       store in S2 to one line read each other's bits before either update,
+       so neither aborts.
      - critical, isolation
      - S2 treats a transactional load of the other hart in L2 on the same
        line as a set R bit.
@@ -77,8 +79,8 @@ First review
        register. The woken stores cannot pass S2, so no CompAck is sent. A
        full replay queue blocks loads the same way.
      - critical, hang
-     - Waiting requests leave the pipe. The held-store buffer and replay queue drop
-       ready early enough, and a woken request that cannot complete returns
+     - Waiting requests leave the pipe. The held-store buffer and replay queue
+       drop ready early enough, and a woken request that cannot complete returns
        to its MSHR slot.
      - ``secondary_miss_overflow``, ``all_mshrs_busy`` and
        ``random_credit_starvation`` pass in tb st and dir st. The overflow
@@ -86,9 +88,9 @@ First review
        waited for the woken load's entry, and woken loads now skip the L1
        store check.
    * - DR-7
-     - Two harts: hart 0's read-set line overflows into its signature, hart 1
-       refills it unique and stores to it as a hit. Only store misses queried
-       the signature, so hart 0 is not aborted.
+     - In the two-hart build, hart 0's read-set line overflows into its
+       signature, and hart 1 refills it unique and stores to it as a hit. Only
+       store misses queried the signature, so hart 0 is not aborted.
      - critical, isolation
      - Every refill queries the signatures of transactional harts and sets
        the R bit of each hart that hits.
@@ -121,8 +123,9 @@ First review
        miss evicts from the same full set 0 to 10 cycles earlier and a
        SnpShared to another line of the set arrives within 2 cycles.
    * - DR-10
-     - Partial stores on single-port RAMs: a read in S1 meets the previous
-       store's write in S2, so byte stores run at one every two cycles.
+     - With single-port RAMs, the read of a partial store in S1 meets the
+       previous store's write in S2, so byte stores run at one every two
+       cycles.
      - critical, target
      - The store merge buffer takes data writes out of the store pipe, merges
        same-doubleword stores and uses banks that no load is using.
@@ -330,7 +333,8 @@ cycle or later.
      - The section now refers to the rule of Clean copies (a line that is
        dirty when the hart's first transactional store to it is performed),
        states that Y's clean copy holds X's bytes and not Y's, and lets Y
-       wait in the held-store buffer when X takes the last MSHR slot, in entry order.
+       wait in the held-store buffer when X takes the last MSHR slot, in
+       entry order.
      - ``smt2_pair_last_slot`` passes in dir smt2 with a plain and a
        transactional Y, checking the entry order of the responses and the
        clean copy. The test sees the port only, so that X took the fifth
@@ -346,8 +350,8 @@ TCOMMIT were reviewed against the requirements, the interface specification
 and the RTL after they were merged. The review worked the cases through by
 reading, and no run was made for it. It found the four cases below, none of
 which loses or corrupts data. The first three were fixed after the review.
-It also worked through the cases that held: an event arriving in the cycle of the hold or while the store is in flight, a
-held transactional store at its hart's abort point in and out of the pipe,
+It also worked through the cases that held: an event arriving in the cycle of
+the hold or while the store is in flight, a held transactional store at its hart's abort point in and out of the pipe,
 same-line order of held, retried and parked stores, the room count of the
 buffer, loads that overlap held stores, a snoop to a held store's line,
 reset, and for the skid-store commit a snoop, a conflicting access, an
@@ -374,8 +378,8 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        free, so it never takes the lookup of an accepted store (Handshakes,
        interface specification).
      - ``hold_commit_allocation`` passes in ``make dir-st`` and ``make
-       dir-smt2`` on ab9821a, and in ``make test`` in the ``.ci/run`` of d19c63a. On both tops 9 of
-       the 20 runs of each gap met the allocation, and the commit point came
+       dir-smt2`` on ab9821a, and in ``make test`` in the ``.ci/run`` of
+       d19c63a. On both tops 9 of the 20 runs of each gap met the allocation, and the commit point came
        at most 2 cycles after TCOMMIT.
    * - HS-2
      - In rbh_top_smt2, hart A's transactional store accepted with TCOMMIT
@@ -390,8 +394,8 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        shared (Held stores, interface specification). A store that hits a
        unique line is performed at once.
      - ``smt2_hold_commit_other_store`` passes in ``make dir-smt2`` and in
-       ``make test`` in the ``.ci/run`` of d19c63a. In 6 of its 72 runs hart B's store was still held
-       when hart A's store was accepted, and the commit point came at most 3
+       ``make test`` in the ``.ci/run`` of d19c63a. In 6 of its 72 runs hart
+       B's store was still held when hart A's store was accepted, and the commit point came at most 3
        cycles after TCOMMIT.
    * - HS-3
      - A held store that is ready to retry never enters the store pipe while
@@ -405,8 +409,8 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        ready held store enters the store pipe within 12 cycles (Held stores,
        interface specification).
      - ``hold_retry_wake_storm`` passes in ``make dir-smt2`` and ``make
-       dir-st``, and in ``make test`` in the ``.ci/run`` of d19c63a. A store held behind its load answered 3 or 4 cycles
-       after the load's response, and one held for an MSHR slot 5 to 8
+       dir-st``, and in ``make test`` in the ``.ci/run`` of d19c63a. A store
+       held behind its load answered 3 or 4 cycles after the load's response, and one held for an MSHR slot 5 to 8
        cycles after the CompAck of that MSHR, while the other hart's stream
        ran about 600 cycles more. On rbh_top_st, which runs the plain stores
        only, the stores held behind a load answered 1 and 2 cycles after the
@@ -421,6 +425,6 @@ interrupt, both harts committing and a clean copy in the commit cycle.
      - The specification now gives the exception in Events and snoops and in
        the timing of the checks between the harts.
      - ``smt2_skid_commit_events`` passes in ``make dir-smt2`` on ab9821a,
-       and in ``make test`` in the ``.ci/run`` of d19c63a. Its 28 runs gave 16 aborts and 12 commits,
-       each as the exception predicts. The rbh_txctl unit testbench also covers
-       the skid-commit case.
+       and in ``make test`` in the ``.ci/run`` of d19c63a. Its 28 runs gave 16
+       aborts and 12 commits, each as the exception predicts. The rbh_txctl
+       unit testbench also covers the skid-commit case.
