@@ -1864,14 +1864,15 @@ end within five minutes.
      - 3,572 s
      - no error to that depth
 
-The two rows of ``make model`` come from one ``make model`` run with its
-default of four threads, pinned to two cores of a shared machine at a load
-average of about 19 on eight cores. The other runs were made on that machine
-under full load, a load average of about 25, except the one at two caches.
-The runs that finished include the liveness check, except ``make model-bounded``, which has
-none. With two threads on that machine, one line without shortcuts explored
-every state in about 200 s, and the 300 s limit of ``make model`` stopped it
-during its liveness check.
+The two rows of ``make model`` come from one ``make model`` run on the model
+files of 56dcbe6, which are those of the shipped tree, with its default of four
+threads, pinned to two cores of a shared machine at a load average of about 19
+on eight cores. The other runs were made on that machine under full load, a
+load average of about 25, except the one at two caches. The runs that finished
+include the liveness check, except ``make model-bounded``, which has none. With
+two threads on that machine, one line without shortcuts explored every state in
+about 200 s, and the 300 s limit of ``make model`` stopped it during its
+liveness check.
 
 The row at three caches and two lines is the model that ``make model-full``
 builds, run with two threads, an address-space limit of 6 GB (``prlimit``) and
