@@ -85,6 +85,8 @@ optimize="RBH_OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # Verilator itself run on one thread, because in parallel they spin on a
 # loaded machine.
 echo "top: build $bench $variant testbench"
+# Print warnings of the testbench build without stopping it, because the
+# RTL is held to zero warnings by make lint and the testbench waives its own.
 start=$(date +%s)
 if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument $dfg \
     --x-initial unique --x-assign unique \

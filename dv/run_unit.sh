@@ -25,6 +25,8 @@ fi
 # changes. The passes of Verilator itself run on one thread, because in
 # parallel they spin on a loaded machine.
 echo "unit: build $unit"
+# Print warnings of the testbench build without stopping it, because the
+# RTL is held to zero warnings by make lint and the testbench waives its own.
 start=$(date +%s)
 if ! verilator --cc --exe --build --timing --assert -Wall -Wno-fatal $instrument -fno-dfg \
     -MAKEFLAGS "-f $(pwd)/dv/compile.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \

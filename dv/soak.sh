@@ -43,7 +43,8 @@ for variant in st smt2; do
   mkdir -p "$obj"
   rm -f "$obj"/*.verdict
   echo "soak: build $variant testbench"
-  # Build like the test suites, one compile job per generated file
+  # Build like the test suites, one compile job per generated file, with
+  # warnings printed but not fatal as there
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
       --x-initial unique --x-assign unique \
       --build-jobs "${JOBS:-2}" --output-groups 0 --verilate-jobs 1 \

@@ -2,7 +2,11 @@
 `timescale 1ns / 1ps
 `include "rbh_defs.vh"
 
-// Testbench code mixes widths and keeps unused model fields on purpose
+// Testbench code mixes widths and keeps unused model fields on purpose.
+// Its models use blocking writes in clocked processes, local names that
+// shadow package names, initialized declarations, several classes in one
+// file and functions called for their side effects alone, which these
+// warnings flag.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
