@@ -111,6 +111,7 @@ int           read_lat = 3;
 int           ack_lat = 2;
 bit           hold_reads = 0;
 bit           hold_wb_acks = 0;
+bit   [7:0]   wb_ack_release = '0;
 bit           hold_upgrades = 0;
 logic [1:0]   rs_grant = `RBH_ST_E;
 bit           grant_shared[logic [37:0]];
@@ -126,6 +127,7 @@ function automatic void home_reset();
   for (int i = 0; i < 64; i++) snoop_by_id[i] = -1;
   for (int i = 0; i < 16; i++) mshr_ids[i].busy = 0;
   for (int i = 0; i < 8; i++) wb_ids[i].busy = 0;
+  wb_ack_release = '0;
   dir.delete();
   crd_req = 0;
   crd_rsp = 0;
@@ -320,13 +322,16 @@ endfunction
 
 // Take in finished WriteBacks and Evicts. Until then they count as in flight, so a snoop
 // can overtake them, and one is never taken in while a snoop of its line is open.
+// A bit of wb_ack_release lets one ID through while the others are held, and
+// clears when that ID is taken in, so a later write-back with the ID is held.
 function automatic void serve_writebacks();
   for (int i = 0; i < 8; i++) begin
-    if (wb_ids[i].busy && wb_ids[i].complete && !wb_ids[i].answered && !hold_wb_acks &&
+    if (wb_ids[i].busy && wb_ids[i].complete && !wb_ids[i].answered && (!hold_wb_acks || wb_ack_release[i]) &&
         cyc >= wb_ids[i].completed + ack_lat && !line_snooped(wb_ids[i].line)) begin
       logic [37:0] line = wb_ids[i].line;
       bit owner = dir_get(line) == DIR_OWNER;
       wb_ids[i].answered = 1'b1;
+      wb_ack_release[i] = 1'b0;
       if (wb_ids[i].op == `RBH_REQ_EVICT) begin
         if (dir_get(line) != DIR_NONE) dir[line] = DIR_NONE;
         rsp_queue.push_back('{`RBH_RSPI_EVICT_ACK, {2'b10, i[2:0]}, cyc + 1});
