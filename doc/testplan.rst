@@ -847,6 +847,44 @@ before it.
        before the snoop and none accepted in or after its cycle, a dirty line
        always answers with data, and memory matches the model after the
        flush.
+   * - ``wbuf_full_mix``
+     - A plain and then a transactional store park on each of two absent
+       lines. Eight load misses to sets of dirty lines evict while the home
+       withholds every acknowledgment, and the two refills are released, so
+       the woken stores push clean copies and all eight write-backs are open.
+       With the buffer full, two more misses need an eviction, a transaction
+       loads a read-set line, a load hits, a load misses to an empty set and
+       one loads a line whose WriteBackRelease is held, plain and
+       transactional stores are presented, and a dirty line in the array and
+       two evicted lines in the buffer are snooped. The transaction commits,
+       or a SnpInvalidate of its read set or a SnpShared of a clean copy in
+       the full buffer aborts it. The acknowledgments are released all at
+       once, one ID at a time by rising or falling ID or shuffled, or one
+       alone 80 cycles ahead of the others (both builds).
+     - The home counts eight write-backs open, or the run fails. No further
+       write-back and no store is accepted while they are all held, the held
+       line is read only after its acknowledgment, and the snoops are answered
+       within the snoop bound with the data of the snoop answer table. An
+       abort comes within 6 cycles of its snoop. Each full set writes back
+       one victim once with its data, each clean copy carries the line from
+       before its transactional store, a commit comes within 3 cycles of
+       TCOMMIT, every load matches the model and memory matches it after the
+       flush.
+   * - ``wbuf_full_clean_copy``
+     - A plain and then a transactional store park on an absent line, eight
+       load misses to sets of dirty lines evict while the home withholds
+       every acknowledgment, and the refill is released. When the evictions
+       hold every entry, one acknowledgment is released for the clean copy.
+       A SnpShared then hits the clean copy in the full buffer, or the
+       transaction commits, and the other acknowledgments follow in the
+       orders of ``wbuf_full_mix`` (both builds).
+     - The home counts eight write-backs open, or the run fails. The clean
+       copy is sent once with the line from before the transactional store,
+       and not while every entry is open. The snoop is answered I with the
+       clean copy and aborts the transaction within 6 cycles, or the commit
+       comes within 3 cycles of TCOMMIT. The waiting eviction completes, each
+       full set writes back one victim once with its data, and memory matches
+       the model after the flush.
    * - ``edge2_held_loads``
      - Hart 0's loads take every slot of the MSHR of an absent line, so hart
        0's store to the low bytes of doubleword 0 and hart 1's store to its
