@@ -259,6 +259,7 @@ module tb_dir;
   `include "dir_tests_both.svh"
   `include "dir_tests_edges.svh"
   `include "dir_tests_edges2.svh"
+  `include "dir_tests_gap.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
@@ -339,7 +340,8 @@ module tb_dir;
                           "smt2_pair_commit_miss", "smt2_skid_uncacheable",
                           "smt2_load_passes_parked_store", "smt2_replayed_load_order",
                           "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle",
-                          "smt2_hold_commit_other_store", "smt2_skid_commit_events"}) begin
+                          "smt2_hold_commit_other_store", "smt2_skid_commit_events",
+                          "smt2_snoop_both_harts", "smt2_capacity_both_harts", "smt2_hart_registers", "smt2_seed_per_hart"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
