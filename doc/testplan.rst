@@ -497,6 +497,23 @@ Transactions
      - No store response from the abort point on. A snoop in the next
        transaction finds no W bit and carries only the data from before the
        store. Loads and memory never show the store's bytes.
+   * - ``refill_abort_beats``
+     - A transactional load miss (ReadShared), a transactional store to an
+       absent line (ReadUnique) and one to a shared line (Upgrade) wait for
+       the home. The home sends the two refill beats 4 cycles apart, and
+       TABORT is presented from 2 cycles before to 16 cycles after the read
+       is released, each in a run of its own. In the two-hart build hart 1
+       parks a plain load of another doubleword of the line in the same
+       MSHR (both builds).
+     - An explicit abort with the TABORT's code within 6 cycles. In the
+       two-hart build a conflict on the line is also accepted, because hart
+       1's load aborts hart 0 when it is performed after hart 0's store.
+       The transactional access is never answered in or after the abort
+       point, and hart 1's load returns the model's data. Every read of the
+       line gets its CompAck. A SnpInvalidate in the next transaction is
+       answered I without data and aborts nothing, and loads and memory
+       match the reference model. At least one run of each refill puts the
+       abort point between the two beats.
 
 Two-hart build
 ~~~~~~~~~~~~~~
@@ -698,6 +715,53 @@ Two-hart build
        both harts to the line in one cycle, hart 1's plain or transactional.
      - The stores respond in entry order after the refill. A transactional
        second store pushes a clean copy holding the first store's bytes.
+   * - ``smt2_snoop_both_harts``
+     - A clean and a dirty line in the read sets of both harts, a line of
+       both read sets that a miss of hart 0 evicts silently, and a line in
+       hart 1's read set alone. The clean and the evicted line get a
+       SnpShared and then a SnpInvalidate, the others a SnpInvalidate.
+     - SnpShared aborts nothing and is answered S without data.
+       SnpInvalidate aborts both harts within 6 cycles, with cause conflict
+       and the line, and is answered I, with the array's data for the dirty
+       line and without data otherwise. The line of hart 1's set aborts
+       hart 1 alone, and hart 0 commits. Memory matches the model after the
+       flush.
+   * - ``smt2_capacity_both_harts``
+     - The eight ways of a set hold write-set lines, four or one of them of
+       hart 0 and the others of hart 1, and hart 0 misses on the set in its
+       transaction while hart 1's plain load of the missing line waits.
+       Then hart 0 owns all eight ways and hart 1 misses on the set, plain
+       or in a transaction of its own, while hart 0's plain load of the line
+       waits.
+     - Every hart that owns a way of the set aborts with cause capacity and
+       the missing line, and a hart that owns none does not abort. The
+       transactional miss of an aborted hart is discarded, every other miss
+       completes with the model's data, and hart 1's transaction commits.
+       Memory matches the model after the flush.
+   * - ``smt2_hart_registers``
+     - Hart 0 holds a live transaction while hart 1 aborts by TABORT, by a
+       SnpInvalidate to a line with high address bits, by an uncacheable
+       store, by its ``irq``, by a sixteenth TBEGIN and by a TBEGIN with its
+       TM_EN bit clear. Hart 0 then commits, hart 0's TBEGIN with its own
+       TM_EN bit clear meets a live transaction of hart 1, and ``irq`` of
+       both harts rises in one cycle.
+     - Each event reaches its own hart only. Its cause, code and line are in
+       that hart's ABORT_CAUSE, ABORT_ADDR_LO and ABORT_ADDR_HI, the
+       counters of both harts match their events, and the other hart's
+       registers keep their values. STATUS reads 0x03 with both harts
+       active, 0x21 with hart 1 aborted and 0x01 after its TACK. Hart 1
+       commits beside hart 0's explicit abort, and both harts abort with
+       cause interrupt in the last step.
+   * - ``smt2_seed_per_hart``
+     - Hart 0 overflows one read-set line into its signature under the
+       reset seeds, SEED0 and SEED1 are written, and hart 1 then overflows a
+       line under the new seeds. SnpShared goes to both lines and to alias
+       lines that are members under one seed pair and not under the other,
+       then SnpInvalidate to each hart's own alias.
+     - Every SnpShared is answered S exactly when the hash formula, with the
+       seeds in force at each hart's TBEGIN, makes the line a member, and
+       none aborts a hart. Each SnpInvalidate aborts the harts whose
+       signatures hold the line, with cause conflict within 6 cycles.
 
 Held stores and commit points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
