@@ -1,4 +1,4 @@
-// Refills cut by an abort and the per-hart side of snoops, capacity and registers
+// Refill aborts and per-hart events
 
 // Refill split by the home
 // Beat 1 of the refill of refill_split_line is held back for refill_split_gap
@@ -531,7 +531,124 @@ task automatic test_smt2_seed_per_hart();
   end_checks();
 endtask
 
+// Snoops around one hart's commit point beside the other hart's live transaction
+// Hart c commits a write-set line while hart o reads and writes lines of its
+// own. A snoop to hart c's line or to hart o's read-set line is accepted from
+// E - 6 to E + 2 of hart c's commit event E, as placed by a run without it.
+task automatic commit_pair_run(int c, int offset, logic op, bit other_line, int lat, inout int reached);
+  int o = NH - 1 - c;
+  int run = reached;
+  logic [37:0] wx = ln(6500 + run, 64 + run % 20);
+  logic [37:0] ry = ln(6700 + run, 84 + run % 20);
+  logic [37:0] wy = ln(6900 + run, 104 + run % 20);
+  logic [37:0] target = other_line ? ry : wx;
+  logic [511:0] prior;
+  int aborts[NH];
+  int commits[NH];
+  longint tcommit;
+  longint predicted;
+  longint e;
+  int s;
+  int t;
+  fill_lines('{wx, ry, wy});
+  prior = arch_line(target);
+  for (int h = 0; h < NH; h++) begin
+    aborts[h] = abort_log[h].size();
+    commits[h] = commit_log[h].size();
+  end
+
+  // Open both transactions and place the snoop against the commit
+  txn(o, `RBH_CMD_TBEGIN);
+  t = load(o, ad(ry, 1), 8'hff, 1);
+  t = store(o, ad(wy, 1), rnd64(), 8'hff, 1);
+  txn(c, `RBH_CMD_TBEGIN);
+  t = store(c, ad(wx, 0), rnd64(), 8'hff, 1);
+  wait_core();
+  tick(4);
+  tcommit = cyc + 8;
+  predicted = tcommit + lat;
+  if (!other_line && offset <= -4) expect_abort(c, `RBH_CAUSE_CONFLICT, wx);
+  if (other_line && op == `RBH_SNP_INVALIDATE) expect_abort(o, `RBH_CAUSE_CONFLICT, ry);
+  t = command(c, `RBH_CMD_TCOMMIT, 0, tcommit);
+  s = snoop_send(op, target, predicted + offset);
+  wait_snoop(s);
+  tick(10);
+  check(acc_cycle[t] == tcommit && snoops[s].sent == predicted + offset,
+        $sformatf("TCOMMIT in %0d and snoop in %0d, placed for %0d and %0d", acc_cycle[t], snoops[s].sent, tcommit,
+                  predicted + offset));
+  $display("[%0d] hart %0d commit, snoop %0d to %s line at E%0d: state %0d data %0d", cyc, c, op,
+           other_line ? "the other hart's read-set" : "its write-set", offset, snoops[s].state, snoops[s].has_data);
+
+  // Committing hart: the snoop decides only for its own line
+  if (commit_log[c].size() > commits[c]) begin
+    e = commit_log[c][commits[c]];
+    check(e == predicted, $sformatf("hart %0d commit at %0d, placed for %0d", c, e, predicted));
+    check(other_line || snoops[s].sent >= e - 3,
+          $sformatf("snoop at %0d before E-3 (E %0d) did not cancel the commit", snoops[s].sent, e));
+  end else begin
+    check(abort_log[c].size() > aborts[c], $sformatf("hart %0d neither committed nor aborted", c));
+    check(!other_line && snoops[s].sent <= predicted - 4,
+          $sformatf("hart %0d aborted by a snoop in %0d, E placed for %0d", c, snoops[s].sent, predicted));
+    txn(c, `RBH_CMD_TACK);
+  end
+
+  // Answer from the state the snoop saw
+  if (other_line) check_snoop(snoops[s], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 0, '0, "other hart's read set");
+  else if (commit_log[c].size() > commits[c])
+    check_snoop(snoops[s], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, arch_line(wx), "committed");
+  else check_snoop(snoops[s], `RBH_ST_I, 0, prior, "live write set");
+
+  // Other hart: aborted exactly by a SnpInvalidate of its read-set line
+  if (other_line && op == `RBH_SNP_INVALIDATE) begin
+    check(abort_log[o].size() == aborts[o] + 1, $sformatf("hart %0d not aborted by its read-set snoop", o));
+    if (abort_log[o].size() > aborts[o]) txn(o, `RBH_CMD_TACK);
+  end else begin
+    check(abort_log[o].size() == aborts[o], $sformatf("hart %0d aborted by a snoop of the other hart's line", o));
+    txn(o, `RBH_CMD_TCOMMIT);
+    wait_commit(o, commits[o], e);
+  end
+  wait_quiet();
+  reached++;
+endtask
+
+task automatic test_smt2_snoop_commit_pair();
+  logic ops[2] = '{`RBH_SNP_SHARED, `RBH_SNP_INVALIDATE};
+  int lat[NH];
+  int run = 0;
+  longint tcommit;
+  longint e;
+  int t;
+  begin_test();
+
+  // Find the commit latency of each hart beside the other's transaction
+  for (int c = 0; c < NH; c++) begin
+    logic [37:0] line = ln(6490, 60 + c);
+    fill_lines('{line});
+    txn(NH - 1 - c, `RBH_CMD_TBEGIN);
+    txn(c, `RBH_CMD_TBEGIN);
+    t = store(c, ad(line, 0), rnd64(), 8'hff, 1);
+    wait_core();
+    tick(4);
+    tcommit = cyc + 2;
+    t = command(c, `RBH_CMD_TCOMMIT, 0, tcommit);
+    wait_commit(c, commit_log[c].size(), e);
+    lat[c] = int'(e - tcommit);
+    txn(NH - 1 - c, `RBH_CMD_TCOMMIT);
+    wait_commit(NH - 1 - c, commit_log[NH - 1 - c].size(), e);
+    $display("[%0d] hart %0d commit event %0d cycles after TCOMMIT", cyc, c, lat[c]);
+  end
+
+  for (int c = 0; c < NH; c++)
+    for (int other_line = 0; other_line < 2; other_line++)
+      foreach (ops[k])
+        for (int offset = -6; offset <= 2; offset++) commit_pair_run(c, offset, ops[k], other_line, lat[c], run);
+  $display("[%0d] %0d runs", cyc, run);
+  flush_check();
+  end_checks();
+endtask
+
 `DIR_TEST(smt2_seed_per_hart)
+`DIR_TEST(smt2_snoop_commit_pair)
 `DIR_TEST(smt2_snoop_both_harts)
 `DIR_TEST(smt2_capacity_both_harts)
 `DIR_TEST(smt2_hart_registers)

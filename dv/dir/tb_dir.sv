@@ -341,7 +341,8 @@ module tb_dir;
                           "smt2_load_passes_parked_store", "smt2_replayed_load_order",
                           "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle",
                           "smt2_hold_commit_other_store", "smt2_skid_commit_events",
-                          "smt2_snoop_both_harts", "smt2_capacity_both_harts", "smt2_hart_registers", "smt2_seed_per_hart"}) begin
+                          "smt2_snoop_both_harts", "smt2_capacity_both_harts", "smt2_hart_registers", "smt2_seed_per_hart",
+                          "smt2_snoop_commit_pair"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();
