@@ -762,6 +762,20 @@ Two-hart build
        seeds in force at each hart's TBEGIN, makes the line a member, and
        none aborts a hart. Each SnpInvalidate aborts the harts whose
        signatures hold the line, with cause conflict within 6 cycles.
+   * - ``smt2_snoop_commit_pair``
+     - One hart commits a transaction with one write-set line while the
+       other hart holds a live transaction with a read-set and a write-set
+       line of its own. A SnpShared or SnpInvalidate to the committing
+       hart's line or to the other hart's read-set line is accepted at every
+       offset from ``E`` - 6 to ``E`` + 2 of the commit event, as placed by a
+       run without the snoop. Each hart takes the committing role.
+     - A snoop to the committing hart's line aborts it with cause conflict
+       exactly when it is accepted by ``E`` - 4. Otherwise the commit comes
+       in its placed cycle and the answer carries the committed data. A
+       snoop to the other hart's line never moves the commit. It is answered
+       S without data for SnpShared, and a SnpInvalidate aborts the other
+       hart alone, which otherwise commits. Memory matches the model after
+       the flush.
 
 Held stores and commit points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
