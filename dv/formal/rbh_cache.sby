@@ -8,6 +8,7 @@ swmr swr ctl
 snoop snp ctl
 snoop_data snd ctl
 flash
+woken_store wks
 cover_control cover
 cover_data cover
 cover_order cover
@@ -16,6 +17,7 @@ cover_order cover
 ctl: mode bmc
 wide: mode bmc
 flash: mode prove
+woken_store: mode prove
 cover: mode cover
 isolation_read: depth 14
 isolation_data: depth 12
@@ -28,6 +30,7 @@ snoop_data: depth 19
 cover_control: depth 20
 cover_data: depth 20
 cover_order: depth 18
+woken_store: depth 3
 timeout 3600
 ~cover: aigsmt none
 
@@ -35,6 +38,7 @@ timeout 3600
 ctl: abc scorr; dc2; bmc3 -c
 wide: abc dc2; bmc3 -c
 flash: abc scorr; dc2; pdr
+wks: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -50,6 +54,7 @@ read_rtlil rbh_cache_formal.il
 ~snp: delete t:$check n:*.snoop_response_bound %i
 ~snd: delete t:$check n:*.snoop_data_bound %i
 ~flash: delete t:$check n:flash_* %i
+~wks: delete t:$check n:order_* n:*.order_* %u %i
 ~cover: delete t:$check n:reach_* %i
 cover: delete t:$check r:FLAVOR=assert %i
 cover_control: delete t:$check n:reach_clean_copy_data n:reach_eviction_data n:reach_snoop_data n:reach_evict_read n:reach_clean_copy_victim %u %u %u %u %i
@@ -57,6 +62,7 @@ cover_data: delete t:$check n:reach_* %i n:reach_clean_copy_data n:reach_evictio
 cover_order: delete t:$check n:reach_* %i n:reach_clean_copy_victim %d
 ctl: delete t:$check n:*.warm_data_clean %i
 flash: delete t:$check n:*.warm_data_clean %i
+woken_store: delete t:$check n:*.warm_data_clean %i
 
 [files]
 rbh_cache_formal.il

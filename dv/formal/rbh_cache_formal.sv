@@ -568,6 +568,158 @@ module rbh_cache_formal (
     end
   endgenerate
 
+  // Clean copy beside an eviction of its line
+  // An eviction leaves the allocation pipe only when no store in S2 names its
+  // line, and every store in S2 takes part in that check except a woken one.
+  // The checks below hold a woken store to the line of its own entry, which
+  // stays in its wake-up phase until every woken request has returned.
+  localparam SLOTS = `RBH_SLOTS_DEF;
+  localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_ALLOC = 3'd1;
+  localparam [2:0] PH_WAKE = 3'd4;
+  localparam [2:0] PH_ACK = 3'd5;
+  localparam WOKEN_STORES = 4;
+  localparam WOKEN_STAGES = 9;
+
+  wire [2:0] entry_phase[0:MSHRS-1];
+  wire [MSHRS-1:0] entry_held;
+  wire [`RBH_LINE_W-1:0] entry_line[0:MSHRS-1];
+  wire [SLOTS-1:0] entry_fly[0:MSHRS-1];
+  wire [SLOTS-1:0] entry_live[0:MSHRS-1];
+  wire [SLOTS-1:0] entry_store[0:MSHRS-1];
+  wire [SLOTS*SLOTS-1:0] entry_older[0:MSHRS-1];
+
+  assign entry_phase[0] = u_cache.u_mshr.g_entry[0].u_entry.phase_reg;
+  assign entry_phase[1] = u_cache.u_mshr.g_entry[1].u_entry.phase_reg;
+  assign entry_held[0] = u_cache.u_mshr.g_entry[0].u_entry.held_reg;
+  assign entry_held[1] = u_cache.u_mshr.g_entry[1].u_entry.held_reg;
+  assign entry_line[0] = u_cache.u_mshr.g_entry[0].u_entry.line_reg;
+  assign entry_line[1] = u_cache.u_mshr.g_entry[1].u_entry.line_reg;
+  assign entry_fly[0] = u_cache.u_mshr.g_entry[0].u_entry.fly_reg;
+  assign entry_fly[1] = u_cache.u_mshr.g_entry[1].u_entry.fly_reg;
+  assign entry_live[0] = u_cache.u_mshr.g_entry[0].u_entry.live_reg;
+  assign entry_live[1] = u_cache.u_mshr.g_entry[1].u_entry.live_reg;
+  assign entry_store[0] = u_cache.u_mshr.g_entry[0].u_entry.slot_store;
+  assign entry_store[1] = u_cache.u_mshr.g_entry[1].u_entry.slot_store;
+  assign entry_older[0] = u_cache.u_mshr.g_entry[0].u_entry.older_reg;
+  assign entry_older[1] = u_cache.u_mshr.g_entry[1].u_entry.older_reg;
+
+  // Woken requests, stores in stages 0 to 3 and loads in stages 4 to 8
+  // The stages are the store wake-up register, S1, S2 and S3, then the load
+  // wake-up register, the L0 skid register, L1, L2 and L3.
+  wire [WOKEN_STAGES-1:0] woken_valid;
+  wire [0:0] woken_id[0:WOKEN_STAGES-1];
+  wire [2:0] woken_slot[0:WOKEN_STAGES-1];
+  wire [`RBH_LINE_W-1:0] woken_line[0:WOKEN_STORES-1];
+
+  assign woken_valid[0] = u_cache.u_mshr.u_wake.st_valid_reg;
+  assign woken_id[0] = u_cache.u_mshr.u_wake.st_id_reg;
+  assign woken_slot[0] = u_cache.u_mshr.u_wake.st_slot_reg;
+  assign woken_line[0] = u_cache.u_mshr.u_wake.st_line_reg;
+  assign woken_valid[1] = u_cache.u_stpipe.s1_valid_reg && u_cache.u_stpipe.s1_wake_reg;
+  assign woken_id[1] = u_cache.u_stpipe.s1_wk_id_reg;
+  assign woken_slot[1] = u_cache.u_stpipe.s1_wk_slot_reg;
+  assign woken_line[1] = u_cache.u_stpipe.s1_dwa_reg[`RBH_DWA_W-1:`RBH_DW_IDX_W];
+  assign woken_valid[2] = u_cache.u_stpipe.s2_valid_reg && u_cache.u_stpipe.s2_wake_reg;
+  assign woken_id[2] = u_cache.u_stpipe.s2_wk_id_reg;
+  assign woken_slot[2] = u_cache.u_stpipe.s2_wk_slot_reg;
+  assign woken_line[2] = u_cache.u_stpipe.s2_dwa_reg[`RBH_DWA_W-1:`RBH_DW_IDX_W];
+  assign woken_valid[3] = u_cache.u_stpipe.s3_wake_reg;
+  assign woken_id[3] = u_cache.u_stpipe.s3_wk_id_reg;
+  assign woken_slot[3] = u_cache.u_stpipe.s3_wk_slot_reg;
+  assign woken_line[3] = u_cache.u_stpipe.s3_line_reg;
+  assign woken_valid[4] = u_cache.u_mshr.u_wake.ld_valid_reg;
+  assign woken_id[4] = u_cache.u_mshr.u_wake.ld_id_reg;
+  assign woken_slot[4] = u_cache.u_mshr.u_wake.ld_slot_reg;
+  assign woken_valid[5] = u_cache.u_ldpipe.skid_valid_reg;
+  assign woken_id[5] = u_cache.u_ldpipe.skid_id_reg;
+  assign woken_slot[5] = u_cache.u_ldpipe.skid_slot_reg;
+  assign woken_valid[6] = u_cache.u_ldpipe.l1_valid_reg && u_cache.u_ldpipe.l1_woken_reg;
+  assign woken_id[6] = u_cache.u_ldpipe.l1_mshr_id_reg;
+  assign woken_slot[6] = u_cache.u_ldpipe.l1_slot_reg;
+  assign woken_valid[7] = u_cache.u_ldpipe.l2_valid_reg && u_cache.u_ldpipe.l2_woken_reg;
+  assign woken_id[7] = u_cache.u_ldpipe.l2_mshr_id_reg;
+  assign woken_slot[7] = u_cache.u_ldpipe.l2_slot_reg;
+  assign woken_valid[8] = u_cache.u_ldpipe.l3_woken_reg;
+  assign woken_id[8] = u_cache.u_ldpipe.l3_mshr_id_reg;
+  assign woken_slot[8] = u_cache.u_ldpipe.l3_slot_reg;
+
+  // Store in S2 that the eviction check sees
+  wire store_s2_seen = u_cache.stblk_valid;
+  wire store_s2_woken = u_cache.u_stpipe.s2_wake_reg;
+  wire [`RBH_LINE_W-1:0] store_s2_line = u_cache.stm_line;
+
+  genvar stage;
+  genvar other;
+
+  generate
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin : g_order_entry
+      always @* begin
+        if (rst_n) begin
+          order_phase_known : assert (entry_phase[entry] <= PH_ACK);
+          order_alloc_free : assert (entry_phase[entry] != PH_ALLOC || !entry_held[entry]);
+          order_held_phase :
+          assert (entry_phase[entry] == PH_IDLE || entry_phase[entry] == PH_ALLOC ||
+                  entry_held[entry]);
+        end
+      end
+
+      // Order every two live slots one way only
+      for (stage = 0; stage < SLOTS; stage = stage + 1) begin : g_slot
+        always @* begin
+          if (rst_n && entry_live[entry][stage]) begin
+            order_age_self : assert (!entry_older[entry][stage*SLOTS+stage]);
+          end
+        end
+        for (other = stage + 1; other < SLOTS; other = other + 1) begin : g_pair
+          always @* begin
+            if (rst_n && entry_live[entry][stage] && entry_live[entry][other]) begin
+              order_age_pair :
+              assert (entry_older[entry][stage*SLOTS+other] != entry_older[entry][other*SLOTS+stage]);
+            end
+          end
+        end
+      end
+    end
+
+    for (stage = 0; stage < WOKEN_STAGES; stage = stage + 1) begin : g_order_woken
+      always @* begin
+        if (rst_n && woken_valid[stage]) begin
+          order_woken_slot : assert (woken_slot[stage] < SLOTS);
+          order_woken_wake : assert (entry_phase[woken_id[stage]] == PH_WAKE);
+          order_woken_fly : assert (entry_fly[woken_id[stage]][woken_slot[stage]]);
+          order_woken_live : assert (entry_live[woken_id[stage]][woken_slot[stage]]);
+          order_woken_kind :
+          assert (entry_store[woken_id[stage]][woken_slot[stage]] == (stage < WOKEN_STORES));
+        end
+      end
+      if (stage < WOKEN_STORES) begin : g_store
+        always @* begin
+          if (rst_n && woken_valid[stage]) begin
+            order_woken_line : assert (entry_line[woken_id[stage]] == woken_line[stage]);
+          end
+        end
+      end
+      for (other = stage + 1; other < WOKEN_STAGES; other = other + 1) begin : g_other
+        always @* begin
+          if (rst_n && woken_valid[stage] && woken_valid[other]) begin
+            order_woken_distinct :
+            assert (woken_id[stage] != woken_id[other] || woken_slot[stage] != woken_slot[other]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Push a clean copy only from a store in S2 that the eviction check sees,
+  // or from a woken store
+  always @* begin
+    if (rst_n) begin
+      order_clean_copy_seen : assert (!clean_copy_push || store_s2_seen || store_s2_woken);
+      order_victim_unseen : assert (!(victim_push && store_s2_seen && store_s2_line == victim_line));
+    end
+  end
+
   // Events that the bounded checks must reach
   wire snp_resp_now = m_rsp_valid && m_rsp_op == `RBH_RSPO_SNP_RESP;
   wire snp_resp_inval_unique = snp_resp_now && snp_inval_unique[m_rsp_id[1:0]];
@@ -591,6 +743,7 @@ module rbh_cache_formal (
       reach_eviction_data :
       cover (marker_live && wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
       reach_snoop_data : cover (marker_live && m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
+      reach_woken_store : cover (woken_valid[2]);
       reach_clean_copy_victim :
       cover (clean_copy_push && victim_push && clean_copy_line == victim_line);
     end

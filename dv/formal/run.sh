@@ -6,7 +6,7 @@ run=${2:-ci}
 # List the longest tasks first, because the time limit of a task also runs
 # while it waits for a job slot
 case $run in
-  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_order cover_data cover_control abort commit flash" ;;
+  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_order cover_data cover_control abort commit flash woken_store" ;;
   *) echo "formal: unknown run '$run', use ci"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
@@ -85,8 +85,8 @@ for task in $tasks; do
   depth=$(sed -n "s/^$task: depth \([0-9]*\)$/\1/p" "$build/rbh_cache.sby")
 
   # Time the engine alone, because tasks queue for the job slots
-  seconds=$(awk '/engine_0: starting process/ && !start { start = $2 }
-                 /engine_0: finished/ { end = $2 }
+  seconds=$(awk '/engine_0.*starting process/ && !start { start = $2 }
+                 /engine_0.*finished/ { end = $2 }
                  function sec(t, f) { split(t, f, ":"); return f[1] * 3600 + f[2] * 60 + f[3] }
                  END { if (start && end) print (sec(end) - sec(start) + 86400) % 86400 }' "$dir/logfile.txt" 2>/dev/null)
 
@@ -107,7 +107,7 @@ for task in $tasks; do
            open && /summary:   / { sub(/.*summary: +[^.]*\./, ""); print "formal: " $1 " NOT reached"; next }
            { open = 0 }' "$dir/logfile.txt" 2>/dev/null
       ;;
-    flash) good="proved for every depth" ;;
+    flash | woken_store) good="proved for every depth" ;;
     *) good="no counterexample up to depth $depth" ;;
   esac
   if grep -q "^formal $task " "$known" 2>/dev/null; then
@@ -143,6 +143,7 @@ isolation_wbuf reach_evict_read 1
 commit reach_commit_w 1
 abort reach_abort_w 1
 flash reach_abort_hold 1
+woken_store reach_woken_store 0
 swmr reach_refill_e 0
 swmr reach_inval_unique_resp 1
 swmr reach_eviction_data 0
