@@ -206,6 +206,10 @@ never fills or sends its data register.
      - In the cycle after a commit point no W bit is set. In the cycle after
        an abort point every R and W bit is clear and no transactional
        merge-buffer entry or live held-store entry remains.
+   * - ``woken_store``
+     - A store woken by an MSHR works on the line of its own entry.
+     - The ``order_`` assertions of the section Clean copy and eviction of
+       one line hold in every cycle.
    * - ``swmr``
      - Single writer or multiple readers against the directory model.
      - The rules of the start state (see Start state) hold in every cycle.
@@ -253,6 +257,10 @@ cycle 1 is the first cycle of the start state, and a depth of N covers cycles
      - A refill granted E makes a line valid and unique
      - control
      - 12
+   * - ``reach_woken_store``
+     - A store woken by an MSHR is in S2
+     - control
+     - 13
    * - ``reach_inval_unique``
      - SnpInvalidate accepted for a valid unique line
      - control
@@ -337,6 +345,9 @@ cycle c+15.
    * - ``flash``
      - Abort point with a transactional store in the held-store buffer (1)
      - any
+   * - ``woken_store``
+     - Woken store in S2 (0)
+     - any
    * - ``swmr``
      - Refill in E (0), SnpResp of a SnpInvalidate of a unique line (1),
        DAT-out beat of an eviction (0)
@@ -351,8 +362,9 @@ cycle c+15.
 
 ``dv/formal/run.sh`` holds the same table. After the tasks it reads the reach
 cycles from the cover tasks and fails a task whose depth does not take in each
-of its events, or whose event was not reached. For ``flash``, which is proved
-for every depth, it checks only that the event is reached. When you run a few
+of its events, or whose event was not reached. For ``flash`` and
+``woken_store``, which are proved for every depth, it checks only that the
+event is reached. When you run a few
 tasks with ``FORMAL_TASKS``, the runner adds ``cover_control`` and
 ``cover_data`` for this check.
 
@@ -380,6 +392,37 @@ is held. This reading is not a proof. A separate ``bmc3`` run with the cover
 point turned into an assertion found no such cycle up to a depth of
 23, and PDR on the same assertion reached frame 9 in 80
 minutes on one core with neither a proof nor a counterexample.
+
+The task ``woken_store`` proves the first steps of that reading for every
+depth, by k-induction at the proof size of the harness. Its assertions carry
+the prefix ``order_``:
+
+- A clean copy is pushed only by a store in S2 that the eviction check sees
+  (``stblk_valid``) or by a woken store, and a victim entry never enters the
+  buffer beside a seen store of its line in S2.
+- Every woken request is tracked from its wake-up register to S3 or L3.
+  Its entry is in the wake-up phase, its slot is live and in flight and holds
+  a store exactly when the request is a store, and no two requests in flight
+  name one slot. A woken store carries the line of its entry.
+- Every two live slots of an entry are ordered one way only, so that the
+  entry offers at most one oldest store and one oldest load.
+- An entry in its request, wait, wake-up or CompAck phase holds its way, and
+  an entry in allocation does not.
+
+The last step is not proved: a held entry's line is never the line of an
+eviction waiting in the last allocation stage, unless a pipe stage on that
+line cancels the eviction in the same cycle. It rests on the victim tags,
+the tag writes of the MSHRs and the refill path. A set of candidate
+assertions for those, with the final property, was put to PDR (``abc pdr``,
+one output at a time) on one core. In 14 minutes PDR proved 157 of the 199
+assertions, among them the victim, load and store tag reads, the tag-write
+slot, the allocation stages, the request stage and the refill credits. It
+proved none of the assertions on the stored refill beats, the tags of held
+entries and the valid ways of their sets, and not the final property.
+k-induction at a depth of 3 stopped on the order of the refill beats against
+the open reads of the home model, which would need invariants over the
+coherence port queues as well. The row therefore stays a survivor and
+``cover_order`` a known failure.
 
 Running the proofs
 ------------------
@@ -414,6 +457,8 @@ so under load the last engine can end close to the limit.
      - ``abc dc2; bmc3 -c``
    * - ``flash``
      - ``abc scorr; dc2; pdr``
+   * - ``woken_store``
+     - ``smtbmc yices``, k-induction with a depth of 3
    * - ``cover_control``, ``cover_data``, ``cover_order``
      - ``smtbmc yices``
 
@@ -533,6 +578,13 @@ start of a task's engine to its end, as the runner prints it.
      - all eight reached
      - Passed
      - 94
+   * - ``woken_store``
+     - Woken store on its entry's line
+     - Proved for every depth
+     - unbounded
+     - woken store in S2 13
+     - Proved
+     - 4
    * - ``cover_data``
      - Reach of the data events
      - Cover
@@ -548,7 +600,11 @@ start of a task's engine to its end, as the runner prints it.
      - Known failure
      - 134
 
-The engine times add up to 1,870 seconds, and the last task ended
+The task ``woken_store`` and the cover point ``reach_woken_store`` were
+added after that run. Their figures come from ``make formal
+FORMAL_TASKS=woken_store FORMAL_JOBS=2`` on the tree that added them, which
+also ran ``cover_control`` (now nine events, 80 seconds) and ``cover_data``
+(57 seconds), and passed 4 checks. The engine times of the other tasks add up to 1,870 seconds, and the last task ended
 699 seconds after sby started, within the 3,600-second limit.
 ``snoop_data`` and ``isolation_data`` are the longest tasks (555 and 543
 seconds). The depth check of ``snoop_data`` needs 18 of its 19 cycles.
@@ -586,7 +642,8 @@ marker.
 Unbounded proofs
 ~~~~~~~~~~~~~~~~
 
-Only ``flash`` is proved for every depth, by PDR. The other properties would
+Only ``flash`` and ``woken_store`` are proved for every depth, ``flash`` by
+PDR and ``woken_store`` by k-induction. The other properties would
 need strengthening invariants over the MSHR way allocation, the victim
 pipeline, the store pipe stages and the data paths before k-induction or PDR
 could close them. A W bit can be cleared by a fill or a victim allocation as

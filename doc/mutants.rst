@@ -842,6 +842,13 @@ proof nor a counterexample. No directed test was added, because there is no
 trace to build one from, and without a proof the row cannot be waived. Row
 t17 therefore stays a survivor and ``cover_order`` a known failure.
 
+The first two points of the reading, and the part of the third that holds a
+woken store to the line of its own entry in its wake-up phase, are now proved
+for every depth by the task ``woken_store`` of ``make formal`` (Formal proofs,
+section Clean copy and eviction of one line). The step that a held entry's
+line is never the line of a waiting eviction is not proved, so the reading
+still does not waive the row.
+
 Row t19 stops the store wake-up register of the MSHRs from dropping a
 transactional store that waits there (``wks_ready`` low) at the abort point
 of its hart. It passed ``random_mixed`` and the ten directed tests of

@@ -155,7 +155,9 @@ formal` fails when a depth is less than the cycle of a property's last event
 plus the time the property allows. A third cover task looks for a clean copy
 and an eviction of one line entering the write-back buffer in one cycle, the
 case of top-level mutant t17. It is not reached within its depth of 18 and
-is a known failure (see Known issues). The figures below are those of the
+is a known failure (see Known issues). The task `woken_store` proves for every depth the
+first steps of the reading that explains why (a woken store keeps the line of
+its own MSHR entry), but not the whole case. The figures below are those of the
 `make formal` inside the `.ci/run` of 844a317 described under Measured
 results, three tasks at a time: 20 checks passed (11 tasks and the depth
 checks of 9 bounded tasks) with 1 known failure, in 1,870 seconds of engine
@@ -173,6 +175,7 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Bounded snoop response, data beats | `snoop_data` | Bounded | 19 | passed | 555 | snoop answered with data 2 |
 | Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
 | Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
+| Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
 | Reach of the data events | `cover_data` | Cover | 20 | passed | 71 | all 4 reached |
 | Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 134 | none |
 
@@ -352,7 +355,8 @@ test builds, on a machine that swapped for part of the time.
   in a cycle where a clocked display of the same signals in the same checker
   showed neither a drain hit nor the flag. They now read the last cycle's
   hits from flops and pass. The cause in Verilator 5.052 was not traced.
-- The formal checks are bounded except for the commit and abort clears. PDR
+- The formal checks are bounded except for the commit and abort clears and
+  the woken-store steps of `woken_store`. PDR
   gave no proof of the other properties within 10 to 13 minutes each in
   earlier runs, and the invariants that k-induction would need are not
   written. The legal start state frees the line states, PLRU bits and
@@ -392,7 +396,12 @@ test builds, on a machine that swapped for part of the time.
   task `cover_order`, listed in `dv/known_failures.lst`) is not reached
   within 18 cycles at proof size, a separate `bmc3` run found no such cycle
   up to depth 23, and PDR gave no proof that it is unreachable in 80
-  minutes. The row is therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
+  minutes. The task `woken_store` of `make formal` proves for every depth that
+  only a woken store can push a clean copy unseen by the eviction and that a
+  woken store keeps the line of its own MSHR entry. The last step, that a
+  held entry's line is never the line of a waiting eviction, is not proved
+  (Formal proofs, section Clean copy and eviction of one line). The row is
+  therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
 - `make pnr` does not pass for every unit, after the fifth round of layout
   runs. The units below are listed with their best figure and the stage it
