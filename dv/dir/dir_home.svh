@@ -117,6 +117,8 @@ bit           grant_shared[logic [37:0]];
 bit           snoop_bound_check = 1'b1;
 longint       snoop_lat_max = 0;
 bit           credit_grant_check = 1'b1;
+bit           read_wb_order_check = 1'b0;
+longint       compack_log[logic [37:0]][$];
 
 function automatic void home_reset();
   snp_queue.delete();
@@ -225,6 +227,14 @@ function automatic void take_request();
       fail_check($sformatf("wbuf ID %0d reused before its acknowledgment (line %h)", txn, line));
       return;
     end
+    // Reject a WriteBack or Evict of a line whose read still waits for its CompAck
+    // A CompAck of that read in the same cycle counts as sent first, because the
+    // channels have no order between them.
+    if (read_wb_order_check)
+      for (int i = 0; i < 16; i++)
+        if (mshr_ids[i].busy && mshr_ids[i].line == line &&
+            !(m_rsp_valid && m_rsp_op == `RBH_RSPO_COMP_ACK && m_rsp_id == 6'(i)))
+          fail_check($sformatf("WriteBack or Evict op %0d of line %h while read ID %0d is open", op, line, i));
     wb_ids[txn[2:0]] = '{1'b1, op, line, 0, 512'h0, cyc, op == `RBH_REQ_EVICT, cyc, 1'b0};
     if (op == `RBH_REQ_EVICT) wb_log.push_back('{op, line, 512'h0, 1'b0, cyc});
   end else begin
@@ -244,6 +254,7 @@ function automatic void take_response();
       fail_check($sformatf("CompAck for ID %0d that has not received its data or grant", m_rsp_id));
       return;
     end
+    compack_log[mshr_ids[txn[3:0]].line].push_back(cyc);
     mshr_ids[txn[3:0]].busy = 0;
     compack_count++;
     pass_check();
