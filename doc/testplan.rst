@@ -205,6 +205,29 @@ Coherence
        and an abort names capacity and the missing line. In the last run the
        clean copy carries the data from before the transaction and the
        eviction the committed data. Memory matches the reference model.
+   * - ``snoop_queued_copies``
+     - Lines A to D are dirty, and one byte store each to doubleword 3
+       leaves four partial merge-buffer entries on one bank while a load to
+       doubleword 3 of line E enters in every cycle. After TBEGIN the last 1
+       to 4 of the lines get a transactional store each on consecutive
+       cycles, and SnpShared or SnpInvalidate to D is accepted 0 to 4 cycles
+       after the last store, with credits available, each in a run of its
+       own. Four more runs send SnpShared 1 cycle after the last store
+       without the byte stores and loads (both builds).
+     - The SnpResp comes within 12 cycles and the second data beat within 14
+       cycles of acceptance. A snoop ordered after the store to D aborts the
+       transaction (conflict on D, within 6 cycles) and carries the line from
+       before TBEGIN with state I. One ordered before it carries the same
+       data with state S or I and no abort.
+   * - ``read_wb_order``
+     - A plain store or a load misses on an absent line, and a transactional
+       store joins the miss. The home grants no RSP-out credit until 0, 3, 12
+       or 40 cycles after the refill, which grants E, or S with the load
+       (both builds).
+     - No WriteBack or Evict of the line reaches the home while its read
+       waits for its CompAck (a CompAck in the same cycle counts as first),
+       no Upgrade goes out before that CompAck, the transaction commits, and
+       memory matches the reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back

@@ -259,6 +259,7 @@ module tb_dir;
   `include "dir_tests_both.svh"
   `include "dir_tests_edges.svh"
   `include "dir_tests_edges2.svh"
+  `include "dir_tests_f12.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)

@@ -396,6 +396,28 @@ test builds, on a machine that swapped for part of the time.
   up to depth 23, and PDR gave no proof that it is unreachable in 80
   minutes. The row is therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
+- A snoop to a write-set line whose clean copy waits behind the clean copies
+  of other lines misses the data bound of the interface specification
+  (Snoop timing). With credits available, the SnpResp came 4 cycles after
+  acceptance, but the second data beat came 15, 19 and 23 cycles after it
+  with 2, 3 and 4 clean copies queued and the snoop 1 cycle after the last
+  transactional store, against 14. Each queued copy added 4 cycles. Without
+  the partial stores and loads on the bank the beat came 7 cycles after
+  acceptance with 1 to 4 copies. The data matched the reference model
+  (`make dir-st` and `make dir-smt2`, `snoop_queued_copies`, listed in
+  `dv/known_failures.lst`, 18 of its 44 runs late on both tops). Under make
+  the run stops at the first late beat, because the design's assertion
+  `a_snoop_data_bound` fails there, so the figures come from the same test
+  binary run with `+verilator+error+limit+100000`.
+- A transactional store that joins a plain store's ReadUnique pushes its
+  clean copy as a WriteBackKeep 12 cycles after the refill whether or not
+  the CompAck of the read has left. With the RSP-out credits held 12 and 40
+  cycles after the refill, the CompAck followed 3 and 31 cycles after the
+  WriteBackKeep, which the interface specification forbids (Ordering).
+  With shorter holds both left in one cycle. When a load misses first, a
+  refill in E sends no write-back, and a refill in S sends the Upgrade of
+  the transactional store only after the CompAck (`make dir-st` and `make dir-smt2`,
+  `read_wb_order`, listed in `dv/known_failures.lst`).
 - `make pnr` does not pass for every unit, after the fifth round of layout
   runs. The units below are listed with their best figure and the stage it
   came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
