@@ -427,6 +427,23 @@ test builds, on a machine that swapped for part of the time.
   refill in E sends no write-back, and a refill in S sends the Upgrade of
   the transactional store only after the CompAck (`make dir-st` and `make dir-smt2`,
   `read_wb_order`, listed in `dv/known_failures.lst`).
+- An eviction never takes the last free entry of the write-back buffer. With
+  the home holding every acknowledgment, 8 misses to full sets of dirty lines
+  gave 7 WriteBackReleases, and the eighth waited with its read unsent until
+  an acknowledgment came. Only a clean copy filled the eighth entry (`make
+  dir-st` and `make dir-smt2`, `wbuf_full_mix` and `wbuf_full_clean_copy`).
+  The interface specification does not say whether an eviction may take the
+  last entry.
+- While an eviction waits for a write-back entry, a later miss to a set with
+  a free way waits behind it. In `wbuf_full_mix` such a miss sent its read
+  about 70 cycles late, after the acknowledgments were released. The
+  interface specification sets no bound on that wait.
+- The size parameters of both tops (`NUM_HARTS`, `MSHRS`, `WBUF` and others)
+  can be overridden. Smaller sizes are used by the formal harness and the
+  layout runs, but more than 16 MSHRs or write-back entries, or more than two
+  harts, do not fit the transaction identifiers, the hart field and the
+  register map of the shared definitions, and nothing rejects such an
+  override at elaboration.
 - `make pnr` does not pass for every unit, after the fifth round of layout
   runs. The units below are listed with their best figure and the stage it
   came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
