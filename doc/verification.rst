@@ -250,11 +250,45 @@ run. It builds its two testbenches without coverage, with one compile job per
 generated file like the test suites, and ``JOBS`` sets both the compile jobs
 and the runs at a time.
 
-The last soak ran at the default size on 4a796e2 with ``JOBS=7``, and all 80
-runs passed. It took 2,258 s, of which the two builds took 518 s. A run took
-52 to 150 s on rbh_top_st and 31 to 324 s on rbh_top_smt2. A ``make formal``
-run and the two syntheses of ``make synth`` shared the machine with it. Its
-result is also given in the README under Soak.
+The soaks below are also given in the README under Soak.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Size
+     - Runs passed
+     - Runs failed
+     - Wall time of the runs
+   * - 4a796e2
+     - 4 seeds of 2,000 items per core, both tops (the default)
+     - 80
+     - 0
+     - 2,258 s with 7 jobs, builds included
+   * - 85f2853
+     - 2 seeds of 500 items per core, both tops
+     - 32
+     - 0
+     - 1,100 s with 3 jobs
+   * - 0c0668b
+     - 5 seeds (1001 to 1005) of 800 items per core, both tops, as ``make soak
+       JOBS=1 SOAK_ITEMS=800 SOAK_FIRST=1001 SOAK_SEEDS=3`` and then
+       ``SOAK_FIRST=1004 SOAK_SEEDS=2``
+     - 100
+     - 0
+     - 4,203 s with 1 job on one core, builds not included
+
+The soak at the default size ran on 4a796e2 with ``JOBS=7``. Its two builds
+took 518 s of its 2,258 s. A run took 52 to 150 s on rbh_top_st and 31 to
+324 s on rbh_top_smt2. A ``make formal`` run and the two syntheses of ``make
+synth`` shared the machine with it.
+
+The soak of 0c0668b used seeds that no earlier soak had used, one run at a
+time on one core. Its two testbenches were built beforehand by ``make soak
+JOBS=1 SOAK_SEEDS=0``, which took 693 s, so its own builds found nothing to
+do. Its two parts took 2,381 s and 1,822 s. A run took 16 to 43 s on
+rbh_top_st and 10 to 112 s on rbh_top_smt2, while layout runs and other test
+builds used the other cores.
 
 Hand runs
 ~~~~~~~~~
@@ -286,6 +320,35 @@ recorded at b7fb841 and af5b07a. No make target ran them as listed. All of them 
      - ``random_races_reset``
      - 103
      - 1,000
+
+On 0c0668b, ``random_races_reset`` of rbh_top_smt2 ran by hand on the
+binary of its soak at seeds 1006 and 1007 with 4,000 items per core
+(``+items=4000``). It was chosen because, at the soak's seeds, its four harts
+ended the most transactions, about 11,200 per run of 800 items against 10,400
+to 11,000 for ``random_races`` and about 1,600 for ``random_turns``. Both runs
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Checks passed
+     - Transactions ended
+     - Committed
+     - Conflict aborts
+     - Wall time
+   * - 1006
+     - 744,496
+     - 54,414
+     - 5,536
+     - 26,848
+     - 382 s
+   * - 1007
+     - 743,309
+     - 53,894
+     - 5,660
+     - 26,952
+     - 372 s
 
 Faults found
 ~~~~~~~~~~~~

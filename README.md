@@ -237,6 +237,7 @@ given in Verification flow, section Soak.
 |---|---|---|---|---|
 | 4a796e2 | 4 seeds of 2,000 items per core, both tops (the default) | 80 | 0 | 2,258 s with 7 jobs, builds included |
 | 85f2853 | 2 seeds of 500 items per core, both tops | 32 | 0 | 1,100 s with 3 jobs |
+| 0c0668b | 5 seeds (1001 to 1005) of 800 items per core, both tops, as `make soak JOBS=1 SOAK_ITEMS=800 SOAK_FIRST=1001 SOAK_SEEDS=3` and then `SOAK_FIRST=1004 SOAK_SEEDS=2` | 100 | 0 | 4,203 s with 1 job on one core, builds not included |
 
 ## Layout
 
