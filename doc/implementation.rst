@@ -295,6 +295,27 @@ wider die, and its router still grew to 16 GB in the first pass of detailed
 routing, so the narrower die alone does not bring its layout within a run of
 a few hours.
 
+The merge buffer rbh_st_smb of rbh_top_smt2 routed on the RTL of 0c0668b
+in 126 minutes of flow time, 102 of them in detailed routing with two
+threads. Its global route used 29.3 % of the routing resources (46 % of M2)
+with no overflow, and the passes of the detailed route left 20,154, 6,153,
+5,460, 254, 22, 1, 1 and no violations, with the router at a peak of
+12.6 GB. The worst setup path after routing, +26.2 ps at WC, is the
+forwarding path from the ``fwd_hart`` input to the ``fwd_data`` output, as
+after global routing (+37.6 ps). The router of rbh_wbuf of rbh_top_smt2
+passed 9 GB within 3 minutes of its first pass with five threads, so the two
+routers could not run together. Limiting the C library to two allocation
+arenas (``MALLOC_ARENA_MAX=2``) left the memory of the merge buffer's router
+the same to within 1 MB at each step of its first pass as in the earlier run
+of c4a26a4 without the limit, so the memory is held by the router's own data
+and not lost to the allocator.
+
+rbh_st_smb of rbh_top_st then routed on the same RTL with six threads. Its
+detailed route took 36 minutes, its passes left 20,038, 5,839, 5,461, 267,
+1, 1 and no violations, and its router peaked at 13.6 GB. The worst setup
+path, +211.3 ps at WC, runs from an entry's valid flag to the ``smb_wdata``
+output.
+
 The store pipe is laid out as two units, rbh_stpipe and the store merge
 buffer rbh_st_smb, which rbh_cache now instantiates beside it. The worst
 paths of rbh_stpipe run from the tag read data of the arrays through the tag

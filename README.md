@@ -250,10 +250,11 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Nineteen unit runs pass `make pnr` on the RTL of the shipped tree (every
+Twenty-one unit runs pass `make pnr` on the RTL of the shipped tree (every
 net routed, no router DRC violation, no negative setup or hold slack at WC
-and BC): rbh_stpipe, rbh_mshr, rbh_ldpipe, rbh_sig, rbh_snoop, rbh_coh,
-rbh_csr, rbh_txctl and rbh_victim of both tops, and rbh_wbuf of rbh_top_st.
+and BC): rbh_stpipe, rbh_st_smb, rbh_mshr, rbh_ldpipe, rbh_sig, rbh_snoop,
+rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both tops, and rbh_wbuf of
+rbh_top_st.
 The RTL of each of these units is unchanged in the shipped tree since its
 run, and rbh_txctl has one netlist for both tops. The MSHR unit is laid out
 at 2 of its 16 entries (Synthesis and layout, section Layout). The units
@@ -278,12 +279,14 @@ that do not pass are listed under Known issues with their best figures.
 | rbh_ldpipe | rbh_top_st | 9d928a2 | 6,100 | 714 um2 | 41.6 % | +479.9 ps | +759.7 ps | +12.5 ps | +2.4 ps | 7,122 | 0 | 18 min |
 | rbh_ldpipe | rbh_top_smt2 | 9d928a2 | 6,924 | 818 um2 | 41.5 % | +405.6 ps | +716.3 ps | +21.0 ps | +3.5 ps | 8,003 | 0 | 13 min |
 | rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
+| rbh_st_smb | rbh_top_st | 0c0668b | 33,457 | 4,291 um2 | 34.6 % | +211.3 ps | +626.7 ps | +52.6 ps | +4.0 ps | 33,993 | 0 | 62 min |
+| rbh_st_smb | rbh_top_smt2 | 0c0668b | 34,530 | 4,406 um2 | 34.7 % | +26.2 ps | +561.4 ps | +55.5 ps | +4.3 ps | 35,056 | 0 | 126 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
 | rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
 The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl and rbh_sig of
-rbh_top_smt2, of rbh_wbuf of rbh_top_st and of rbh_stpipe, rbh_mshr and
-rbh_ldpipe of both tops used the hold-repair margin of the final
+rbh_top_smt2, of rbh_wbuf of rbh_top_st, of rbh_st_smb and of rbh_stpipe,
+rbh_mshr and rbh_ldpipe of both tops used the hold-repair margin of the final
 `syn/config.mk`. The others ran before its hold-repair margin of 5 ps was
 added, and they pass without it. The reason for the margin, for the larger
 die of rbh_coh and for the hand-placed macros of rbh_arrays is given in
@@ -445,10 +448,12 @@ test builds, on a machine that swapped for part of the time.
   harts, do not fit the transaction identifiers, the hart field and the
   register map of the shared definitions, and nothing rejects such an
   override at elaboration.
-- `make pnr` does not pass for every unit, after the fifth round of layout
-  runs. The units below are listed with their best figure and the stage it
-  came from, all at the 2,600 ps clock with the 780 ps and 50 ps port
-  budgets (`make pnr TOPS=<top> UNITS=<unit>`):
+- `make pnr` does not pass for every unit after six rounds of layout runs,
+  so no release is tagged. The units below are listed with their best figure
+  and the stage it came from, all at the 2,600 ps clock with the 780 ps and
+  50 ps port budgets (`make pnr TOPS=<top> UNITS=<unit>`). Their routers need
+  11 to 16 GB for one to three hours each, and only one of them fits in the
+  23 GB of the machine beside the test builds.
   - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
     (Synthesis and layout, section Floorplan of the arrays), on a die
     narrowed from 199.6 um to 164.2 um on 4a757da, finished global routing
@@ -456,30 +461,17 @@ test builds, on a machine that swapped for part of the time.
     slack at WC, on a path from the `vic_st_set` input to the `vic_st_r`
     output. Its first pass of detailed routing stood at 4,193 violations at
     60 % after 47 minutes, with the router at 16 GB (3.7 GB of it swapped),
-    and the run was stopped so that the other units could route. The best
-    detailed route is still that of e497bd0 on the wider die, whose passes
-    left 10,241, 1,465 and 945 violations before it was stopped in its
-    fourth pass.
+    when it was stopped. The best detailed route is still that of e497bd0 on
+    the wider die, whose passes left 10,241, 1,465 and 945 violations before
+    it was stopped in its fourth pass. Neither run finished, and the RTL of
+    the arrays has not changed since 4a757da.
   - rbh_arrays of rbh_top_smt2 finished global routing on the wider die on
     e497bd0, with no overflow and +54.7 ps at WC, and was not detail-routed.
-  - rbh_wbuf of rbh_top_smt2 was not run on the shipped RTL. Its router
-    needs about 11 GB for two to three hours, which did not fit beside the
-    runs above.
-  - rbh_st_smb of rbh_top_st finished global routing with -144.3 ps of
-    setup slack at WC on b42c6e9, on a path from the `snp_drain_way` input
-    through the drain pick into the `smb_aged` output. The merge buffer now
-    registers its drain flags and ranks its bank picks from registers alone,
-    and the unit then finished global routing with +221.9 ps on 7de2f75,
-    whose merge buffer is that of the shipped tree (worst path from the
-    `fwd_way_oh` input to the `fwd_data` output). It was not detail-routed
-    on that RTL.
-  - rbh_st_smb of rbh_top_smt2 (36,180 cells) finished global routing with
-    +37.6 ps at WC on c4a26a4, on a forwarding path from the `fwd_hart`
-    input to the `fwd_data` output. Its detailed route was stopped in its
-    first pass. The forwarded bytes could be formed per way and per hart
-    from registers to take this path off the inputs.
-
-  No release is tagged, because a release needs every unit to pass.
+  - rbh_wbuf of rbh_top_smt2 finished global routing on 0c0668b, whose
+    write-back buffer is that of the shipped tree, with +109.7 ps of setup
+    slack at WC. Its detailed route was stopped after 4 minutes, when its
+    router (9.3 GB and growing) and that of rbh_st_smb together passed 18 GB.
+    rbh_wbuf of rbh_top_st passes.
 - `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
   cores (`taskset -c 0,1`) while a layout run used two other cores, passed in
   3,450 s (58 minutes) with 6,000 s of user and 404 s of system CPU time,
