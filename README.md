@@ -472,10 +472,13 @@ test builds, on a machine that swapped for part of the time.
     slack at WC. Its detailed route was stopped after 4 minutes, when its
     router (9.3 GB and growing) and that of rbh_st_smb together passed 18 GB.
     rbh_wbuf of rbh_top_st passes.
-- `.ci/run` of 4f7d2a7 on a clean clone with an empty HOME, pinned to two
-  cores (`taskset -c 0,1`) while a layout run used two other cores, passed in
-  3,450 s (58 minutes) with 6,000 s of user and 404 s of system CPU time,
-  within the aim of 100 minutes. The shipped tree was not timed on two
-  cores. On all eight cores it took 1,264 s (Measured results), and its
-  `make formal` has one more cover task (about 130 s of engine time) and its
-  test suites nine more directed tests than 4f7d2a7.
+- `.ci/run` of 3cb702d on a clean clone with an empty HOME, pinned to two
+  cores (`taskset -c 0,1`) while layout runs used the other six, passed in
+  4,035 s (67 minutes) with 7,390 s of user and 461 s of system CPU time,
+  within the aim of 100 minutes. It ran lint and elab clean, `make formal`
+  with 22 checks passed and 1 known failure (`cover_order`), tb st 55 and tb
+  smt2 53 passed with 1 known failure each, dir st 98 and dir smt2 102
+  passed with 3 known failures each, the 11 unit runs, `make mutants` with 28
+  killed and 2 waived, the 11 rows of `MUTANTS_TOP=ci` killed, and coverage
+  at 99.8 % of lines and 99.9 % of branches with 105 cover points (1
+  excluded). The later commits of the shipped tree change only documents.
