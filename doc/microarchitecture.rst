@@ -204,6 +204,14 @@ RAM ports and arbitration
        merge-buffer write, aged merge-buffer read, load, other merge-buffer
        write, other merge-buffer read
 
+``rbh_arrays`` is built from one ``rbh_arrays_tag`` and eight
+``rbh_arrays_bank`` instances. The tag module holds the tag RAMs, the line
+state, the PLRU and every grant in this table, and it selects the load's
+bank among the read data of all banks. Each bank module holds the macros of
+the eight ways of its bank and steers the granted set and write data to them.
+It also selects the merge-buffer and line read data by the way registered
+with the read.
+
 Each way of a data bank is its own single-port macro. A load reads all eight
 macros of its bank, and a line read or a refill beat uses one way in each of
 its banks. The merge buffer offers up to one read and one write per bank in a

@@ -144,514 +144,162 @@ module rbh_arrays #(
 );
 
   localparam BANKS = `RBH_BANKS;
-  localparam BANK_W = `RBH_DW_IDX_W;
   localparam DATA_W = `RBH_DATA_W;
   localparam BEAT_BANKS = `RBH_BEAT_W / `RBH_DATA_W;
-  localparam COPIES = 3;
-  localparam COPY_A = 0;
-  localparam COPY_B = 1;
-  localparam COPY_C = 2;
-  localparam PLRU_W = WAYS - 1;
-  localparam LEVELS = WAY_W;
-  localparam LINES = SETS * WAYS;
-  localparam AGE_W = 3;
-  localparam [AGE_W-1:0] TW_AGE_LIMIT = 3'd4;
-  localparam [WAYS-1:0] WAY_ONE = 1;
-  localparam [BANKS-1:0] BANK_ONE = 1;
-  localparam [LINES-1:0] LINE_ONE = 1;
-  localparam [SETS-1:0] SET_ONE = 1;
-  localparam [BANKS-1:0] BEAT0_BANKS = {BANKS{1'b1}} >> (BANKS - BEAT_BANKS);
-  localparam [BANKS-1:0] BEAT1_BANKS = BEAT0_BANKS << BEAT_BANKS;
 
-  // Tree PLRU, nodes numbered as a heap: node n has children 2n+1 (lower
-  // ways) and 2n+2 (upper ways). A node bit of 0 points the victim to the
-  // lower half and 1 to the upper half, and a touch points every node on
-  // the way's path away from it. rbh_victim walks the same tree.
-  function [PLRU_W-1:0] plru_touch;
-    input [PLRU_W-1:0] bits;
-    input [WAY_W-1:0] way;
-    integer level;
-    integer node;
-    begin
-      plru_touch = bits;
-      node = 0;
-      for (level = 0; level < LEVELS; level = level + 1) begin
-        plru_touch[node] = ~way[LEVELS-1-level];
-        node = 2 * node + 1 + way[LEVELS-1-level];
-      end
-    end
-  endfunction
+  // Bank controls and read data
+  wire [            BANKS-1:0] bank_ld_read;
+  wire [            BANKS-1:0] bank_rf_write;
+  wire                         bank_lr_gnt;
+  wire [            SET_W-1:0] bank_lr_set;
+  wire [            WAY_W-1:0] bank_lr_way;
+  wire [BANKS*WAYS*DATA_W-1:0] bank_ld_rdata;
 
-  // Grant tag copy A
-  assign tw_gnt[COPY_A] = tw_req[COPY_A];
-  assign vt_gnt = vt_req & ~tw_req[COPY_A];
-  assign ld_tag_gnt = ld_tag_req & ~tw_req[COPY_A] & ~vt_req;
+  // Tags, line state and grants
+  rbh_arrays_tag #(
+      .NUM_HARTS(NUM_HARTS),
+      .SETS     (SETS),
+      .WAYS     (WAYS)
+  ) u_tag (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ld_tag_req        (ld_tag_req),
+      .ld_tag_set        (ld_tag_set),
+      .ld_tag_gnt        (ld_tag_gnt),
+      .ld_tag_rdata      (ld_tag_rdata),
+      .vt_req            (vt_req),
+      .vt_set            (vt_set),
+      .vt_gnt            (vt_gnt),
+      .st_tag_req        (st_tag_req),
+      .st_tag_commit_prio(st_tag_commit_prio),
+      .st_tag_set        (st_tag_set),
+      .st_tag_gnt        (st_tag_gnt),
+      .st_tag_rdata      (st_tag_rdata),
+      .st_tag_wait       (st_tag_wait),
+      .snp_tag_req       (snp_tag_req),
+      .snp_tag_set       (snp_tag_set),
+      .snp_tag_rdata     (snp_tag_rdata),
+      .tw_req            (tw_req),
+      .tw_set            (tw_set),
+      .tw_way            (tw_way),
+      .tw_tag            (tw_tag),
+      .tw_gnt            (tw_gnt),
+      .ld_bank_req       (ld_bank_req),
+      .ld_bank_idx       (ld_bank_idx),
+      .ld_bank_gnt       (ld_bank_gnt),
+      .ld_bank_rdata     (ld_bank_rdata),
+      .smb_aged          (smb_aged),
+      .smb_rd_req        (smb_rd_req),
+      .smb_rd_way        (smb_rd_way),
+      .smb_rd_gnt        (smb_rd_gnt),
+      .smb_wr_req        (smb_wr_req),
+      .smb_wr_way        (smb_wr_way),
+      .smb_wr_gnt        (smb_wr_gnt),
+      .snp_lr_req        (snp_lr_req),
+      .snp_lr_set        (snp_lr_set),
+      .snp_lr_way        (snp_lr_way),
+      .snp_lr_gnt        (snp_lr_gnt),
+      .ev_lr_req         (ev_lr_req),
+      .ev_lr_set         (ev_lr_set),
+      .ev_lr_way         (ev_lr_way),
+      .ev_lr_gnt         (ev_lr_gnt),
+      .cc_lr_req         (cc_lr_req),
+      .cc_lr_set         (cc_lr_set),
+      .cc_lr_way         (cc_lr_way),
+      .cc_lr_gnt         (cc_lr_gnt),
+      .rf_req            (rf_req),
+      .rf_beat           (rf_beat),
+      .rf_way            (rf_way),
+      .rf_gnt            (rf_gnt),
+      .bank_ld_read      (bank_ld_read),
+      .bank_rf_write     (bank_rf_write),
+      .bank_lr_gnt       (bank_lr_gnt),
+      .bank_lr_set       (bank_lr_set),
+      .bank_lr_way       (bank_lr_way),
+      .bank_ld_rdata     (bank_ld_rdata),
+      .ld_st_set         (ld_st_set),
+      .ld_st_valid       (ld_st_valid),
+      .ld_st_unique      (ld_st_unique),
+      .ld_st_dirty       (ld_st_dirty),
+      .ld_st_r           (ld_st_r),
+      .ld_st_w           (ld_st_w),
+      .st_st_set         (st_st_set),
+      .st_st_valid       (st_st_valid),
+      .st_st_unique      (st_st_unique),
+      .st_st_dirty       (st_st_dirty),
+      .st_st_r           (st_st_r),
+      .st_st_w           (st_st_w),
+      .snp_st_set        (snp_st_set),
+      .snp_st_valid      (snp_st_valid),
+      .snp_st_unique     (snp_st_unique),
+      .snp_st_dirty      (snp_st_dirty),
+      .snp_st_r          (snp_st_r),
+      .snp_st_w          (snp_st_w),
+      .vic_st_set        (vic_st_set),
+      .vic_st_valid      (vic_st_valid),
+      .vic_st_unique     (vic_st_unique),
+      .vic_st_dirty      (vic_st_dirty),
+      .vic_st_r          (vic_st_r),
+      .vic_st_w          (vic_st_w),
+      .vic_st_plru       (vic_st_plru),
+      .ld_upd_valid      (ld_upd_valid),
+      .ld_upd_set        (ld_upd_set),
+      .ld_upd_way        (ld_upd_way),
+      .ld_upd_rset       (ld_upd_rset),
+      .st_upd_valid      (st_upd_valid),
+      .st_upd_set        (st_upd_set),
+      .st_upd_way        (st_upd_way),
+      .st_upd_wset       (st_upd_wset),
+      .snp_upd_valid     (snp_upd_valid),
+      .snp_upd_inv       (snp_upd_inv),
+      .snp_upd_set       (snp_upd_set),
+      .snp_upd_way       (snp_upd_way),
+      .fill_upd_valid    (fill_upd_valid),
+      .fill_upd_unique   (fill_upd_unique),
+      .fill_upd_set      (fill_upd_set),
+      .fill_upd_way      (fill_upd_way),
+      .fill_upd_rset     (fill_upd_rset),
+      .upg_upd_valid     (upg_upd_valid),
+      .upg_upd_set       (upg_upd_set),
+      .upg_upd_way       (upg_upd_way),
+      .alloc_upd_valid   (alloc_upd_valid),
+      .alloc_upd_set     (alloc_upd_set),
+      .alloc_upd_way     (alloc_upd_way),
+      .commit_point      (commit_point),
+      .abort_point       (abort_point)
+  );
 
-  // Grant tag copy B
-  reg  [AGE_W-1:0] tw_b_age_reg;
-  wire             tw_b_overdue;
-
-  assign tw_b_overdue = (tw_b_age_reg == TW_AGE_LIMIT) & ~st_tag_commit_prio;
-  assign st_tag_gnt = st_tag_req & ~(tw_req[COPY_B] & tw_b_overdue);
-  assign tw_gnt[COPY_B] = tw_req[COPY_B] & (~st_tag_req | tw_b_overdue);
-  assign st_tag_wait = tw_b_age_reg != {AGE_W{1'b0}};
-
-  // Age the waiting copy-B write
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tw_b_age_reg <= {AGE_W{1'b0}};
-    end else if (!tw_req[COPY_B] || tw_gnt[COPY_B]) begin
-      tw_b_age_reg <= {AGE_W{1'b0}};
-    end else if (tw_b_age_reg != TW_AGE_LIMIT) begin
-      tw_b_age_reg <= tw_b_age_reg + 1'b1;
-    end
-  end
-
-  // Grant tag copy C
-  assign tw_gnt[COPY_C] = tw_req[COPY_C] & ~snp_tag_req;
-
-  // Select tag RAM reads
-  wire [           COPIES-1:0] tag_read;
-  wire [     COPIES*SET_W-1:0] tag_read_set;
-  wire [             WAYS-1:0] tw_way_dec;
-  wire [COPIES*WAYS*TAG_W-1:0] tag_rdata;
-
-  assign tag_read[COPY_A] = vt_gnt | ld_tag_gnt;
-  assign tag_read[COPY_B] = st_tag_gnt;
-  assign tag_read[COPY_C] = snp_tag_req;
-  assign tag_read_set[COPY_A*SET_W+:SET_W] = vt_req ? vt_set : ld_tag_set;
-  assign tag_read_set[COPY_B*SET_W+:SET_W] = st_tag_set;
-  assign tag_read_set[COPY_C*SET_W+:SET_W] = snp_tag_set;
-  assign tw_way_dec = WAY_ONE << tw_way;
-
-  // Build tag RAMs per copy and way
-  genvar copy;
-  genvar way;
+  // Data banks
   genvar bank;
   generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      wire [SET_W-1:0] tag_addr;
-
-      assign tag_addr = tw_gnt[copy] ? tw_set : tag_read_set[copy*SET_W+:SET_W];
-
-      for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        wire tag_write;
-
-        assign tag_write = tw_gnt[copy] & tw_way_dec[way];
-
-        rbh_ram_sp #(
-            .DEPTH(SETS),
-            .WIDTH(TAG_W)
-        ) u_tag_ram (
-            .clk  (clk),
-            .ce   (tag_read[copy] | tag_write),
-            .we   (tag_write),
-            .addr (tag_addr),
-            .wdata(tw_tag),
-            .rdata(tag_rdata[(copy*WAYS+way)*TAG_W+:TAG_W])
-        );
-      end
-    end
-  endgenerate
-
-  assign ld_tag_rdata  = tag_rdata[COPY_A*WAYS*TAG_W+:WAYS*TAG_W];
-  assign st_tag_rdata  = tag_rdata[COPY_B*WAYS*TAG_W+:WAYS*TAG_W];
-  assign snp_tag_rdata = tag_rdata[COPY_C*WAYS*TAG_W+:WAYS*TAG_W];
-
-  // Pick one line read
-  wire             lr_gnt;
-  wire [SET_W-1:0] lr_set;
-  wire [WAY_W-1:0] lr_way;
-  wire [ WAYS-1:0] lr_way_dec;
-
-  assign snp_lr_gnt = snp_lr_req;
-  // A snoop may wait for a clean copy, so its read goes ahead of an eviction
-  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_req;
-  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_req & ~cc_lr_req;
-  assign lr_gnt = snp_lr_gnt | ev_lr_gnt | cc_lr_gnt;
-  assign lr_set = snp_lr_req ? snp_lr_set : (cc_lr_req ? cc_lr_set : ev_lr_set);
-  assign lr_way = snp_lr_req ? snp_lr_way : (cc_lr_req ? cc_lr_way : ev_lr_way);
-  assign lr_way_dec = WAY_ONE << lr_way;
-
-  // Grant the refill beat
-  wire [BANKS-1:0] rf_banks;
-  wire [ WAYS-1:0] rf_way_dec;
-
-  assign rf_gnt = rf_req & ~snp_lr_req;
-  assign rf_banks = rf_gnt ? (rf_beat ? BEAT1_BANKS : BEAT0_BANKS) : {BANKS{1'b0}};
-  assign rf_way_dec = WAY_ONE << rf_way;
-
-  // Grant the load per bank
-  // A load reads every way of its bank, so a line read or refill beat on any
-  // way of that bank, or an aged merge-buffer operation there, keeps it out.
-  wire [BANKS-1:0] upper_busy;
-  wire [BANKS-1:0] ld_bank_dec;
-  wire [BANKS-1:0] ld_banks;
-  wire [BANKS-1:0] smb_any;
-
-  assign upper_busy = {BANKS{lr_gnt}} | rf_banks;
-  assign ld_bank_dec = BANK_ONE << ld_bank_idx;
-  assign smb_any = smb_rd_req | smb_wr_req;
-  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_any & smb_aged)));
-  assign ld_banks = ld_bank_gnt ? ld_bank_dec : {BANKS{1'b0}};
-
-  // Build data RAMs per bank and way
-  // Each way of a bank is its own macro. Merge-buffer operations are granted
-  // per macro, the write ahead of the read when both name one way.
-  wire [BANKS*WAYS*DATA_W-1:0] data_rdata;
-
-  generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [SET_W-1:0] rd_set;
-      wire [SET_W-1:0] wr_set;
-      wire [ WAYS-1:0] rd_way_dec;
-      wire [ WAYS-1:0] wr_way_dec;
-      wire [ WAYS-1:0] upper_ways;
-      wire             smb_turn;
-      wire [ WAYS-1:0] lr_here;
-      wire [ WAYS-1:0] rf_here;
-      wire [ WAYS-1:0] wr_here;
-      wire [ WAYS-1:0] rd_here;
-
-      assign rd_set = smb_rd_set[bank*SET_W+:SET_W];
-      assign wr_set = smb_wr_set[bank*SET_W+:SET_W];
-      assign rd_way_dec = WAY_ONE << smb_rd_way[bank*WAY_W+:WAY_W];
-      assign wr_way_dec = WAY_ONE << smb_wr_way[bank*WAY_W+:WAY_W];
-      assign lr_here = {WAYS{lr_gnt}} & lr_way_dec;
-      assign rf_here = {WAYS{rf_banks[bank]}} & rf_way_dec;
-      assign upper_ways = lr_here | rf_here;
-
-      // Grant the merge-buffer read and write
-      assign smb_turn = smb_aged[bank] | ~(ld_bank_req & ld_bank_dec[bank]);
-      assign smb_wr_gnt[bank] = smb_wr_req[bank] & smb_turn & ~|(wr_way_dec & upper_ways);
-      assign smb_rd_gnt[bank] = smb_rd_req[bank] & smb_turn &
-          ~|(rd_way_dec & (upper_ways | {WAYS{smb_wr_gnt[bank]}} & wr_way_dec));
-      assign wr_here = {WAYS{smb_wr_gnt[bank]}} & wr_way_dec;
-      assign rd_here = {WAYS{smb_rd_gnt[bank]}} & rd_way_dec;
-
-      for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        wire [ SET_W-1:0] macro_addr;
-        wire              macro_read;
-        wire              macro_write;
-        wire [DATA_W-1:0] macro_wdata;
-
-        assign macro_addr = lr_here[way] ? lr_set : rf_here[way] ? rf_set :
-                            wr_here[way] ? wr_set : rd_here[way] ? rd_set : ld_bank_set;
-        assign macro_read = lr_here[way] | rd_here[way] | ld_banks[bank];
-        assign macro_write = rf_here[way] | wr_here[way];
-        assign macro_wdata = rf_here[way] ? rf_wdata[(bank%BEAT_BANKS)*DATA_W+:DATA_W] :
-                                            smb_wdata[bank*DATA_W+:DATA_W];
-
-        rbh_ram_sp #(
-            .DEPTH(SETS),
-            .WIDTH(DATA_W)
-        ) u_data_ram (
-            .clk  (clk),
-            .ce   (macro_read | macro_write),
-            .we   (macro_write),
-            .addr (macro_addr),
-            .wdata(macro_wdata),
-            .rdata(data_rdata[(bank*WAYS+way)*DATA_W+:DATA_W])
-        );
-      end
+      rbh_arrays_bank #(
+          .SETS(SETS),
+          .WAYS(WAYS)
+      ) u_bank (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .ld_read   (bank_ld_read[bank]),
+          .ld_set    (ld_bank_set),
+          .ld_rdata  (bank_ld_rdata[bank*WAYS*DATA_W+:WAYS*DATA_W]),
+          .smb_rd_gnt(smb_rd_gnt[bank]),
+          .smb_rd_set(smb_rd_set[bank*SET_W+:SET_W]),
+          .smb_rd_way(smb_rd_way[bank*WAY_W+:WAY_W]),
+          .smb_rdata (smb_rdata[bank*DATA_W+:DATA_W]),
+          .smb_wr_gnt(smb_wr_gnt[bank]),
+          .smb_wr_set(smb_wr_set[bank*SET_W+:SET_W]),
+          .smb_wr_way(smb_wr_way[bank*WAY_W+:WAY_W]),
+          .smb_wdata (smb_wdata[bank*DATA_W+:DATA_W]),
+          .lr_gnt    (bank_lr_gnt),
+          .lr_set    (bank_lr_set),
+          .lr_way    (bank_lr_way),
+          .line_rdata(line_rdata[bank*DATA_W+:DATA_W]),
+          .rf_write  (bank_rf_write[bank]),
+          .rf_set    (rf_set),
+          .rf_way    (rf_way),
+          .rf_wdata  (rf_wdata[(bank%BEAT_BANKS)*DATA_W+:DATA_W])
+      );
     end
   endgenerate
-
-  // Remember where read data will come from
-  reg [BANK_W-1:0] ld_bank_idx_reg;
-  reg [BANKS*WAY_W-1:0] smb_way_reg;
-  reg [WAY_W-1:0] lr_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ld_bank_idx_reg <= {BANK_W{1'b0}};
-      smb_way_reg <= {(BANKS * WAY_W) {1'b0}};
-      lr_way_reg <= {WAY_W{1'b0}};
-    end else begin
-      ld_bank_idx_reg <= ld_bank_idx;
-      smb_way_reg <= smb_rd_way;
-      lr_way_reg <= lr_way;
-    end
-  end
-
-  // Steer read data
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_ld_out
-      assign ld_bank_rdata[way*DATA_W+:DATA_W] =
-          data_rdata[(ld_bank_idx_reg*WAYS+way)*DATA_W+:DATA_W];
-    end
-
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_out
-      wire [WAYS*DATA_W-1:0] bank_rdata;
-
-      assign bank_rdata = data_rdata[bank*WAYS*DATA_W+:WAYS*DATA_W];
-      assign smb_rdata[bank*DATA_W+:DATA_W] =
-          bank_rdata[smb_way_reg[bank*WAY_W+:WAY_W]*DATA_W+:DATA_W];
-      assign line_rdata[bank*DATA_W+:DATA_W] = bank_rdata[lr_way_reg*DATA_W+:DATA_W];
-    end
-  endgenerate
-
-  // Decode the updated lines
-  wire [LINES-1:0] ld_line;
-  wire [LINES-1:0] st_line;
-  wire [LINES-1:0] snp_line;
-  wire [LINES-1:0] fill_line;
-  wire [LINES-1:0] upg_line;
-  wire [LINES-1:0] alloc_line;
-
-  assign ld_line = ld_upd_valid ? (LINE_ONE << {ld_upd_set, ld_upd_way}) : {LINES{1'b0}};
-  assign st_line = st_upd_valid ? (LINE_ONE << {st_upd_set, st_upd_way}) : {LINES{1'b0}};
-  assign snp_line = snp_upd_valid ? (LINE_ONE << {snp_upd_set, snp_upd_way}) : {LINES{1'b0}};
-  assign fill_line = fill_upd_valid ? (LINE_ONE << {fill_upd_set, fill_upd_way}) : {LINES{1'b0}};
-  assign upg_line = upg_upd_valid ? (LINE_ONE << {upg_upd_set, upg_upd_way}) : {LINES{1'b0}};
-  assign alloc_line = alloc_upd_valid ? (LINE_ONE << {alloc_upd_set, alloc_upd_way}) :
-                                        {LINES{1'b0}};
-
-  // Line state flops, R and W kept hart by hart
-  reg     [          LINES-1:0] valid_reg;
-  reg     [          LINES-1:0] unique_reg;
-  reg     [          LINES-1:0] dirty_reg;
-  reg     [NUM_HARTS*LINES-1:0] rbits_reg;
-  reg     [NUM_HARTS*LINES-1:0] wbits_reg;
-  reg     [          LINES-1:0] valid_next;
-  reg     [          LINES-1:0] unique_next;
-  reg     [          LINES-1:0] dirty_next;
-  reg     [NUM_HARTS*LINES-1:0] rbits_next;
-  reg     [NUM_HARTS*LINES-1:0] wbits_next;
-  reg     [          LINES-1:0] dropped;
-  integer                       hart;
-
-  // Apply same-line updates, the later one winning
-  always @* begin
-    valid_next  = valid_reg;
-    unique_next = unique_reg;
-    dirty_next  = dirty_reg;
-    rbits_next  = rbits_reg;
-    wbits_next  = wbits_reg;
-
-    // Set load R bits
-    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
-      if (ld_upd_rset[hart]) begin
-        rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] | ld_line;
-      end
-    end
-
-    // Set store dirty and W bits
-    dirty_next = dirty_next | st_line;
-    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
-      if (st_upd_wset[hart]) begin
-        wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] | st_line;
-      end
-    end
-
-    // Mark upgraded lines unique
-    unique_next = unique_next | upg_line;
-
-    // Install the fill
-    valid_next  = valid_next | fill_line;
-    unique_next = fill_upd_unique ? (unique_next | fill_line) : (unique_next & ~fill_line);
-    dirty_next  = dirty_next & ~fill_line;
-    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
-      rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] & ~fill_line;
-      if (fill_upd_rset[hart]) begin
-        rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] | fill_line;
-      end
-      wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] & ~fill_line;
-    end
-
-    // Invalidate or downgrade for a snoop
-    if (snp_upd_inv) begin
-      valid_next = valid_next & ~snp_line;
-    end
-    unique_next = unique_next & ~snp_line;
-    dirty_next  = dirty_next & ~snp_line;
-
-    // Clear the allocated victim
-    valid_next  = valid_next & ~alloc_line;
-    unique_next = unique_next & ~alloc_line;
-    dirty_next  = dirty_next & ~alloc_line;
-    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
-      rbits_next[hart*LINES+:LINES] = rbits_next[hart*LINES+:LINES] & ~alloc_line;
-      wbits_next[hart*LINES+:LINES] = wbits_next[hart*LINES+:LINES] & ~alloc_line;
-    end
-
-    // Flash-clear on abort and commit
-    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin
-      dropped = abort_point[hart] ? wbits_next[hart*LINES+:LINES] : {LINES{1'b0}};
-      valid_next = valid_next & ~dropped;
-      unique_next = unique_next & ~dropped;
-      dirty_next = dirty_next & ~dropped;
-      if (abort_point[hart] || commit_point[hart]) begin
-        rbits_next[hart*LINES+:LINES] = {LINES{1'b0}};
-        wbits_next[hart*LINES+:LINES] = {LINES{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg  <= {LINES{1'b0}};
-      unique_reg <= {LINES{1'b0}};
-      dirty_reg  <= {LINES{1'b0}};
-      rbits_reg  <= {(NUM_HARTS * LINES) {1'b0}};
-      wbits_reg  <= {(NUM_HARTS * LINES) {1'b0}};
-    end else begin
-      valid_reg  <= valid_next;
-      unique_reg <= unique_next;
-      dirty_reg  <= dirty_next;
-      rbits_reg  <= rbits_next;
-      wbits_reg  <= wbits_next;
-    end
-  end
-
-  // Record the PLRU touches of this cycle
-  // The touches land in the PLRU flops a cycle late, so the update
-  // enables, which come late from the pipes, only reach these few flops.
-  // The victim reads every set through the pending touches, so it sees
-  // exactly the PLRU that an immediate update would give.
-  reg             ld_touch_reg;
-  reg [SET_W-1:0] ld_touch_set_reg;
-  reg [WAY_W-1:0] ld_touch_way_reg;
-  reg             st_touch_reg;
-  reg [SET_W-1:0] st_touch_set_reg;
-  reg [WAY_W-1:0] st_touch_way_reg;
-  reg             fill_touch_reg;
-  reg [SET_W-1:0] fill_touch_set_reg;
-  reg [WAY_W-1:0] fill_touch_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ld_touch_reg   <= 1'b0;
-      st_touch_reg   <= 1'b0;
-      fill_touch_reg <= 1'b0;
-    end else begin
-      ld_touch_reg   <= ld_upd_valid;
-      st_touch_reg   <= st_upd_valid;
-      fill_touch_reg <= fill_upd_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    ld_touch_set_reg   <= ld_upd_set;
-    ld_touch_way_reg   <= ld_upd_way;
-    st_touch_set_reg   <= st_upd_set;
-    st_touch_way_reg   <= st_upd_way;
-    fill_touch_set_reg <= fill_upd_set;
-    fill_touch_way_reg <= fill_upd_way;
-  end
-
-  // Keep PLRU per set
-  wire [SETS*PLRU_W-1:0] set_plru;
-
-  genvar set;
-  generate
-    for (set = 0; set < SETS; set = set + 1) begin : g_set
-      reg [PLRU_W-1:0] plru_reg;
-      reg [PLRU_W-1:0] plru_view;
-
-      // Apply the pending load, store and fill touches in turn
-      always @* begin
-        plru_view = plru_reg;
-        if (ld_touch_reg && ld_touch_set_reg == set[SET_W-1:0]) begin
-          plru_view = plru_touch(plru_view, ld_touch_way_reg);
-        end
-        if (st_touch_reg && st_touch_set_reg == set[SET_W-1:0]) begin
-          plru_view = plru_touch(plru_view, st_touch_way_reg);
-        end
-        if (fill_touch_reg && fill_touch_set_reg == set[SET_W-1:0]) begin
-          plru_view = plru_touch(plru_view, fill_touch_way_reg);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          plru_reg <= {PLRU_W{1'b0}};
-        end else begin
-          plru_reg <= plru_view;
-        end
-      end
-
-      assign set_plru[set*PLRU_W+:PLRU_W] = plru_view;
-    end
-  endgenerate
-
-  // Decode the snoop set a cycle ahead
-  // The snoop sends its P2 set in P1 with its tag read, so the wide set
-  // mux becomes an AND-OR on a registered one-hot and stays off the late
-  // snoop answer.
-  reg [SETS-1:0] snp_sel_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snp_sel_reg <= {SETS{1'b0}};
-    end else begin
-      snp_sel_reg <= SET_ONE << snp_st_set;
-    end
-  end
-
-  // Read line state by set
-  assign ld_st_valid   = valid_reg[ld_st_set*WAYS+:WAYS];
-  assign ld_st_unique  = unique_reg[ld_st_set*WAYS+:WAYS];
-  assign ld_st_dirty   = dirty_reg[ld_st_set*WAYS+:WAYS];
-  assign st_st_valid   = valid_reg[st_st_set*WAYS+:WAYS];
-  assign st_st_unique  = unique_reg[st_st_set*WAYS+:WAYS];
-  assign st_st_dirty   = dirty_reg[st_st_set*WAYS+:WAYS];
-  assign vic_st_valid  = valid_reg[vic_st_set*WAYS+:WAYS];
-  assign vic_st_unique = unique_reg[vic_st_set*WAYS+:WAYS];
-  assign vic_st_dirty  = dirty_reg[vic_st_set*WAYS+:WAYS];
-  assign vic_st_plru   = set_plru[vic_st_set*PLRU_W+:PLRU_W];
-
-  genvar hart_id;
-  generate
-    for (hart_id = 0; hart_id < NUM_HARTS; hart_id = hart_id + 1) begin : g_hart
-      wire [LINES-1:0] hart_rbits;
-      wire [LINES-1:0] hart_wbits;
-
-      assign hart_rbits = rbits_reg[hart_id*LINES+:LINES];
-      assign hart_wbits = wbits_reg[hart_id*LINES+:LINES];
-      assign ld_st_r[hart_id*WAYS+:WAYS] = hart_rbits[ld_st_set*WAYS+:WAYS];
-      assign ld_st_w[hart_id*WAYS+:WAYS] = hart_wbits[ld_st_set*WAYS+:WAYS];
-      assign st_st_r[hart_id*WAYS+:WAYS] = hart_rbits[st_st_set*WAYS+:WAYS];
-      assign st_st_w[hart_id*WAYS+:WAYS] = hart_wbits[st_st_set*WAYS+:WAYS];
-      assign vic_st_r[hart_id*WAYS+:WAYS] = hart_rbits[vic_st_set*WAYS+:WAYS];
-      assign vic_st_w[hart_id*WAYS+:WAYS] = hart_wbits[vic_st_set*WAYS+:WAYS];
-    end
-  endgenerate
-
-  // Read the snoop set through its one-hot
-  reg [          WAYS-1:0] snp_valid_or;
-  reg [          WAYS-1:0] snp_unique_or;
-  reg [          WAYS-1:0] snp_dirty_or;
-  reg [NUM_HARTS*WAYS-1:0] snp_r_or;
-  reg [NUM_HARTS*WAYS-1:0] snp_w_or;
-  integer                  snp_set;
-  integer                  snp_hart;
-
-  always @* begin
-    snp_valid_or  = {WAYS{1'b0}};
-    snp_unique_or = {WAYS{1'b0}};
-    snp_dirty_or  = {WAYS{1'b0}};
-    snp_r_or      = {(NUM_HARTS * WAYS) {1'b0}};
-    snp_w_or      = {(NUM_HARTS * WAYS) {1'b0}};
-    for (snp_set = 0; snp_set < SETS; snp_set = snp_set + 1) begin
-      if (snp_sel_reg[snp_set]) begin
-        snp_valid_or  = snp_valid_or | valid_reg[snp_set*WAYS+:WAYS];
-        snp_unique_or = snp_unique_or | unique_reg[snp_set*WAYS+:WAYS];
-        snp_dirty_or  = snp_dirty_or | dirty_reg[snp_set*WAYS+:WAYS];
-        for (snp_hart = 0; snp_hart < NUM_HARTS; snp_hart = snp_hart + 1) begin
-          snp_r_or[snp_hart*WAYS+:WAYS] = snp_r_or[snp_hart*WAYS+:WAYS] |
-              rbits_reg[snp_hart*LINES+snp_set*WAYS+:WAYS];
-          snp_w_or[snp_hart*WAYS+:WAYS] = snp_w_or[snp_hart*WAYS+:WAYS] |
-              wbits_reg[snp_hart*LINES+snp_set*WAYS+:WAYS];
-        end
-      end
-    end
-  end
-
-  assign snp_st_valid  = snp_valid_or;
-  assign snp_st_unique = snp_unique_or;
-  assign snp_st_dirty  = snp_dirty_or;
-  assign snp_st_r      = snp_r_or;
-  assign snp_st_w      = snp_w_or;
 
 endmodule

@@ -2,6 +2,8 @@ rtl/lib/rbh_credit.v
 rtl/lib/rbh_h3.v
 rtl/lib/rbh_ram_sp.v
 rtl/lib/rbh_skid.v
+rtl/rbh_arrays_tag.v
+rtl/rbh_arrays_bank.v
 rtl/rbh_arrays.v
 rtl/rbh_coh.v
 rtl/rbh_coh_grant.v

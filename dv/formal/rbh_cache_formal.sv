@@ -266,11 +266,11 @@ module rbh_cache_formal (
   // ones most likely to move.
   wire commit_point = u_cache.commit_point[0];
   wire abort_point = u_cache.abort_point[0];
-  wire [LINES-1:0] line_valid = u_cache.u_arrays.valid_reg;
-  wire [LINES-1:0] line_unique = u_cache.u_arrays.unique_reg;
-  wire [LINES-1:0] line_dirty = u_cache.u_arrays.dirty_reg;
-  wire [LINES-1:0] line_r = u_cache.u_arrays.rbits_reg;
-  wire [LINES-1:0] line_w = u_cache.u_arrays.wbits_reg;
+  wire [LINES-1:0] line_valid = u_cache.u_arrays.u_tag.valid_reg;
+  wire [LINES-1:0] line_unique = u_cache.u_arrays.u_tag.unique_reg;
+  wire [LINES-1:0] line_dirty = u_cache.u_arrays.u_tag.dirty_reg;
+  wire [LINES-1:0] line_r = u_cache.u_arrays.u_tag.rbits_reg;
+  wire [LINES-1:0] line_w = u_cache.u_arrays.u_tag.wbits_reg;
   wire tag_write_pending = u_cache.tw_req != 3'b000;
   wire snoop_read = u_cache.snp_lr_req && u_cache.snp_lr_gnt;
   wire [LINE_IDX_W-2:0] snoop_read_slot = {u_cache.snp_lr_set, u_cache.snp_lr_way};
@@ -302,12 +302,12 @@ module rbh_cache_formal (
   generate
     for (set = 0; set < SETS; set = set + 1) begin : g_set
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign tag_a[set*WAYS+way] = u_cache.u_arrays.g_copy[0].g_way[way].u_tag_ram.g_model.mem[set];
-        assign tag_b[set*WAYS+way] = u_cache.u_arrays.g_copy[1].g_way[way].u_tag_ram.g_model.mem[set];
-        assign tag_c[set*WAYS+way] = u_cache.u_arrays.g_copy[2].g_way[way].u_tag_ram.g_model.mem[set];
+        assign tag_a[set*WAYS+way] = u_cache.u_arrays.u_tag.g_copy[0].g_way[way].u_tag_ram.g_model.mem[set];
+        assign tag_b[set*WAYS+way] = u_cache.u_arrays.u_tag.g_copy[1].g_way[way].u_tag_ram.g_model.mem[set];
+        assign tag_c[set*WAYS+way] = u_cache.u_arrays.u_tag.g_copy[2].g_way[way].u_tag_ram.g_model.mem[set];
         for (bank = 0; bank < `RBH_BANKS; bank = bank + 1) begin : g_bank
           assign line_data[set*WAYS+way][bank*`RBH_DATA_W+:`RBH_DATA_W] =
-              u_cache.u_arrays.g_bank[bank].g_way[way].u_data_ram.g_model.mem[set];
+              u_cache.u_arrays.g_bank[bank].u_bank.g_way[way].u_data_ram.g_model.mem[set];
         end
       end
     end

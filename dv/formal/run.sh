@@ -39,7 +39,7 @@ mkdir -p "$build"
 harness="dv/formal/rbh_formal_home.sv dv/formal/rbh_cache_formal.sv"
 
 # Free the line state, PLRU and directory record from reset, for the warm start
-lines=u_cache.u_arrays
+lines=u_cache.u_arrays.u_tag
 free="w:$lines.valid_reg w:$lines.unique_reg w:$lines.dirty_reg w:$lines.g_set[*].plru_reg w:u_home.dir_state %u %u %u %u"
 
 # Elaborate the harness once, every task then keeps only its own checks

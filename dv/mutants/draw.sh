@@ -10,7 +10,8 @@ areas=${MUTANT_AREAS:-}
 
 # Map RTL files to units and unit tests
 units='
-rtl/rbh_arrays.v      rbh_arrays     rbh_arrays
+rtl/rbh_arrays_tag.v  rbh_arrays_tag rbh_arrays
+rtl/rbh_arrays_bank.v rbh_arrays_bank rbh_arrays
 rtl/rbh_victim.v      rbh_victim     rbh_victim
 rtl/rbh_ldpipe.v      rbh_ldpipe     rbh_ldpipe
 rtl/rbh_ld_replayq.v  rbh_ld_replayq rbh_ldpipe

@@ -206,7 +206,7 @@ module rbh_arrays_sva #(
 
 endmodule
 
-bind rbh_arrays rbh_arrays_sva #(
+bind rbh_arrays_tag rbh_arrays_sva #(
     .NUM_HARTS(NUM_HARTS),
     .SETS     (SETS),
     .WAYS     (WAYS)

@@ -1,4 +1,6 @@
 rtl/lib/rbh_ram_sp.v
+rtl/rbh_arrays_tag.v
+rtl/rbh_arrays_bank.v
 rtl/rbh_arrays.v
 rtl/rbh_victim.v
 rtl/sva/rbh_arrays_sva.sv
