@@ -99,9 +99,10 @@ unit is therefore the design of its own run. ``UNIT=<module>`` in
 ``syn/config.mk`` makes the unit the design and reads it from the file list
 of its top (``TOP``), and a unit with a hart count takes that of its top.
 
-Every module of both tops lies inside one unit run. ``rbh_cache`` and the two
-tops hold only instances and wires, so the only logic that no unit run places
-is the wiring between units, and that is timed in the full-top synthesis.
+Every module of both tops lies inside one unit run. ``rbh_cache``,
+``rbh_arrays`` and the two tops hold only instances and wires, so the only
+logic that no unit run places is the wiring between units, and that is timed
+in the full-top synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -126,10 +127,14 @@ is the wiring between units, and that is timed in the full-top synthesis.
      - rbh_mshr
      - 2 of 16 entries
      - 18,884
-   * - rbh_arrays, rbh_ram_sp
-     - rbh_arrays
+   * - rbh_arrays_bank, rbh_ram_sp
+     - rbh_arrays_bank
+     - full, one of the 8 banks
+     - see Floorplan of the arrays
+   * - rbh_arrays_tag, rbh_ram_sp
+     - rbh_arrays_tag
      - 128 sets, 2 of 8 ways
-     - 29,864 and 22 macros
+     - see Floorplan of the arrays
    * - rbh_sig, rbh_h3
      - rbh_sig
      - 1,024 of 4,096 bits
@@ -167,16 +172,29 @@ The MSHR unit is laid out at 2 entries, the size of the formal proofs. Its
 detailed route at 4 entries (29,526 cells) did not finish within the time
 that one run can have, and at 2 entries it routes in under two hours.
 
-The arrays keep their 128 sets so that their tag and data RAMs stay
-``fakeram7`` macros (the RAM wrapper maps to macros at 128 sets only). The
-arrays at 8 ways, the signature at full size and the MSHR with 16 entries are
-each well over the 40,000 cells of one run. The sizes recorded for them were
+The arrays are laid out as two units, and ``rbh_arrays`` holds only their
+instances. The data bank ``rbh_arrays_bank``, which ``rbh_arrays`` places
+eight times, contains the RAMs of the eight ways of one bank, their address
+and write-data selection and the way select of the merge-buffer and line
+read data. ``rbh_arrays_tag`` contains everything else: the tag RAMs, the
+line state with the R and W bits, the PLRU, every grant of the tag and data
+RAMs and the choice of the load's bank among the banks' read data. The bank
+is laid out at full size, because all of its logic scales with the eight
+ways. It has no hart count, so its netlist is the same in both tops. The tag
+unit keeps its 128 sets so that its tag RAMs stay ``fakeram7`` macros (the RAM
+wrapper maps to macros at 128 sets only), and loses ways instead. The arrays
+as one unit reached 29,864 cells and 22 macros at 2 ways, and their detailed
+route did not converge within a run (see Layout results). The arrays at 8
+ways, the signature at full size and the MSHR with 16 entries are each well
+over the 40,000 cells of one run. The sizes recorded for them were
 116,000 cells for the arrays and 61,000 for the signature at 191f9d4, and
 about 100,000 for the MSHR at 835e45b. No make target measures these sizes,
 and they have not been measured on the current RTL.
 
-``make pnr`` lays out every unit once per top. rbh_coh and rbh_txctl have no
-hart count, so their two runs lay out the same design. rbh_sig differs
+``make pnr`` lays out every unit once per top, except the data bank of the
+arrays, which it lays out once, under the first top in ``TOPS``. rbh_coh and
+rbh_txctl have no hart count either, so their two runs lay out the same
+design. rbh_sig differs
 between the tops, because the two-hart top also queries the signature for
 stores.
 
@@ -213,31 +231,59 @@ tree synthesis, in the runs on the RTL of 835e45b given under Layout results.
 A path from a unit input straight to a unit output has about 990 ps for its
 logic and can fail setup at WC by construction.
 
+The two units of the arrays take the same budgets on every port, including
+the ports between them. Each grant of a data macro is formed in the tag unit
+from its requests within the 990 ps of an input-to-output path, and in the
+bank it steers the macro's address and write data from an input to the RAM
+pins. The read data leaves the bank as a RAM output through at most the way
+select, and the load's data passes the tag unit's bank choice, a registered
+8-to-1 select, again from input to output. In the full top these paths run
+through both units in one cycle, and ``make synth`` times them there.
+
 Floorplan of the arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The arrays are the only unit with RAM macros, 16 ``fakeram7_128x64`` data
-RAMs and 6 ``fakeram7_256x32`` tag RAMs. Every pin of these macros lies on
-one vertical edge, on M4, and the macro blocks M1 to M4. Where the macro
-placer put them, detailed routing did not converge, so
-``syn/arrays_floorplan.tcl`` places them by hand as ``MACRO_PLACEMENT_TCL``:
+Every pin of the ``fakeram7`` macros lies on one vertical edge, on M4, and
+the macro blocks M1 to M4. Where the macro placer put the 22 RAMs of the
+arrays as one unit, detailed routing did not converge, so
+``syn/arrays_floorplan.tcl`` places the RAMs of both array units by hand as
+``MACRO_PLACEMENT_TCL``, with every pin edge turned to an open channel. The
+rows keep 4.32 um clear of each RAM on its left and right and 2.16 um above
+and below.
 
-- The data RAMs stand in two columns of eight, about 38 um in from the left
-  and right die edges, with their pins facing the edge. Each bank has its
-  two ways one above the other, banks 0 to 3 on the left and 4 to 7 on the
-  right.
-- The tag RAMs stand back to back in the middle of the die, way 0 facing
-  left and way 1 facing right, with the load copy at the top and the snoop
-  copy at the bottom.
-- The ports of each data bank (merge-buffer read and write data, line read
-  data and the bank's requests and grants) lie on the die edge beside its
-  two RAMs. The load side, the store tag copy and the upper half of the
-  refill data lie on the top edge, and the other ports on the bottom edge.
+.. list-table::
+   :header-rows: 1
 
-The die is fixed at 164.2 um by 216 um (about 32 % utilization), the rows
-keep 4.32 um clear of each RAM on its left and right and 2.16 um above and
-below, and the placement density is 0.45. The other units keep the die
-sized by utilization.
+   * - Unit
+     - Size
+     - Macros
+     - Die
+     - Placement density
+   * - rbh_arrays_bank
+     - 128 sets, 8 ways, no hart count
+     - 8 ``fakeram7_128x64``
+     - 90.72 um by 120.96 um
+     - 0.55
+   * - rbh_arrays_tag
+     - 128 sets, 2 ways, hart count of the top
+     - 6 ``fakeram7_256x32``
+     - 151.2 um by 151.2 um
+     - 0.55
+
+The bank's RAMs stand in two columns of four, even ways on the left and odd
+ways on the right, with their pins facing a channel of 48.5 um in the middle
+that holds the address, write-data and read-data selection. The die is as
+high as a column with about 10 um above and below for the ports, because the
+router's memory and time grow with the die. The load read data of ways 0 to
+3 and the merge-buffer and load ports lie on the top edge, and the other
+ports on the bottom edge.
+
+The tag RAMs stand back to back in the middle of the tag unit's die, way 0
+facing left and way 1 facing right, with the load copy at the top and the
+snoop copy at the bottom. The die is square and as high as this column with
+about 6 um to spare, so that roughly a third of it is left to cells. The
+line state, the PLRU and the grants are placed on either side, and the ports
+are placed freely on the die edges.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -24,12 +24,22 @@ synth: check-flow
 	done
 
 # Lay out each unit of each top, then report and check it
-UNITS     ?= rbh_stpipe rbh_st_smb rbh_wbuf rbh_mshr rbh_arrays rbh_sig rbh_snoop \
-             rbh_ldpipe rbh_coh rbh_csr rbh_txctl rbh_victim
+# A unit without a hart count is the same design in both tops, so it is laid
+# out once, with the first top named.
+UNITS     ?= rbh_stpipe rbh_st_smb rbh_wbuf rbh_mshr rbh_arrays_bank rbh_arrays_tag \
+             rbh_sig rbh_snoop rbh_ldpipe rbh_coh rbh_csr rbh_txctl rbh_victim
+ONCE_UNITS := rbh_arrays_bank
+FIRST_TOP  := $(firstword $(TOPS))
 
 pnr: check-flow
 	@status=0; for top in $(TOPS); do for unit in $(UNITS); do \
 	  work=$(BUILD)/$$top-$$unit; \
+	  case " $(ONCE_UNITS) " in *" $$unit "*) \
+	    if [ $$top != $(FIRST_TOP) ]; then \
+	      echo "pnr: $$unit of $$top is the same design as in $(FIRST_TOP), skipped"; \
+	      continue; \
+	    fi ;; \
+	  esac; \
 	  echo "pnr: $$unit of $$top in $$work"; \
 	  start=$$(date +%s); \
 	  mkdir -p $$work && cd $$work && \

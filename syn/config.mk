@@ -24,19 +24,22 @@ $(error SIZE must be full or small)
 endif
 
 # Unit layout: the unit is the design, read from the file list of its top.
-# Units with NUM_HARTS take the hart count of the top. The arrays keep 128
-# sets so that their RAMs stay macros, and lose ways instead. The signature
-# is laid out at a quarter of its bits. Both are over 40,000 cells at full
-# size. The MSHR unit, with its entries, wake-up, refill buffers and
-# allocation, is laid out whole at 2 of its 16 entries, the size of the
-# formal proofs. At 16 it is about 100,000 cells, and the detailed route of
-# 4 entries did not finish within the time one run can have.
+# Units with NUM_HARTS take the hart count of the top. The arrays are laid out
+# as two units. The data bank rbh_arrays_bank is laid out at full size, with
+# the RAMs of its eight ways, and has no hart count, so one run serves both
+# tops. The tags, line state and grants of rbh_arrays_tag keep 128 sets so
+# that their RAMs stay macros, and lose ways instead. The signature is laid
+# out at a quarter of its bits. Both are over 40,000 cells at full size. The
+# MSHR unit, with its entries, wake-up, refill buffers and allocation, is
+# laid out whole at 2 of its 16 entries, the size of the formal proofs. At 16
+# it is about 100,000 cells, and the detailed route of 4 entries did not
+# finish within the time one run can have.
 HARTS_rbh_top_st   = 1
 HARTS_rbh_top_smt2 = 2
-HART_UNITS   = rbh_arrays rbh_ldpipe rbh_stpipe rbh_st_smb rbh_mshr \
+HART_UNITS   = rbh_arrays_tag rbh_ldpipe rbh_stpipe rbh_st_smb rbh_mshr \
                rbh_mshr_entry rbh_mshr_wake rbh_mshr_rfb rbh_mshr_alloc \
                rbh_wbuf rbh_snoop rbh_victim rbh_csr
-UNIT_PARAMS_rbh_arrays = SETS 128 WAYS 2
+UNIT_PARAMS_rbh_arrays_tag = SETS 128 WAYS 2
 UNIT_PARAMS_rbh_mshr   = MSHRS 2
 UNIT_PARAMS_rbh_sig    = SIG_BITS 1024 STORE_QUERY $(if $(filter rbh_top_smt2,$(TOP)),1,0)
 ifneq ($(UNIT),)
@@ -68,26 +71,34 @@ export GDS_ALLOW_EMPTY = fake.*
 # rbh_coh has 1,659 ports, which do not fit on the perimeter of a die at 35 %,
 # so its die is made larger.
 UTILIZATION_rbh_coh = 25
-ifneq ($(UNIT),rbh_arrays)
+ifeq ($(filter $(UNIT),rbh_arrays_bank rbh_arrays_tag),)
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),35)
 export PLACE_DENSITY  = 0.55
 endif
 
 # Floorplan of the arrays
-# Detailed routing of the arrays did not converge with the 22 RAMs where the
-# macro placer put them. The RAMs are placed in columns by
-# syn/arrays_floorplan.tcl with every pin edge on an open channel, and rows
-# keep 4.32 um clear of each RAM. The die is as high as a column of eight data
-# RAMs and as narrow as the edge channels and the line-state logic between the
-# columns allow (about 32 % utilization), because the router's memory and time
-# grow with the die.
-ifeq ($(UNIT),rbh_arrays)
-export DIE_AREA       = 0 0 164.16 216
-export CORE_AREA      = 2.16 2.16 162.0 213.84
+# syn/arrays_floorplan.tcl places the RAMs in columns with every pin edge on
+# an open channel, because detailed routing did not converge with the RAMs
+# where the macro placer put them. Rows keep 4.32 um clear of each RAM. The
+# bank's die is as high as a column of four data RAMs with room above and
+# below for its ports, and as wide as two columns and a channel of 48.5 um
+# for the steering logic and the RAM pins. The tag unit's die is square and
+# as high as its column of three tag RAMs with about 6 um to spare, which
+# leaves roughly a third of it to cells.
+ifneq ($(filter $(UNIT),rbh_arrays_bank rbh_arrays_tag),)
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/arrays_floorplan.tcl
 export MACRO_ROWS_HALO_X = 4.32
 export MACRO_ROWS_HALO_Y = 2.16
-export PLACE_DENSITY  = 0.45
+endif
+ifeq ($(UNIT),rbh_arrays_bank)
+export DIE_AREA       = 0 0 90.72 120.96
+export CORE_AREA      = 2.16 2.16 88.56 118.8
+export PLACE_DENSITY  = 0.55
+endif
+ifeq ($(UNIT),rbh_arrays_tag)
+export DIE_AREA       = 0 0 151.2 151.2
+export CORE_AREA      = 2.16 2.16 149.04 149.04
+export PLACE_DENSITY  = 0.55
 endif
 
 # Repair hold to 5 ps above zero after clock tree synthesis and global
