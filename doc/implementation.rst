@@ -130,11 +130,11 @@ in the full-top synthesis.
    * - rbh_arrays_bank, rbh_ram_sp
      - rbh_arrays_bank
      - full, one of the 8 banks
-     - see Floorplan of the arrays
+     - 3,748 and 8 macros (2d45fa4)
    * - rbh_arrays_tag, rbh_ram_sp
      - rbh_arrays_tag
      - 128 sets, 2 of 8 ways
-     - see Floorplan of the arrays
+     - 21,200 and 6 macros (2d45fa4)
    * - rbh_sig, rbh_h3
      - rbh_sig
      - 1,024 of 4,096 bits
@@ -166,7 +166,7 @@ in the full-top synthesis.
 
 The cell counts are those after the synthesis step of the ``make pnr`` unit
 runs, recorded at 191f9d4, except for rbh_mshr, which comes from its run on the RTL
-of 4a757da. A unit whose RTL has changed since can differ.
+of 4a757da, and for the two units of the arrays. A unit whose RTL has changed since can differ.
 
 The MSHR unit is laid out at 2 entries, the size of the formal proofs. Its
 detailed route at 4 entries (29,526 cells) did not finish within the time
@@ -369,6 +369,30 @@ compare of S2 into the held-store buffer's slot outputs to the load pipe, so
 they use both the input and the output budget (about 990 ps for their
 logic). The S2 decisions are therefore formed for every way first, and the
 tag match only selects among them.
+
+The arrays are now laid out as the data bank and the tag unit. The data
+bank rbh_arrays_bank was laid out on the RTL of 2d45fa4 with two cores in 27
+minutes of flow time, 21 of them in detailed routing. Global routing used
+12.0 % of the routing resources with no overflow. The passes of the detailed
+route left 1,251, 137, 101, 7, 1, 1 and no violations, and the router peaked
+at 4.1 GB. The routed bank has 4,915 placed cells (430 um2) beside its eight
+RAMs, at 32.9 % utilization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack
+     - Hold slack
+     - Worst setup path
+   * - WC
+     - +980.5 ps
+     - +55.7 ps
+     - line-read way (``lr_way_reg``) to ``line_rdata``
+   * - BC
+     - +1,374.6 ps
+     - +5.5 ps
+     - RAM read data of way 5 to ``smb_rdata``
 
 Gate-level simulation
 ---------------------
