@@ -19,7 +19,10 @@ PARALLEL   ?= $(SHARE)
 export MUTANT_PARALLEL ?= $(SHARE)
 export FORMAL_JOBS ?= $(shell [ $(SHARE) -lt 2 ] && echo 2 || echo 3)
 
-VFLAGS     := -Wall -Irtl/include
+VFLAGS     := -Wall -Werror-USERFATAL -Irtl/include
+
+# Size overrides past the shared definitions, which elaboration must reject
+LINT_REJECT := rbh_top_st:MSHRS=32 rbh_top_st:WBUF=2 rbh_top_smt2:NUM_HARTS=3 rbh_top_smt2:WBUF=16
 
 # Cache the compiled C++ of the Verilator builds in the build folder
 # A mutant copy differs from the test build of its testbench in a few
@@ -43,13 +46,26 @@ SUITES     := tb-st dir-smt2 dir-st tb-smt2
 
 all: lint test elab
 
-# Lint every shipped top with Verilator and slang
+# Lint every shipped top with Verilator and slang, and check the size limits
 lint:
 	@for top in $(TOPS); do \
 	  echo "lint: verilator $$top"; \
 	  $(VERILATOR) --lint-only $(VFLAGS) -f rtl/$$top.f --top-module $$top || exit 1; \
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -q -Irtl/include -f rtl/$$top.f --top $$top || exit 1; \
+	done
+	@mkdir -p $(BUILD)/lint
+	@for case in $(LINT_REJECT); do \
+	  top=$${case%%:*}; size=$${case#*:}; log=$(BUILD)/lint/$$top-$$size.log; \
+	  echo "lint: $$top with $$size must not elaborate"; \
+	  if $(VERILATOR) --lint-only $(VFLAGS) -f rtl/$$top.f --top-module $$top -G$$size > $$log 2>&1 || \
+	     ! grep -q "rbh_cache: $${size%%=*} must be" $$log; then \
+	    cat $$log; echo "lint: verilator did not reject $$size with its size message"; exit 1; \
+	  fi; \
+	  if $(SLANG) -q -Irtl/include -f rtl/$$top.f --top $$top -G $$size > $$log 2>&1 || \
+	     ! grep -q "rbh_cache: $${size%%=*} must be" $$log; then \
+	    cat $$log; echo "lint: slang did not reject $$size with its size message"; exit 1; \
+	  fi; \
 	done
 	@echo "lint: clean"
 

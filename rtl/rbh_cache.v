@@ -2,17 +2,17 @@
 `include "rbh_defs.vh"
 
 module rbh_cache #(
-    parameter NUM_HARTS   = 1,
-    parameter SETS        = `RBH_SETS_DEF,
-    parameter WAYS        = `RBH_WAYS_DEF,
-    parameter MSHRS       = `RBH_MSHRS_DEF,
-    parameter WBUF        = `RBH_WBUF_DEF,
-    parameter SIG_BITS    = `RBH_SIG_BITS_DEF,
-    parameter SNP_CREDITS = `RBH_SNP_CREDITS_DEF,
-    parameter SMB_ENTRIES = `RBH_SMB_DEF,
+    parameter NUM_HARTS    = 1,
+    parameter SETS         = `RBH_SETS_DEF,
+    parameter WAYS         = `RBH_WAYS_DEF,
+    parameter MSHRS        = `RBH_MSHRS_DEF,
+    parameter WBUF         = `RBH_WBUF_DEF,
+    parameter SIG_BITS     = `RBH_SIG_BITS_DEF,
+    parameter SNP_CREDITS  = `RBH_SNP_CREDITS_DEF,
+    parameter SMB_ENTRIES  = `RBH_SMB_DEF,
     parameter HOLD_ENTRIES = 8,
-    parameter RFB_BEATS   = `RBH_RFB_BEATS_DEF,
-    parameter RSP_CREDITS = `RBH_RSP_CREDITS_DEF
+    parameter RFB_BEATS    = `RBH_RFB_BEATS_DEF,
+    parameter RSP_CREDITS  = `RBH_RSP_CREDITS_DEF
 ) (
     input wire clk,
     input wire rst_n,
@@ -107,6 +107,45 @@ module rbh_cache #(
   localparam MSHR_W = $clog2(MSHRS);
   localparam WBUF_W = $clog2(WBUF);
   localparam SMB_CNT_W = $clog2(SMB_ENTRIES + 1);
+
+  // Check the sizes
+  // Set, way, MSHR and signature indexes wrap at powers of two. Below four
+  // write-back entries, the reservations of stores in S0 to S2 can keep a
+  // victim from its two entries, and the store port counts up to three stores
+  // in flight and the next one against the merge and held-store buffers.
+  generate
+    if (NUM_HARTS < 1 || NUM_HARTS > `RBH_HARTS_MAX) begin : g_bad_harts
+      $fatal(1, "rbh_cache: NUM_HARTS must be 1 to %0d, not %0d", `RBH_HARTS_MAX, NUM_HARTS);
+    end
+    if (MSHRS < 2 || MSHRS > `RBH_MSHRS_MAX || (MSHRS & (MSHRS - 1)) != 0) begin : g_bad_mshrs
+      $fatal(
+          1, "rbh_cache: MSHRS must be a power of two from 2 to %0d, not %0d", `RBH_MSHRS_MAX, MSHRS
+      );
+    end
+    if (WBUF < `RBH_WBUF_MIN || WBUF > `RBH_WBUF_MAX) begin : g_bad_wbuf
+      $fatal(1, "rbh_cache: WBUF must be %0d to %0d, not %0d", `RBH_WBUF_MIN, `RBH_WBUF_MAX, WBUF);
+    end
+    if (SETS < 2 || (SETS & (SETS - 1)) != 0) begin : g_bad_sets
+      $fatal(1, "rbh_cache: SETS must be a power of two from 2, not %0d", SETS);
+    end
+    if (WAYS < 2 || (WAYS & (WAYS - 1)) != 0) begin : g_bad_ways
+      $fatal(1, "rbh_cache: WAYS must be a power of two from 2, not %0d", WAYS);
+    end
+    if (SIG_BITS < 4 || (SIG_BITS & (SIG_BITS - 1)) != 0) begin : g_bad_sig_bits
+      $fatal(1, "rbh_cache: SIG_BITS must be a power of two from 4, not %0d", SIG_BITS);
+    end
+    if (SNP_CREDITS < 1 || RSP_CREDITS < 1 || RFB_BEATS < 1) begin : g_bad_credits
+      $fatal(1, "rbh_cache: SNP_CREDITS, RSP_CREDITS and RFB_BEATS must be 1 or more");
+    end
+    if (SMB_ENTRIES < 4 || HOLD_ENTRIES < 4) begin : g_bad_store_buffers
+      $fatal(
+          1,
+          "rbh_cache: SMB_ENTRIES and HOLD_ENTRIES must be 4 or more, not %0d and %0d",
+          SMB_ENTRIES,
+          HOLD_ENTRIES
+      );
+    end
+  endgenerate
 
   // transaction state
   wire [             NUM_HARTS-1:0] tx_active;

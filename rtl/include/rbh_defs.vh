@@ -27,6 +27,14 @@
 `define RBH_RSP_CREDITS_DEF 4
 `define RBH_MAX_DEPTH       15
 
+// Size limits
+// IDs 0 to 15 name the MSHRs and 16 to 23 the write-back entries, and the
+// hart field and the register map hold two harts.
+`define RBH_HARTS_MAX       2
+`define RBH_MSHRS_MAX       16
+`define RBH_WBUF_MIN        4
+`define RBH_WBUF_MAX        8
+
 // Core port
 `define RBH_CTAG_W          5
 `define RBH_HART_W          1
