@@ -48,6 +48,59 @@ Every core-port signal is a vector over the harts. Hart ``h`` uses bit
 coherence port and the APB port are shared. The differences of the two-hart
 build are collected in `Two-hart build`_.
 
+Both tops take the size parameters below, and both ship with the values of
+the second column. Smaller sizes are built only for the formal proofs and the
+layout runs. A value outside its range stops elaboration in Verilator, slang
+and Yosys with an error that names the parameter (for example ``rbh_cache:
+MSHRS must be a power of two from 2 to 16, not 32``). The upper limits come
+from the transaction IDs, the one-bit hart field and the per-hart blocks of
+the register map (``RBH_HARTS_MAX``, ``RBH_MSHRS_MAX`` and ``RBH_WBUF_MAX`` in
+``rbh_defs.vh``). Verilator reports the error as ``USERFATAL``, which stops
+it unless warnings are made non-fatal, and ``make lint`` checks that each top
+is rejected with two such overrides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 26 42
+
+   * - Parameter
+     - Shipped
+     - Range
+     - Limited by
+   * - ``NUM_HARTS``
+     - 1 or 2
+     - 1 to 2
+     - The hart field and the two per-hart register blocks.
+   * - ``SETS``
+     - 128
+     - power of two, 2 or more
+     - The set index of the line address.
+   * - ``WAYS``
+     - 8
+     - power of two, 2 or more
+     - The PLRU tree.
+   * - ``MSHRS``
+     - 16
+     - power of two, 2 to 16
+     - IDs 0 to 15 (see `Transaction IDs`_).
+   * - ``WBUF``
+     - 8
+     - 4 to 8
+     - IDs 16 to 23. Below 4, the reservations of transactional stores can
+       keep an eviction from its entry (see `Write-back buffer`_).
+   * - ``SIG_BITS``
+     - 4,096
+     - power of two, 4 or more
+     - The hash index, split into row and column.
+   * - ``SNP_CREDITS``, ``RSP_CREDITS``, ``RFB_BEATS``
+     - 4 each
+     - 1 or more
+     - The credits that the cache grants on SNP, RSP in and DAT in.
+   * - ``SMB_ENTRIES``
+     - 12
+     - 4 or more
+     - The store port's room check, which counts the stores in flight.
+
 Clock and reset
 ---------------
 
@@ -300,6 +353,20 @@ been performed, when it needs an MSHR or an MSHR slot and none is free, and in
 the two-hart build when it hits the other hart's write-set line. A store that
 hits a line held unique responds 3 cycles after entry unless it is held (see
 `Held stores`_). A miss responds after its refill.
+
+A load or store that waits in an MSHR, plain or transactional, responds
+exactly 8 cycles after the cycle in which beat 1 of its refill is on DAT-in
+(``s_dat_valid`` with ``s_dat_beat`` high) under these conditions: it is the
+first request parked in that MSHR, no other refill beat, wake-up or snoop
+line read competes for the banks or its pipe, and no request from the port
+enters that pipe in the cycle of the wake-up. This holds whether the home
+sends the refill in the cycle after the request or much later. A port access
+in every cycle delays the woken request, because a wake-up that has to wait
+closes the port as `Handshakes`_ gives. A woken load then responds 9 cycles
+after beat 1 and a woken store 10 cycles after it. Earlier requests parked in
+the same MSHR, refill beats ahead in the refill buffer, wake-ups of other
+MSHRs and snoop line reads delay the response further, and no bound is set
+for them.
 
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
@@ -1009,6 +1076,33 @@ Upgrade is still sent as an Upgrade. A snoop to a line whose refill data or
 UpgradeGrant has arrived and whose CompAck has not been sent is a protocol
 error (see `Protocol errors`_).
 
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+The write-back buffer has eight entries, named by IDs 16 to 23. An entry is
+taken by a clean copy or by an eviction (a WriteBackRelease, a WriteBackKeep
+of an evicted read-set line, or an Evict), and it is freed by the home's
+acknowledgment. Every transactional store reserves an entry for its clean copy
+when it enters the store pipe, and gives the reservation back when it is
+performed without a clean copy or discarded (see `Commit`_).
+
+An eviction takes an entry only while at least two entries are free of
+reservations, so it never takes the last one. A transactional store can be
+granted its reservation in the same cycle in which an eviction takes an entry,
+and neither grant waits for the other. The entry that every eviction leaves
+free backs such a reservation, so the store can push its clean copy in the
+cycle in which it is performed, and neither the store nor the commit point
+waits for the home to free an entry. At most seven entries therefore hold
+evictions, and only a clean copy takes the eighth.
+
+A miss whose victim needs an entry while fewer than two are free of
+reservations waits, with its read unsent, until an acknowledgment frees one.
+Misses to absent lines are allocated a way one at a time, so every later one
+waits behind it, including a miss to a set with a free way. An Upgrade of a
+shared line needs no allocation. No bound is set on that wait, which depends
+on the home. The store port is closed in the meantime as `Handshakes`_ gives,
+because fewer than three entries are free of reservations.
+
 Incoming responses and data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1667,8 +1761,28 @@ CTRL bits of harts that the build does not have read 0 and ignore writes. A
 hart whose TM_EN is clear aborts every outermost TBEGIN (cause explicit, code
 0). Clearing TM_EN does not affect a live transaction.
 
-STATUS shows the state at the end of the previous cycle. Active includes the
-cycles between an outermost TCOMMIT and its commit point.
+A STATUS read samples the hart state in its access cycle. The bits of hart
+``h`` read as follows, counted in access cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Bit
+     - Reads 1 from
+     - Through
+   * - Active
+     - The cycle after an outermost TBEGIN is accepted with TM_EN set.
+     - The cycle of ``m_evt_commit``, one cycle after the commit point. At an
+       abort, the abort point, one cycle before ``m_evt_abort``.
+   * - Aborted
+     - The cycle of ``m_evt_abort``. For a TBEGIN that a clear TM_EN aborts,
+       the cycle after the TBEGIN, which is its abort point.
+     - The cycle in which TACK is accepted.
+
+A read whose access cycle is that of ``m_evt_commit`` therefore reads the hart
+active, and a read one cycle later reads it idle unless a new TBEGIN was
+accepted in the cycle of the event.
 
 ERR bits are sticky. Writing 1 clears a bit, writing 0 leaves it. An error in
 the same cycle as a clear of its bit sets the bit. ``m_irq`` is high in every

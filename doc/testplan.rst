@@ -109,6 +109,17 @@ Reset, port basics and registers
        lines and between transactions.
      - Signature hits follow the old matrices until the next outermost
        TBEGIN, and the new ones after.
+   * - ``status_event_cycle``
+     - Fourteen transactions of one transactional store hit each. Each ends
+       with a TCOMMIT or a TABORT presented in a planned cycle, and an APB
+       read of STATUS is started so that its access cycle falls from 4
+       cycles before to 2 cycles after the commit or abort event (both
+       builds).
+     - Active reads 1 up to and including the cycle of ``m_evt_commit``, and
+       up to the abort point at an abort. Aborted reads 1 from the cycle of
+       ``m_evt_abort``. The run fails unless one read sampled in the cycle of
+       ``m_evt_commit`` and reads sampled in the abort point and in the cycle
+       of ``m_evt_abort``.
 
 Coherence
 ~~~~~~~~~
@@ -1307,6 +1318,15 @@ Each measurement prints its result and fails when the target is missed.
        load and store are accepted with the TCOMMIT, and for hart 1 its own
        plain load as well (dir footprints 1 and 512, tb footprint 1).
      - Commit point at most 3 cycles after TCOMMIT for every footprint
+   * - ``refill_response_bound``
+     - A plain or transactional load or store misses on an absent line and
+       is the only request in its MSHR. The home sends the refill in the
+       cycle after the request, or holds it and releases it later, once
+       with the pipes quiet and once with hits to other lines presented on
+       the same port in every cycle around the refill (both builds, hart 0).
+     - Response at most 8 cycles after beat 1 of the refill on DAT-in for
+       each of the four kinds with quiet pipes, and at most 9 for a load and
+       10 for a store with a port access in every cycle
    * - ``measure_snoop_bound``
      - dir: four snoops with credits available, a SnpInvalidate to a
        read-set line, SnpShared to a write-set line that was clean and to
