@@ -366,7 +366,8 @@ closes the port as `Handshakes`_ gives. A woken load then responds 9 cycles
 after beat 1 and a woken store 10 cycles after it. Earlier requests parked in
 the same MSHR, refill beats ahead in the refill buffer, wake-ups of other
 MSHRs and snoop line reads delay the response further, and no bound is set
-for them.
+for them. ``make dir-st`` and ``make dir-smt2`` check the three figures
+(``refill_response_bound``).
 
 With 100 % hits and no coherence traffic, the cache accepts one load and one
 store per cycle (in total over both harts in the two-hart build), and every
