@@ -118,6 +118,17 @@ module rbh_mshr_alloc #(
   reg     [`RBH_VK_W-1:0] e_kind_reg;
   reg     [NUM_HARTS-1:0] e_sig_reg;
   reg     [    TAG_W-1:0] e_tag_reg;
+  reg                     e_touched_reg;
+
+  // Waiting eviction
+  reg                     wait_valid_reg;
+  reg     [   MSHR_W-1:0] wait_id_reg;
+  reg     [    SET_W-1:0] wait_set_reg;
+  reg     [    WAY_W-1:0] wait_way_reg;
+  reg     [`RBH_VK_W-1:0] wait_kind_reg;
+  reg     [NUM_HARTS-1:0] wait_sig_reg;
+  reg     [    TAG_W-1:0] wait_tag_reg;
+  reg                     wait_touched_reg;
 
   // Capture strobe for the line read
   reg                     cap_valid_reg;
@@ -131,6 +142,7 @@ module rbh_mshr_alloc #(
   reg     [    TAG_W-1:0] ts_tag_reg;
   reg     [          2:0] ts_pend_reg;
 
+  reg     [    MSHRS-1:0] alloc_ready;
   reg     [   MSHR_W-1:0] pick_alloc;
   reg                     any_alloc;
   reg     [   MSHR_W-1:0] pick_tag;
@@ -140,12 +152,20 @@ module rbh_mshr_alloc #(
 
   wire    [          2:0] ts_pend_next = ts_pend_reg & ~tw_gnt;
 
+  // Keep misses to the set of the waiting eviction out of the pipe
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      alloc_ready[i] = alloc_want[i] &&
+          !(wait_valid_reg && entry_line[i*LINE_W+:SET_W] == wait_set_reg);
+    end
+  end
+
   // Pick the next entry for allocation, round robin
   always @* begin
     any_alloc  = 1'b0;
     pick_alloc = {MSHR_W{1'b0}};
     for (i = MSHRS; i >= 1; i = i - 1) begin
-      if (alloc_want[rr_reg+i[MSHR_W-1:0]]) begin
+      if (alloc_ready[rr_reg+i[MSHR_W-1:0]]) begin
         any_alloc  = 1'b1;
         pick_alloc = rr_reg + i[MSHR_W-1:0];
       end
@@ -174,6 +194,9 @@ module rbh_mshr_alloc #(
     end
     if (e_valid_reg && e_set_reg == v_set_reg) begin
       vic_excl[e_way_reg] = 1'b1;
+    end
+    if (wait_valid_reg && wait_set_reg == v_set_reg) begin
+      vic_excl[wait_way_reg] = 1'b1;
     end
   end
 
@@ -222,20 +245,53 @@ module rbh_mshr_alloc #(
       (st_s2_valid && st_s2_line == e_line) || (s3_busy_reg && s3_line_reg == e_line) ||
       (p2_busy_reg && p2_line_reg == e_line) || (p3_busy_reg && p3_line_reg == e_line);
 
+  wire [LINE_W-1:0] wait_line = {wait_tag_reg, wait_set_reg};
+  wire wait_touched = (l2_busy_reg && ld_l2_line == wait_line) ||
+      (l3_busy_reg && l3_line_reg == wait_line) || (st_s2_valid && st_s2_line == wait_line) ||
+      (s3_busy_reg && s3_line_reg == wait_line) || (p2_busy_reg && p2_line_reg == wait_line) ||
+      (p3_busy_reg && p3_line_reg == wait_line);
+
+  // Give the event ports to the waiting eviction or to the eviction stage
+  // The waiting eviction has them while the wbuf can take an entry or the
+  // stage is empty. The choice reads flops and wbe_ready only, so the victim
+  // address into the line decode of rbh_arrays stays off the grant path.
+  wire wait_turn = wait_valid_reg && (wbe_ready || !e_valid_reg);
+  wire e_turn = e_valid_reg && !wait_turn;
+
+  // Retire the waiting eviction
+  // A hit seen while the other side had the ports is kept until its turn.
+  wire wait_dirty = wait_kind_reg == `RBH_VK_WB_RELEASE || wait_kind_reg == `RBH_VK_WB_KEEP;
+  wire wait_hit = wait_touched || wait_touched_reg;
+  wire wait_cancel = wait_turn && wait_hit;
+  wire wait_go = wait_turn && !wait_hit && wbe_ready && (!wait_dirty || (!ev_drain_busy && ev_lr_gnt));
+
+  // Resolve the eviction stage
+  // An eviction that cannot take its entry now moves to the waiting register,
+  // so the misses behind it go on. With that register full it is dropped and
+  // its entry retries, because a second eviction could not take an entry either.
   wire e_dirty = e_kind_reg == `RBH_VK_WB_RELEASE || e_kind_reg == `RBH_VK_WB_KEEP;
   wire e_needs_wb = e_dirty || e_kind_reg == `RBH_VK_EVICT;
-  wire e_cancel = e_valid_reg && e_kind_reg != `RBH_VK_NONE && e_touched;
-  wire e_go = e_valid_reg && !e_cancel && (!e_needs_wb || wbe_ready) &&
-        (!e_dirty || (!ev_drain_busy && ev_lr_gnt));
-  wire e_free = !e_valid_reg || e_go || e_cancel;
+  wire e_hit = e_kind_reg != `RBH_VK_NONE && (e_touched || e_touched_reg);
+  wire e_ready = !e_needs_wb ||
+      (!wait_valid_reg && wbe_ready && (!e_dirty || (!ev_drain_busy && ev_lr_gnt)));
+  wire e_cancel = e_turn && e_hit;
+  wire e_go = e_turn && !e_hit && e_ready;
+  wire e_park = e_turn && !e_hit && !e_ready && !wait_valid_reg;
+  wire e_bounce = e_turn && !e_hit && !e_ready && wait_valid_reg;
+  wire e_free = !e_valid_reg || e_turn;
+
+  // Ask for the line read of the eviction that could go in this cycle
+  wire wait_read = wait_turn && wait_dirty && !wait_hit;
+  wire e_read = e_valid_reg && e_dirty && !e_hit;
+  wire lr_want = (wait_valid_reg ? wait_read : e_read) && !ev_drain_busy && wbe_ready;
 
   // Drop a victim that finds the eviction stage busy
-  // Its tag read data is gone in the next cycle, so the entry retries.
-  wire v_ok = v_valid_reg && vic_found && !vic_capacity && e_free;
+  // Its tag read data is gone in the next cycle, so the entry retries. A victim
+  // in the set of the waiting eviction, or of one moving there, retries too,
+  // so that no miss passes an older eviction in its own set.
+  wire v_blocked = (wait_valid_reg && wait_set_reg == v_set_reg) || (e_park && e_set_reg == v_set_reg);
+  wire v_ok = v_valid_reg && vic_found && !vic_capacity && e_free && !v_blocked;
   wire v_fail = v_valid_reg && !v_ok;
-
-  // Hold the tag read while a victim waits for the wbuf
-  wire t_hold = e_valid_reg && e_needs_wb;
 
   // Let loads have tag copy A for a while
   // A burst of misses then reaches the MSHRs on consecutive cycles and is
@@ -270,10 +326,35 @@ module rbh_mshr_alloc #(
       v_valid_reg <= t_move;
       if (v_ok) begin
         e_valid_reg <= 1'b1;
-      end else if (e_go || e_cancel) begin
+      end else if (e_turn) begin
         e_valid_reg <= 1'b0;
       end
-      cap_valid_reg <= e_go && e_dirty;
+      cap_valid_reg <= (wait_go && wait_dirty) || (e_go && e_dirty);
+    end
+  end
+
+  // Waiting eviction and the hits seen while a side waits for its turn
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_valid_reg   <= 1'b0;
+      wait_touched_reg <= 1'b0;
+      e_touched_reg    <= 1'b0;
+    end else begin
+      if (e_park) begin
+        wait_valid_reg <= 1'b1;
+      end else if (wait_go || wait_cancel) begin
+        wait_valid_reg <= 1'b0;
+      end
+      if (e_park) begin
+        wait_touched_reg <= 1'b0;
+      end else if (wait_valid_reg && !wait_turn && wait_touched) begin
+        wait_touched_reg <= 1'b1;
+      end
+      if (v_ok) begin
+        e_touched_reg <= 1'b0;
+      end else if (e_valid_reg && !e_turn && e_touched) begin
+        e_touched_reg <= 1'b1;
+      end
     end
   end
 
@@ -297,7 +378,15 @@ module rbh_mshr_alloc #(
       e_sig_reg  <= vic_sig_insert;
       e_tag_reg  <= vic_tags[vic_way*TAG_W+:TAG_W];
     end
-    if (e_go) begin
+    if (e_park) begin
+      wait_id_reg   <= e_id_reg;
+      wait_set_reg  <= e_set_reg;
+      wait_way_reg  <= e_way_reg;
+      wait_kind_reg <= e_kind_reg;
+      wait_sig_reg  <= e_sig_reg;
+      wait_tag_reg  <= e_tag_reg;
+    end
+    if (wait_go || e_go) begin
       cap_id_reg <= wbe_id;
     end
   end
@@ -346,41 +435,43 @@ module rbh_mshr_alloc #(
   assign alloc_take_id   = pick_alloc;
   assign alloc_miss      = v_fail;
   assign alloc_miss_id   = v_id_reg;
-  assign alloc_fail      = e_cancel;
-  assign alloc_done      = e_go;
-  assign alloc_id        = e_id_reg;
-  assign alloc_way       = e_way_reg;
+  assign alloc_fail      = wait_cancel || e_cancel || e_bounce;
+  assign alloc_done      = wait_go || e_go;
+  assign alloc_id        = wait_turn ? wait_id_reg : e_id_reg;
+  assign alloc_way       = wait_turn ? wait_way_reg : e_way_reg;
   assign tag_take        = !ts_valid_reg && any_tag;
   assign tag_take_id     = pick_tag;
   assign tag_done        = ts_valid_reg && ts_pend_next == 3'b000;
   assign tag_id          = ts_id_reg;
 
-  assign vt_req          = t_valid_reg && !t_hold && !vt_yield;
+  assign vt_req          = t_valid_reg && !vt_yield;
   assign vt_set          = t_set_reg;
   assign vic_set         = v_set_reg;
   assign cap_det         = (v_valid_reg && vic_capacity) ? vic_capacity_harts : {NUM_HARTS{1'b0}};
   assign cap_line        = v_line_reg;
 
-  assign alloc_upd_valid = e_go;
-  assign alloc_upd_set   = e_set_reg;
-  assign alloc_upd_way   = e_way_reg;
-  assign ev_drain_valid  = e_valid_reg && e_dirty;
-  assign ev_drain_set    = e_set_reg;
-  assign ev_drain_way    = e_way_reg;
-  assign ev_lr_req       = e_valid_reg && e_dirty && !e_cancel && !ev_drain_busy && wbe_ready;
-  assign ev_lr_set       = e_set_reg;
-  assign ev_lr_way       = e_way_reg;
+  assign alloc_upd_valid = wait_go || e_go;
+  assign alloc_upd_set   = wait_turn ? wait_set_reg : e_set_reg;
+  assign alloc_upd_way   = wait_turn ? wait_way_reg : e_way_reg;
+
+  // Drain and read the line of the waiting eviction ahead of the stage's
+  assign ev_drain_valid  = wait_valid_reg ? wait_dirty : e_valid_reg && e_dirty;
+  assign ev_drain_set    = wait_valid_reg ? wait_set_reg : e_set_reg;
+  assign ev_drain_way    = wait_valid_reg ? wait_way_reg : e_way_reg;
+  assign ev_lr_req       = lr_want;
+  assign ev_lr_set       = wait_valid_reg ? wait_set_reg : e_set_reg;
+  assign ev_lr_way       = wait_valid_reg ? wait_way_reg : e_way_reg;
   assign tw_req          = ts_valid_reg ? ts_pend_reg & {2'b11, !tw_yield} : 3'b000;
   assign tw_set          = ts_set_reg;
   assign tw_way          = ts_way_reg;
   assign tw_tag          = ts_tag_reg;
 
-  assign wbe_valid       = e_go && e_needs_wb;
-  assign wbe_kind        = e_kind_reg;
-  assign wbe_line        = e_line;
+  assign wbe_valid       = wait_go || (e_go && e_needs_wb);
+  assign wbe_kind        = wait_valid_reg ? wait_kind_reg : e_kind_reg;
+  assign wbe_line        = wait_valid_reg ? wait_line : e_line;
   assign wbe_cap_valid   = cap_valid_reg;
   assign wbe_cap_id      = cap_id_reg;
-  assign sig_ins_valid   = e_go ? e_sig_reg : {NUM_HARTS{1'b0}};
-  assign sig_ins_line    = e_line;
+  assign sig_ins_valid   = wait_go ? wait_sig_reg : e_go ? e_sig_reg : {NUM_HARTS{1'b0}};
+  assign sig_ins_line    = wait_turn ? wait_line : e_line;
 
 endmodule
