@@ -3,6 +3,7 @@
 
 module rbh_mshr_sva #(
     parameter NUM_HARTS = 1,
+    parameter SETS      = `RBH_SETS_DEF,
     parameter MSHRS     = `RBH_MSHRS_DEF,
     parameter RFB_BEATS = `RBH_RFB_BEATS_DEF,
     parameter MSHR_W    = $clog2(MSHRS),
@@ -55,6 +56,7 @@ module rbh_mshr_sva #(
 );
 
   localparam LINE_W = `RBH_LINE_W;
+  localparam SET_W = $clog2(SETS);
 
   reg     [    MSHRS-1:0] ack_owed_reg;
   reg                     duplicate;
@@ -229,10 +231,78 @@ module rbh_mshr_sva #(
   c_upgrade :
   cover property (@(posedge clk) disable iff (!rst_n) upg_upd_valid);
 
+  // Waiting eviction of the allocation pipe
+  wire                   wait_valid = u_alloc.wait_valid_reg;
+  wire [     MSHR_W-1:0] wait_id = u_alloc.wait_id_reg;
+  wire [  `RBH_VK_W-1:0] wait_kind = u_alloc.wait_kind_reg;
+  wire [`RBH_LINE_W-1:0] wait_line = u_alloc.wait_line;
+  wire                   wait_go = u_alloc.wait_go;
+  wire                   wait_cancel = u_alloc.wait_cancel;
+  wire                   wait_hit = u_alloc.wait_hit;
+  wire                   stage_valid = u_alloc.e_valid_reg;
+  wire [     MSHR_W-1:0] stage_id = u_alloc.e_id_reg;
+  wire [`RBH_LINE_W-1:0] stage_line = u_alloc.e_line;
+  wire                   stage_go = u_alloc.e_go;
+  wire                   stage_fail = u_alloc.e_cancel || u_alloc.e_bounce;
+  wire                   stage_park = u_alloc.e_park;
+  wire [     MSHR_W-1:0] take_id = u_alloc.alloc_take_id;
+  wire [`RBH_LINE_W-1:0] take_line = entry_line[take_id*LINE_W+:LINE_W];
+
+  a_wait_needs_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid |-> wait_kind == `RBH_VK_WB_RELEASE || wait_kind == `RBH_VK_WB_KEEP ||
+        wait_kind == `RBH_VK_EVICT);
+
+  a_wait_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid && !wait_go && !wait_cancel |=> wait_valid && $stable(
+      wait_id
+  ) && $stable(
+      wait_line
+  ) && $stable(
+      wait_kind
+  ));
+
+  a_wait_parks_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_park |-> !wait_valid);
+
+  a_wait_entry_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid |-> entry_valid[wait_id] && !u_alloc.alloc_want[wait_id] &&
+        !(stage_valid && stage_id == wait_id));
+
+  a_wait_set_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid && stage_valid |-> stage_line[SET_W-1:0] != wait_line[SET_W-1:0]);
+
+  a_wait_set_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid && u_alloc.alloc_take |-> take_line[SET_W-1:0] != wait_line[SET_W-1:0]);
+
+  a_wait_go_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) u_alloc.wbe_valid |-> u_alloc.wbe_ready);
+
+  a_wait_go_unhit :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_go |-> !wait_hit);
+
+  a_wait_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !((wait_go || wait_cancel) && (stage_go || stage_fail || stage_park)));
+
+  c_wait_passed :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_valid && stage_go);
+
+  c_wait_bounce :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_valid && u_alloc.e_bounce);
+
+  c_wait_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_cancel);
+
 endmodule
 
 bind rbh_mshr rbh_mshr_sva #(
     .NUM_HARTS(NUM_HARTS),
+    .SETS     (SETS),
     .MSHRS    (MSHRS),
     .RFB_BEATS(RFB_BEATS)
 ) u_rbh_mshr_sva (
