@@ -168,6 +168,7 @@ module tb_rbh_mshr;
     int p_mreq = 70, p_mack = 70, p_wks = 80, p_fail = 10, p_wreq = 70, p_wdat = 70;
     int p_notfound = 0;
     int p_present = 60;
+    bit aim_drain = 0;
     bit starve = 0;
     bit record_order = 0;
     int sent_order[$];
@@ -451,9 +452,12 @@ module tb_rbh_mshr;
     endfunction
 
     // A line of a random way in the victim-choice or eviction set
+    // With aim_drain set, a third of the lines come from the set whose victim
+    // is being drained, which is the set of a dirty eviction that waits.
     function automatic bit [LINE_W-1:0] aim_line();
         int set = $urandom_range(1) ? int'(vic_set) : int'(alloc_upd_set);
         int w = $urandom_range(WAYS - 1);
+        if (aim_drain && $urandom_range(2) == 0) set = int'(ev_drain_set);
         return {m_tag[0][set][w], SET_W'(set)};
     endfunction
 
@@ -1375,11 +1379,16 @@ module tb_rbh_mshr;
     endtask
 
     // Random traffic on a few crowded sets
-    task automatic test_random(input int seed, input int count, input bit tx = 0);
+    // With hold set, the home holds every write-back acknowledgment for 120
+    // of every 300 cycles, so evictions wait for an entry while hits are aimed
+    // at their lines.
+    task automatic test_random(input int seed, input int count, input bit tx = 0, input bit hold = 0);
         int sent = 0;
         void'($urandom(seed));
         if (tx) $display("random seed %0d: %0d requests, transactional with aborts and lost copies", seed, count);
+        else if (hold) $display("random seed %0d: %0d requests, write-back acknowledgments held in bursts", seed, count);
         else $display("random seed %0d: %0d requests", seed, count);
+        aim_drain = hold;
         reset_model();
         do_reset();
         aborts_seen = 0;
@@ -1395,10 +1404,13 @@ module tb_rbh_mshr;
                 if (new_req($urandom_range(2) == 0, is_tx, ln, $urandom_range(7), 8'($urandom_range(1, 255))) >= 0) sent++;
             end
             starve = (cycle % 200) > 180;
+            if (hold) hold_wb_ack = (cycle % 300) >= 150 && (cycle % 300) < 270;
             step();
             if (sent % 100 == 0 && sent > 0 && ldq.size() + stq.size() == 0) $display("  random: %0d requests issued", sent);
         end
         starve = 0;
+        hold_wb_ack = 0;
+        aim_drain = 0;
         p_abort = 0;
         p_lose = 0;
         run_until_idle($sformatf("random seed %0d", seed), 4000);
@@ -1506,6 +1518,106 @@ module tb_rbh_mshr;
         default_grants();
     endtask
 
+    // Cycles from the park of a load miss to its request
+    task automatic time_miss(input bit [LINE_W-1:0] ln, output int cycles);
+        int seq = new_req(0, 0, ln, 0, 8'hff);
+        int parked = -1;
+        int n = 0;
+        while (!(lines.exists(ln) && lines[ln].sent) && n < 200) begin
+            step();
+            if (parked < 0 && reqs[seq].state != Q_WAIT) parked = cycle;
+            n++;
+        end
+        cycles = (parked >= 0 && lines.exists(ln) && lines[ln].sent) ? cycle - parked : -1;
+    endtask
+
+    function automatic int wbuf_open();
+        int n = 0;
+        for (int i = 0; i < WBUF; i++) if (wbx[i].busy) n++;
+        return n;
+    endfunction
+
+    // Misses to free ways pass an eviction that waits for a wbuf entry
+    // Seven dirty victims take every entry but the last, which no eviction
+    // takes, and an eighth waits. A miss to an empty set must then send its
+    // request as fast as with an empty wbuf. A second eviction that needs an
+    // entry and a miss to the set of the waiting one wait with it, and the
+    // waiting eviction's own read leaves before the one of the later miss to
+    // its set.
+    task automatic test_waiting_eviction();
+        bit [LINE_W-1:0] waiting = mkline(77, 1500);
+        bit [LINE_W-1:0] same_set = mkline(77, 1501);
+        bit [LINE_W-1:0] second = mkline(78, 1500);
+        bit [LINE_W-1:0] passing = mkline(79, 1500);
+        int empty_cycles;
+        int full_cycles;
+        int waiting_sent = -1;
+        int same_sent = -1;
+        int n = 0;
+        $display("waiting_eviction: misses to free ways pass an eviction that waits for a wbuf entry");
+        reset_model();
+        do_reset();
+        open_grants();
+        p_present = 100;
+        for (int s = 70; s < 79; s++) for (int w = 0; w < WAYS; w++) preload(s, 1400 + w, 1, 0, 1);
+
+        // Time a miss to an empty set with the wbuf empty
+        time_miss(mkline(90, 1600), empty_cycles);
+        run_until_idle("waiting_eviction: empty wbuf", 400);
+
+        // Fill the wbuf up to its last entry
+        hold_wb_ack = 1;
+        for (int s = 70; s < 77; s++) void'(new_req(0, 0, mkline(s, 1500), 0, 8'hff));
+        while (wbuf_open() < WBUF - 1 && n < 400) begin
+            step();
+            n++;
+        end
+        for (int k = 0; k < 20; k++) step();
+        check(wbuf_open() == WBUF - 1, $sformatf("waiting_eviction: %0d wbuf entries open, expected %0d", wbuf_open(), WBUF - 1));
+
+        // Park a miss whose dirty victim needs an entry
+        void'(new_req(0, 0, waiting, 0, 8'hff));
+        for (int k = 0; k < 40; k++) step();
+        check(lines.exists(waiting) && !lines[waiting].sent && wbuf_open() == WBUF - 1,
+              "waiting_eviction: the eviction of set 77 waits and its read is not sent");
+        check(ev_drain_valid && int'(ev_drain_set) == 77, "waiting_eviction: the victim of set 77 is drained while it waits");
+
+        // Time a miss to an empty set beside the waiting eviction
+        time_miss(mkline(91, 1600), full_cycles);
+        $display("waiting_eviction: miss to an empty set sent %0d cycles after it parked, %0d with the wbuf empty",
+                 full_cycles, empty_cycles);
+        check(full_cycles >= 0 && full_cycles <= empty_cycles,
+              $sformatf("waiting_eviction: miss beside the waiting eviction sent after %0d cycles, %0d with the wbuf empty",
+                        full_cycles, empty_cycles));
+
+        // A second eviction and a miss to the waiting set wait, a miss to a free way passes them
+        void'(new_req(0, 0, second, 0, 8'hff));
+        void'(new_req(0, 0, same_set, 0, 8'hff));
+        void'(new_req(0, 0, passing, 0, 8'hff));
+        for (int k = 0; k < 60; k++) step();
+        check(lines.exists(passing) && lines[passing].sent, "waiting_eviction: miss to a free way sent past two waiting ones");
+        check(!lines[waiting].sent && !lines[second].sent && !lines[same_set].sent,
+              "waiting_eviction: misses that need an entry or the waiting set are not sent");
+        check(wbuf_open() == WBUF - 1, "waiting_eviction: no eviction takes the last wbuf entry");
+
+        // Release the acknowledgments, the waiting eviction goes first in its set
+        hold_wb_ack = 0;
+        n = 0;
+        while ((waiting_sent < 0 || same_sent < 0) && n < 600) begin
+            step();
+            if (waiting_sent < 0 && lines[waiting].sent) waiting_sent = cycle;
+            if (same_sent < 0 && lines[same_set].sent) same_sent = cycle;
+            n++;
+        end
+        check(waiting_sent >= 0 && same_sent > waiting_sent,
+              $sformatf("waiting_eviction: read of the waiting miss in cycle %0d before the later miss to its set in %0d",
+                        waiting_sent, same_sent));
+        run_until_idle("waiting_eviction", 800);
+        check(m_valid[77][0] && m_tag[0][77][0] == waiting[LINE_W-1:SET_W] && m_valid[77][1] &&
+              m_tag[0][77][1] == same_set[LINE_W-1:SET_W], "waiting_eviction: set 77 holds both lines in the order of their misses");
+        default_grants();
+    endtask
+
     initial begin
         reset_model();
         do_reset();
@@ -1531,6 +1643,11 @@ module tb_rbh_mshr;
         p_lose = 50;
         test_random(5, 300, 1);
         test_request_fairness();
+        test_waiting_eviction();
+        test_random(6, 300, 0, 1);
+        p_abort = 10;
+        p_lose = 50;
+        test_random(7, 300, 1, 1);
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "rbh_mshr unit test failed");
         $finish;
