@@ -109,7 +109,10 @@ These rules settle every case where two pipes touch one line in one cycle.
   with ``stm_line``, ``ssq_*`` one cycle late), not hit ways, so the late hit
   and perform decisions never reach the allocation. A victim in an invalid
   way is never cancelled, and woken requests never touch a victim because
-  their way is held.
+  their way is held. The waiting eviction (see `Misses, wake-ups and MSHR
+  slots`_) is checked in the same way in every cycle it waits. A hit seen in
+  a cycle in which the other eviction owns the event ports is kept and
+  cancels the eviction at its next turn.
 - Commit and abort points. A snoop in P2 in the commit-point cycle of hart
   ``h`` ignores that hart's R and W bits and signature. A snoop in P2 in the
   abort-point cycle of hart ``h`` treats that hart's W lines as already
@@ -570,15 +573,73 @@ when no older overlapping load of its hart was waiting to replay.
 A new entry is visible to the CAM from the cycle after allocation. Its victim
 is found later in a three-stage pipeline shared by the whole MSHR file (tag
 read, victim choice, eviction), which can start a new allocation every cycle.
-Victim choice excludes the ways held by entries of its set and the way in the
-eviction stage, so no way is chosen twice. A victim that finds the eviction
-stage still busy is dropped, and its entry tries again after three cycles. The
-tag read waits while a victim that needs the write-back buffer waits in the
-eviction stage. A copy-A tag write lets a victim tag read go first, because it
+Beside the eviction stage sits one waiting-eviction register. Victim choice
+excludes the ways held by entries of its set and the ways in the eviction
+stage and the waiting register, so no way is chosen twice. A victim that finds
+the eviction stage still busy is dropped, and its entry tries again after
+three cycles. A copy-A tag write lets a victim tag read go first, because it
 only has to land before the fill. The victim tag read in turn waits while a
 load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
 MSHRs on consecutive cycles and is then allocated one per cycle, instead of
 making its own loads replay.
+
+An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
+and cannot take it in its cycle moves into the waiting register, with its
+entry, set, way, victim tag, kind and signature bits. It cannot take the entry
+while ``wbe_ready`` is low, while its line drains from the merge buffer, or
+while its line read is not granted. The eviction stage is then free for the
+next victim, so a miss that needs no entry (an invalid way or a silent drop)
+is allocated and sends its request while the older eviction waits for the
+home's acknowledgments. The table lists what the eviction stage does with its
+victim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Event to the entry
+   * - Go
+     - The victim needs no entry, or the waiting register is empty and the
+       entry, the drain and the line read are all available.
+     - ``alloc_done``
+   * - Cancel
+     - A pipe stage holds the victim line (see `Same-cycle rules`_).
+     - ``alloc_fail``, retry after three cycles
+   * - Wait
+     - The victim needs an entry that it cannot take now, and the waiting
+       register is empty.
+     - none, the eviction moves to the waiting register
+   * - Drop
+     - The victim needs an entry and the waiting register is full, which
+       means ``wbe_ready`` is low.
+     - ``alloc_fail``, retry after three cycles
+   * - Hold
+     - The waiting eviction owns the event ports.
+     - none
+
+While the register is full, misses to its set are not picked for a tag read,
+and a victim of that set in victim choice is dropped, as is one of the set
+of an eviction that moves to the register in that cycle. No miss can then
+pass the older eviction in its own set or take its way. A miss to the
+evicted line itself follows the eviction's write-back as before. The victim
+stays valid until the eviction goes, so an access to it hits and cancels the
+eviction, and afterwards the request of a new miss to the line waits while
+the wbuf holds it. Misses to the line of the waiting entry merge into that
+entry as secondaries. An eviction still never takes the last free entry,
+because ``wbe_ready`` needs two unreserved entries (see `Wbuf
+reservations`_).
+
+The waiting register and the eviction stage share the event ports
+(``alloc_done``, ``alloc_fail`` and their ID and way, ``alloc_upd_*`` and
+``sig_ins_*``). The waiting eviction owns them while ``wbe_ready`` is high or
+the eviction stage is empty, and the stage owns them otherwise. The choice
+reads flops and ``wbe_ready`` only, so the victim's set and way reach the
+line decode of ``rbh_arrays`` before the late grant decision. The drain and
+line-read requests (``ev_drain_*``, ``ev_lr_*``) and the wbuf entry request
+(``wbe_*``) name the waiting eviction whenever the register is full. The
+stage's own eviction can then go only if it needs no entry. ``rbh_mshr_sva``
+checks the register (``a_wait_*``).
 
 MSHR requests are staged round robin among the entries that are ready to send,
 starting after the entry staged last. The stage takes the next request in the
