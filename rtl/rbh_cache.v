@@ -449,6 +449,7 @@ module rbh_cache #(
   wire [         `RBH_REQ_OP_W-1:0] wreq_op;
   wire [           `RBH_LINE_W-1:0] wreq_line;
   wire [                WBUF_W-1:0] wreq_id;
+  wire                              wreq_hold;
   wire                              wdat_valid;
   wire                              wdat_ready;
   wire [                WBUF_W-1:0] wdat_id;
@@ -1015,6 +1016,9 @@ module rbh_cache #(
       .mack_valid        (mack_valid),
       .mack_ready        (mack_ready),
       .mack_id           (mack_id),
+      .wbh_valid         (wreq_valid),
+      .wbh_line          (wreq_line),
+      .wbh_hit           (wreq_hold),
       .grant_valid       (grant_valid),
       .grant_id          (grant_id),
       .rfd_valid         (rfd_valid),
@@ -1259,6 +1263,7 @@ module rbh_cache #(
       .wreq_op      (wreq_op),
       .wreq_line    (wreq_line),
       .wreq_id      (wreq_id),
+      .wreq_hold    (wreq_hold),
       .wdat_valid   (wdat_valid),
       .wdat_ready   (wdat_ready),
       .wdat_id      (wdat_id),

@@ -83,6 +83,7 @@ module rbh_coh #(
     input  wire [`RBH_REQ_OP_W-1:0] wreq_op,
     input  wire [  `RBH_LINE_W-1:0] wreq_line,
     input  wire [       WBUF_W-1:0] wreq_id,
+    input  wire                     wreq_hold,
     input  wire                     wdat_valid,
     output wire                     wdat_ready,
     input  wire [       WBUF_W-1:0] wdat_id,
@@ -158,14 +159,19 @@ module rbh_coh #(
       .avail(dat_avail)
   );
 
+  // Hold a write-back whose line has a read open
+  // The MSHR flags the line while its read waits for data, wakes its parked
+  // requests or waits to send the CompAck, so the write-back follows the CompAck.
+  wire wreq_go = wreq_valid & ~wreq_hold;
+
   // REQ round robin between MSHRs and the write-back buffer
   reg  req_last_wbuf_reg;
   wire req_pick_mshr;
   wire req_pick_wbuf;
 
-  assign req_pick_mshr = mreq_valid & (~wreq_valid | req_last_wbuf_reg);
-  assign req_pick_wbuf = wreq_valid & (~mreq_valid | ~req_last_wbuf_reg);
-  assign req_fire = req_avail & (mreq_valid | wreq_valid);
+  assign req_pick_mshr = mreq_valid & (~wreq_go | req_last_wbuf_reg);
+  assign req_pick_wbuf = wreq_go & (~mreq_valid | ~req_last_wbuf_reg);
+  assign req_fire = req_avail & (mreq_valid | wreq_go);
   assign mreq_ready = req_avail & req_pick_mshr;
   assign wreq_ready = req_avail & req_pick_wbuf;
 

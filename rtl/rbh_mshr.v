@@ -129,6 +129,9 @@ module rbh_mshr #(
     output wire                     mack_valid,
     input  wire                     mack_ready,
     output wire [       MSHR_W-1:0] mack_id,
+    input  wire                     wbh_valid,
+    input  wire [  `RBH_LINE_W-1:0] wbh_line,
+    output wire                     wbh_hit,
     input  wire                     grant_valid,
     input  wire [       MSHR_W-1:0] grant_id,
     input  wire                     rfd_valid,
@@ -189,6 +192,7 @@ module rbh_mshr #(
   wire    [              MSHRS-1:0] entry_tags_ok;
   wire    [              MSHRS-1:0] entry_upg_pending;
   wire    [              MSHRS-1:0] entry_data_recv;
+  wire    [              MSHRS-1:0] entry_wbh_hit;
   wire    [              MSHRS-1:0] room_one;
   wire    [              MSHRS-1:0] room_two;
   wire    [              MSHRS-1:0] alloc_want;
@@ -203,10 +207,11 @@ module rbh_mshr #(
   wire    [        MSHRS*ACC_W-1:0] st_cand_acc;
   wire    [    MSHRS*NUM_HARTS-1:0] entry_tx_busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Slot state and refill occupancy are read only by the bound checker.
+  // Slot state, refill occupancy and open reads are read only by the bound checker.
   wire    [        MSHRS*SLOTS-1:0] entry_slot_live;
   wire    [        MSHRS*SLOTS-1:0] entry_slot_fly;
   wire    [$clog2(RFB_BEATS+1)-1:0] rfb_count;
+  wire    [              MSHRS-1:0] entry_read_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Sequencer events
@@ -370,6 +375,9 @@ module rbh_mshr #(
           .req_sent      (mreq_valid && mreq_ready && req_stage_id_reg == g),
           .ack_want      (ack_want[g]),
           .ack_sent      (mack_valid && mack_ready && ack_stage_id_reg == g),
+          .wbh_valid     (wbh_valid),
+          .wbh_line      (wbh_line),
+          .wbh_hit       (entry_wbh_hit[g]),
           .beat_rcv      (rfd_valid && rfd_id == g),
           .beat_state    (rfd_state),
           .fill_done     (fill_done && fill_id == g),
@@ -409,6 +417,7 @@ module rbh_mshr #(
           .exp_data      (exp_data[g]),
           .upg_pending   (entry_upg_pending[g]),
           .data_recv     (entry_data_recv[g]),
+          .read_open     (entry_read_open[g]),
           .slot_live     (entry_slot_live[g*SLOTS+:SLOTS]),
           .slot_fly      (entry_slot_fly[g*SLOTS+:SLOTS])
       );
@@ -626,6 +635,7 @@ module rbh_mshr #(
   assign mreq_id         = req_stage_id_reg;
   assign mack_valid      = ack_stage_valid_reg;
   assign mack_id         = ack_stage_id_reg;
+  assign wbh_hit         = |entry_wbh_hit;
 
   // Upgrade grants
   assign upg_upd_valid   = grant_valid_reg;

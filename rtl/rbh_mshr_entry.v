@@ -39,6 +39,11 @@ module rbh_mshr_entry #(
     output wire ack_want,
     input  wire ack_sent,
 
+    // write-back waiting at the REQ arbitration
+    input  wire                   wbh_valid,
+    input  wire [`RBH_LINE_W-1:0] wbh_line,
+    output wire                   wbh_hit,
+
     // refill, fill and grant
     input wire                 beat_rcv,
     input wire [`RBH_ST_W-1:0] beat_state,
@@ -85,6 +90,7 @@ module rbh_mshr_entry #(
     output wire                     exp_data,
     output wire                     upg_pending,
     output wire                     data_recv,
+    output wire                     read_open,
     output wire [        SLOTS-1:0] slot_live,
     output wire [        SLOTS-1:0] slot_fly
 );
@@ -125,6 +131,9 @@ module rbh_mshr_entry #(
   reg tag_busy_reg;
   reg in_alloc_reg;
   reg staged_reg;
+  reg acked_reg;
+  reg acked_next;
+  reg yield_reg;
   reg [1:0] backoff_reg;
   reg [1:0] beats_reg;
   reg [SLOTS-1:0] live_reg;
@@ -147,6 +156,7 @@ module rbh_mshr_entry #(
   reg [SLOTS-1:0] store_before_next;
   reg [SLOTS-1:0] next_store;
   reg need_upg_next;
+  reg [SLOTS-1:0] resume;
   reg live_store;
   reg [SLOTS-1:0] ld_first;
   reg [SLOTS-1:0] st_first;
@@ -155,6 +165,15 @@ module rbh_mshr_entry #(
   integer h;
 
   wire need_upg = upg_mark_reg && !unique_reg;
+
+  // Read open from the request to the CompAck
+  wire open = (phase_reg == PH_WAIT || phase_reg == PH_WAKE || phase_reg == PH_ACK) && !acked_reg;
+
+  // Yield to a write-back of this line
+  // The write-back is held until the CompAck, so the entry stops waking its
+  // parked requests and sends the CompAck first. A woken transactional store
+  // needs a write-back entry, and the buffer cannot drain past the held one.
+  wire yield = yield_reg && !acked_reg;
 
   // Free slots, lowest first
   wire [SLOTS-1:0] free_slots = ~live_reg & ~spent_reg;
@@ -288,7 +307,7 @@ module rbh_mshr_entry #(
     // the requests served before CompAck.
     spent_next = spent_reg | (live_reg & ~live_next & {SLOTS{phase_reg == PH_WAKE}});
 
-    if (phase_reg == PH_ACK && ack_sent) begin
+    if (phase_reg == PH_ACK && (ack_sent || acked_reg)) begin
       rereq_next = 1'b0;
     end
   end
@@ -304,7 +323,8 @@ module rbh_mshr_entry #(
           store_before[k] = 1'b1;
         end
       end
-      released[k] = live_reg[k] && !fly_reg[k] && !(need_upg && store_before[k]) && !rereq_reg;
+      released[k] = live_reg[k] && !fly_reg[k] && !(need_upg && store_before[k]) && !rereq_reg &&
+          !yield;
     end
 
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -424,7 +444,8 @@ module rbh_mshr_entry #(
         end
       end
       released_kept[k] = live_next[k] && !fly_kept[k] &&
-          !(need_upg_next && store_before_next[k]) && !rereq_next;
+          !(need_upg_next && store_before_next[k]) && !rereq_next && !yield;
+      resume[k] = live_next[k] && !(need_upg_next && store_before_next[k]);
     end
 
     live_store = 1'b0;
@@ -496,9 +517,12 @@ module rbh_mshr_entry #(
         end
       end
       PH_ACK: begin
-        if (ack_sent) begin
+        // Wake the requests that a yield left parked, on the line still held
+        if (ack_sent || acked_reg) begin
           if (live_next == {SLOTS{1'b0}}) begin
             phase_next = PH_IDLE;
+          end else if (!rereq_reg && |resume) begin
+            phase_next = PH_WAKE;
           end else begin
             phase_next = PH_REQ;
             lost_next  = snl;
@@ -517,6 +541,9 @@ module rbh_mshr_entry #(
     if (phase_next == PH_IDLE) begin
       held_next = 1'b0;
     end
+
+    // Keep the CompAck sent through the wake-up after a yield
+    acked_next = (phase_next == PH_WAKE || phase_next == PH_ACK) && (acked_reg || ack_sent);
   end
 
   // Entry state
@@ -535,6 +562,8 @@ module rbh_mshr_entry #(
       tag_busy_reg <= 1'b0;
       in_alloc_reg <= 1'b0;
       staged_reg   <= 1'b0;
+      acked_reg    <= 1'b0;
+      yield_reg    <= 1'b0;
       backoff_reg  <= 2'd0;
       beats_reg    <= 2'd0;
       live_reg     <= {SLOTS{1'b0}};
@@ -551,6 +580,8 @@ module rbh_mshr_entry #(
       rereq_reg    <= rereq_next;
       got_resp_reg <= got_resp_next;
       tags_ok_reg  <= tags_ok_next;
+      acked_reg    <= acked_next;
+      yield_reg    <= wbh_valid && wbh_hit;
       live_reg     <= live_next;
       fly_reg      <= fly_next;
       older_reg    <= older_next;
@@ -610,7 +641,8 @@ module rbh_mshr_entry #(
   assign alloc_want = phase_reg == PH_ALLOC && !in_alloc_reg && backoff_reg == 2'd0 && |live_reg;
   assign tag_want = held_reg && !tags_ok_reg && !tag_busy_reg && phase_reg != PH_IDLE;
   assign req_want = phase_reg == PH_REQ && !staged_reg && |live_reg;
-  assign ack_want = phase_reg == PH_ACK;
+  assign ack_want = phase_reg == PH_ACK && !acked_reg;
+  assign wbh_hit = open && line_reg == wbh_line;
 
   assign valid = phase_reg != PH_IDLE;
   assign line = line_reg;
@@ -629,6 +661,7 @@ module rbh_mshr_entry #(
         op_reg == `RBH_REQ_UPGRADE && !lost_reg;
   assign data_recv   = got_resp_reg &&
         (phase_reg == PH_WAIT || phase_reg == PH_WAKE || phase_reg == PH_ACK);
+  assign read_open = open;
   assign slot_live = live_reg;
   assign slot_fly = fly_reg;
 

@@ -8,35 +8,41 @@ module rbh_coh_sva #(
     parameter RSP_CREDITS = `RBH_RSP_CREDITS_DEF,
     parameter MSHR_W      = 4
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              m_req_valid,
-    input logic              m_req_crd,
-    input logic              m_rsp_valid,
-    input logic              m_rsp_crd,
-    input logic              m_dat_valid,
-    input logic              m_dat_crd,
-    input logic              s_snp_crd,
-    input logic              s_rsp_crd,
-    input logic              s_dat_crd,
-    input logic              slot_release,
-    input logic              rsp_in_valid_reg,
-    input logic              rfd_release,
-    input logic              dat_in_drop,
-    input logic              mreq_valid,
-    input logic              mreq_ready,
-    input logic              wreq_valid,
-    input logic              wreq_ready,
-    input logic              mack_ready,
-    input logic              srsp_ready,
-    input logic              sdat_valid,
-    input logic              wdat_ready,
-    input logic              grant_valid,
-    input logic [MSHR_W-1:0] grant_id,
-    input logic [ MSHRS-1:0] exp_grant,
-    input logic              rfd_valid,
-    input logic [MSHR_W-1:0] rfd_id,
-    input logic [ MSHRS-1:0] exp_data
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     m_req_valid,
+    input logic [`RBH_REQ_OP_W-1:0] m_req_op,
+    input logic [  `RBH_LINE_W-1:0] m_req_addr,
+    input logic [   `RBH_TXN_W-1:0] m_req_txn,
+    input logic                     m_req_crd,
+    input logic                     m_rsp_valid,
+    input logic                     m_rsp_op,
+    input logic [`RBH_SNP_ID_W-1:0] m_rsp_id,
+    input logic                     m_rsp_crd,
+    input logic                     m_dat_valid,
+    input logic                     m_dat_crd,
+    input logic                     s_snp_crd,
+    input logic                     s_rsp_crd,
+    input logic                     s_dat_crd,
+    input logic                     slot_release,
+    input logic                     rsp_in_valid_reg,
+    input logic                     rfd_release,
+    input logic                     dat_in_drop,
+    input logic                     mreq_valid,
+    input logic                     mreq_ready,
+    input logic                     wreq_valid,
+    input logic                     wreq_ready,
+    input logic                     wreq_hold,
+    input logic                     mack_ready,
+    input logic                     srsp_ready,
+    input logic                     sdat_valid,
+    input logic                     wdat_ready,
+    input logic                     grant_valid,
+    input logic [       MSHR_W-1:0] grant_id,
+    input logic [        MSHRS-1:0] exp_grant,
+    input logic                     rfd_valid,
+    input logic [       MSHR_W-1:0] rfd_id,
+    input logic [        MSHRS-1:0] exp_data
 );
 
   // Outbound credits counted at the port
@@ -113,6 +119,46 @@ module rbh_coh_sva #(
   a_snoop_data_first :
   assert property (@(posedge clk) disable iff (!rst_n) sdat_valid |-> !wdat_ready);
 
+  // Reads open at the port, from the request to the CompAck
+  logic [      MSHRS-1:0] read_open;
+  logic [`RBH_LINE_W-1:0] read_line   [MSHRS];
+  logic [      MSHRS-1:0] read_hit;
+  logic                   req_is_read;
+  logic                   req_is_wb;
+
+  assign req_is_read = m_req_valid && !m_req_txn[`RBH_TXN_WBUF_BIT] &&
+      (m_req_op == `RBH_REQ_READ_SHARED || m_req_op == `RBH_REQ_READ_UNIQUE ||
+       m_req_op == `RBH_REQ_UPGRADE);
+  assign req_is_wb = m_req_valid && m_req_txn[`RBH_TXN_WBUF_BIT] &&
+      (m_req_op == `RBH_REQ_WB_RELEASE || m_req_op == `RBH_REQ_WB_KEEP ||
+       m_req_op == `RBH_REQ_EVICT);
+
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) read_hit[i] = read_open[i] && read_line[i] == m_req_addr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open <= '0;
+    end else begin
+      if (m_rsp_valid && m_rsp_op == `RBH_RSPO_COMP_ACK && int'(m_rsp_id) < MSHRS) begin
+        read_open[m_rsp_id[MSHR_W-1:0]] <= 1'b0;
+      end
+      if (req_is_read && int'(m_req_txn) < MSHRS) begin
+        read_open[m_req_txn[MSHR_W-1:0]] <= 1'b1;
+        read_line[m_req_txn[MSHR_W-1:0]] <= m_req_addr;
+      end
+    end
+  end
+
+  // Send no WriteBack or Evict of a line before the CompAck of its read, nor
+  // in the cycle of that CompAck
+  a_wb_after_compack :
+  assert property (@(posedge clk) disable iff (!rst_n) req_is_wb |-> read_hit == '0);
+
+  a_held_wb_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) wreq_hold |-> !wreq_ready);
+
   // Routing only to IDs that expect the message
   a_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> exp_grant[grant_id]);
@@ -132,8 +178,13 @@ bind rbh_coh rbh_coh_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .m_req_valid     (m_req_valid),
+    .m_req_op        (m_req_op),
+    .m_req_addr      (m_req_addr),
+    .m_req_txn       (m_req_txn),
     .m_req_crd       (m_req_crd),
     .m_rsp_valid     (m_rsp_valid),
+    .m_rsp_op        (m_rsp_op),
+    .m_rsp_id        (m_rsp_id),
     .m_rsp_crd       (m_rsp_crd),
     .m_dat_valid     (m_dat_valid),
     .m_dat_crd       (m_dat_crd),
@@ -148,6 +199,7 @@ bind rbh_coh rbh_coh_sva #(
     .mreq_ready      (mreq_ready),
     .wreq_valid      (wreq_valid),
     .wreq_ready      (wreq_ready),
+    .wreq_hold       (wreq_hold),
     .mack_ready      (mack_ready),
     .srsp_ready      (srsp_ready),
     .sdat_valid      (sdat_valid),

@@ -19,6 +19,7 @@ module rbh_mshr_sva #(
     input wire                           mreq_ready,
     input wire [             MSHR_W-1:0] mreq_id,
     input wire                           wbq_hit,
+    input wire [              MSHRS-1:0] entry_read_open,
     input wire [              MSHRS-1:0] req_want,
     input wire                           req_any,
     input wire [             MSHR_W-1:0] req_pick,
@@ -193,6 +194,10 @@ module rbh_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
         mreq_valid |-> !ack_owed_reg[mreq_id] && !wbq_hit);
 
+  // Report a read open exactly while it owes its CompAck
+  a_read_open_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_read_open == ack_owed_reg);
+
   a_request_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n) !starved);
 
@@ -247,6 +252,7 @@ bind rbh_mshr rbh_mshr_sva #(
     .mreq_ready     (mreq_ready),
     .mreq_id        (mreq_id),
     .wbq_hit        (wbq_hit),
+    .entry_read_open(entry_read_open),
     .req_want       (req_want),
     .req_any        (req_any),
     .req_pick       (req_pick),

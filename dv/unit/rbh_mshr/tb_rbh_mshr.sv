@@ -96,6 +96,12 @@ module tb_rbh_mshr;
     logic [`RBH_BEAT_W-1:0] wdat_data;
     logic [WBUF-1:0] exp_ack, exp_evict_ack;
 
+    // Write-back line checked against the open reads
+    logic wbh_valid, wbh_hit;
+    logic [LINE_W-1:0] wbh_line;
+    assign wbh_valid = wreq_valid;
+    assign wbh_line  = wreq_line;
+
     rbh_mshr #(
         .NUM_HARTS(NUM_HARTS)
     ) dut (
@@ -640,7 +646,7 @@ module tb_rbh_mshr;
         end
 
         // Write-back channel
-        wreq_ready = !hold_wb_ack && $urandom_range(99) < p_wreq;
+        wreq_ready = !hold_wb_ack && !wbh_hit && $urandom_range(99) < p_wreq;
         wdat_ready = $urandom_range(99) < p_wdat;
         wack_valid = 1'b0;
         wack_id = '0;
