@@ -109,6 +109,7 @@ module tb_rbh_coh;
   logic [`RBH_REQ_OP_W-1:0]  wreq_op;
   logic [       LINE_W-1:0]  wreq_line;
   logic [       WBUF_W-1:0]  wreq_id;
+  logic                      wreq_hold;
   logic                      wdat_valid;
   logic                      wdat_ready;
   logic [       WBUF_W-1:0]  wdat_id;
@@ -194,6 +195,7 @@ module tb_rbh_coh;
       .wreq_op      (wreq_op),
       .wreq_line    (wreq_line),
       .wreq_id      (wreq_id),
+      .wreq_hold    (wreq_hold),
       .wdat_valid   (wdat_valid),
       .wdat_ready   (wdat_ready),
       .wdat_id      (wdat_id),
@@ -320,6 +322,8 @@ module tb_rbh_coh;
   int m_timer[MSHRS];
   int m_block[MSHRS];
   int mreq_pending[$];
+  bit h_read_open[MSHRS];
+  logic [LINE_W-1:0] h_read_line[MSHRS];
   int mack_pending[$];
   int release_q[$];
 
@@ -364,6 +368,7 @@ module tb_rbh_coh;
   int chance_rsp_send;
   int chance_dat_send;
   int chance_release;
+  int chance_same_line;
   bit bursty;
   bit quiet;
   int strays_sent;
@@ -408,6 +413,11 @@ module tb_rbh_coh;
     return m_state[id] == M_SENT && (m_op[id] != `RBH_REQ_UPGRADE || m_flipped[id]);
   endfunction
 
+  // A read from its request to its CompAck, as the MSHR reports it
+  function automatic bit mshr_read_open(input int id);
+    return m_state[id] == M_SENT || m_state[id] == M_GOT || m_state[id] == M_ACKQ;
+  endfunction
+
   function automatic bit wbuf_exp_ack(input int id);
     return w_state[id] == W_WAIT && w_op[id] != `RBH_REQ_EVICT;
   endfunction
@@ -445,6 +455,8 @@ module tb_rbh_coh;
       m_beats[i] = 0;
       m_timer[i] = 0;
       m_block[i] = 0;
+      h_read_open[i] = 0;
+      h_read_line[i] = '0;
     end
     mreq_pending.delete();
     mack_pending.delete();
@@ -512,6 +524,7 @@ module tb_rbh_coh;
     wreq_op = '0;
     wreq_line = '0;
     wreq_id = '0;
+    wreq_hold = 0;
     wdat_valid = 0;
     wdat_id = '0;
     wdat_beat = 0;
@@ -532,6 +545,7 @@ module tb_rbh_coh;
   // Allocate new MSHR and write-back traffic
   task automatic allocate();
     int id;
+    int other;
     if (!quiet && chance(chance_mshr)) begin
       id = pick(MSHRS);
       if (m_state[id] == M_IDLE && m_block[id] <= cycle) begin
@@ -550,6 +564,10 @@ module tb_rbh_coh;
         w_state[id] = W_QUEUED;
         w_op[id] = `RBH_REQ_OP_W'(`RBH_REQ_WB_RELEASE + pick(3));
         w_line[id] = random_line();
+        if (chance(chance_same_line)) begin
+          other = pick(MSHRS);
+          if (mshr_read_open(other)) w_line[id] = m_line[other];
+        end
         w_beats[id] = 0;
         h_w_req_seen[id] = 0;
         h_w_beats_seen[id] = 0;
@@ -601,6 +619,9 @@ module tb_rbh_coh;
       wreq_op = w_op[wreq_pending[0]];
       wreq_line = w_line[wreq_pending[0]];
       wreq_id = WBUF_W'(wreq_pending[0]);
+      for (int i = 0; i < MSHRS; i++)
+        if (mshr_read_open(i) && m_line[i] == wreq_line) wreq_hold = 1;
+      if (wreq_hold) seen["REQ held for a read"]++;
     end
     if (wdat_pending.size() > 0) begin
       wdat_valid = 1;
@@ -1043,6 +1064,8 @@ module tb_rbh_coh;
       seen[m_req_txn[`RBH_TXN_WBUF_BIT] ? "REQ from wbuf" : "REQ from MSHR"]++;
       if (matched && !request.txn[`RBH_TXN_WBUF_BIT]) begin
         id = int'(request.txn);
+        h_read_open[id] = 1;
+        h_read_line[id] = request.line;
         if (request.op == `RBH_REQ_UPGRADE && !m_flip[id]) begin
           ack.ready_at = cycle + 2 + pick(16);
           ack.stray = 0;
@@ -1065,6 +1088,10 @@ module tb_rbh_coh;
       end else if (matched) begin
         id = int'(request.txn) - MSHRS;
         h_w_req_seen[id] = 1;
+        for (int i = 0; i < MSHRS; i++)
+          check(!(h_read_open[i] && h_read_line[i] == request.line), $sformatf(
+                "WriteBack or Evict txn %0d of a line whose read ID %0d has sent no CompAck",
+                request.txn, i));
         if (request.op == `RBH_REQ_EVICT) begin
           ack.ready_at = cycle + 1 + pick(12);
           ack.stray = 0;
@@ -1087,6 +1114,7 @@ module tb_rbh_coh;
         if (rsp_ack_q.size() > 0) begin
           id = int'(rsp_ack_q[0].id);
           void'(rsp_ack_q.pop_front());
+          h_read_open[id] = 0;
           m_state[id] = M_IDLE;
           m_block[id] = cycle + 2;
         end
@@ -1158,7 +1186,8 @@ module tb_rbh_coh;
     end
 
     // Progress whenever the engine holds a credit
-    check_progress(CH_REQ, sent[CH_REQ], mreq_pending.size() > 0 || wreq_pending.size() > 0 ||
+    check_progress(CH_REQ, sent[CH_REQ], mreq_pending.size() > 0 ||
+                   (wreq_pending.size() > 0 && !wreq_hold) ||
                    req_mshr_q.size() > 0 || req_wbuf_q.size() > 0, "REQ");
     check_progress(CH_RSP, sent[CH_RSP], mack_pending.size() > 0 || srsp_pending.size() > 0 ||
                    rsp_ack_q.size() > 0 || rsp_snp_q.size() > 0, "RSP");
@@ -1390,6 +1419,7 @@ module tb_rbh_coh;
     chance_rsp_send = 40 + pick(60);
     chance_dat_send = 40 + pick(60);
     chance_release = 1 + pick(8);
+    chance_same_line = 0;
     $display("cycle %0d: phase %s, %0d passed, %0d failed so far", cycle, name, passed, failed);
   endtask
 
@@ -1469,6 +1499,9 @@ module tb_rbh_coh;
     run(PHASE_CYCLES);
     set_phase("single credit", 40, 40, 40, 5, 30, 30, 30, 1);
     run(PHASE_CYCLES);
+    set_phase("write-backs of open reads", 40, 40, 30, 5, 70, 20, 70, 8);
+    chance_same_line = 60;
+    run(PHASE_CYCLES);
     drain();
 
     // Reset in the middle of busy traffic
@@ -1481,10 +1514,12 @@ module tb_rbh_coh;
     set_phase("saturated", 80, 80, 80, 10, 100, 100, 100, OUT_CREDIT_MAX);
     run(PHASE_CYCLES);
     set_phase("mixed starvation", 50, 50, 50, 10, 20, 5, 15, 3);
+    chance_same_line = 40;
     run(PHASE_CYCLES);
     drain();
 
     $display("strays sent: %0d", strays_sent);
+    check(seen.exists("REQ held for a read"), "no write-back met an open read of its line");
     foreach (seen[name]) $display("  %-18s %0d", name, seen[name]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rbh_coh unit test failed");
