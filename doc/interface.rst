@@ -865,9 +865,22 @@ than its request and the data beats of a snoop no earlier than its SnpResp.
 Snoop responses may leave in a different order from their snoops.
 
 For one line, the cache has at most one ReadShared, ReadUnique or Upgrade
-outstanding, and never while a WriteBack or Evict of that line is outstanding.
-It may have several WriteBacks of one line outstanding (a clean copy and a
-later eviction), sent in the order in which they were created.
+outstanding. A read is outstanding from its request until its CompAck is sent,
+and a WriteBack or Evict from its request until its acknowledgment is
+received. Reads and write-backs of one line never overlap, in either direction:
+
+- A read of a line is not sent while a WriteBack or Evict of that line is
+  outstanding.
+- A WriteBack or Evict of a line is not sent while a read of that line is
+  outstanding. It is sent in a later cycle than the CompAck of that read,
+  never in the same cycle.
+
+The cache may have several WriteBacks of one line outstanding (a clean copy
+and a later eviction), sent in the order in which they were created. A
+WriteBack or Evict that waits for a CompAck delays the write-backs of other
+lines behind it. Requests parked on the read may then be served after its
+CompAck, and a snoop that takes the line in between makes them read it again
+with a new request, which waits for the WriteBack's acknowledgment.
 
 Snoop timing
 ~~~~~~~~~~~~

@@ -619,7 +619,10 @@ When a woken request comes back with ``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``,
 its entry wakes nothing more. Once every request in flight has come back, the
 entry sends CompAck and then a new request for the line with the same ID, a
 ReadUnique when a store remains and a ReadShared otherwise. The remaining
-requests keep their order and wake after the new fill.
+requests keep their order and wake after the new fill. An entry whose line
+has a write-back waiting for its CompAck also stops waking, and wakes the
+rest after the CompAck without a new request (see `Reads and write-backs of
+one line`_).
 
 An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
 its Upgrade and its way. From then on it expects refill data and no
@@ -688,6 +691,77 @@ credit per beat written. In the cycle in which the last beat is written, the
 entry queries every signature (``sfq``), and in the next cycle it drives
 ``fill_upd`` with the granted state and ``fill_upd_rset`` set for each hart
 that is transactional and hits. Wake-ups start in the cycle after that.
+
+Reads and write-backs of one line
+---------------------------------
+
+``rbh_coh`` takes one request per cycle on REQ out, round robin between the
+MSHR request staged in ``rbh_mshr`` and the request that ``rbh_wbuf``
+presents, which is its lowest-numbered entry that may send. Two combinational
+checks keep the reads and write-backs of a line apart, one for each
+direction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - High when
+     - Effect
+   * - ``wbq_hit``
+     - ``rbh_wbuf``
+     - a valid write-back-buffer entry, sent or not, holds the line of the
+       staged MSHR request (``wbq_line``)
+     - ``mreq_valid`` is low, so the read waits for the acknowledgment
+   * - ``wreq_hold``
+     - ``rbh_mshr``
+     - an MSHR entry whose read is open holds the line of the presented
+       write-back (``wreq_line``)
+     - the write-back takes no turn in the REQ round robin
+
+An entry's read is open in its wait, wake-up and CompAck phases, from the
+cycle after its request is taken to the cycle in which its CompAck is taken
+(``read_open``). A CompAck taken in cycle ``t`` is on the port in ``t+1``, and
+a write-back held until ``t`` can be taken in ``t+1`` at the earliest, so it
+is on the port in ``t+2``. A read and a write-back of one line are never both
+ready in one cycle, because a valid entry of the line drops the read through
+``wbq_hit``. A write-back entry created in the cycle in which the read is taken
+presents itself in the next cycle at the earliest, when the entry is already
+waiting, so the hold needs no bypass. The WriteBack's data beats follow its
+request as before, because the buffer offers a beat only for a sent entry.
+
+The hold path runs from the buffer's send choice through its line multiplexer
+to the 16 line compares of the entries, their OR and the arbitration into the
+REQ flops, ``mreq_ready`` and ``wreq_ready``. It mirrors the path of
+``wbq_hit``, which runs from the staged request through a 16-way line
+multiplexer and 8 compares into the same arbitration. In the unit layouts the
+compares and the OR are the only logic between the input and output budgets
+of ``rbh_mshr``.
+
+The buffer sends in index order, so a held entry keeps every higher-numbered
+entry off the port until the CompAck. The CompAck must therefore never wait
+for the buffer. Before its CompAck an entry waits for its data or grant, for
+its parked requests to be woken, and for an RSP-out credit. The data and the
+credits come from the home, which serves the read without any other request
+of this cache. Loads and plain stores are woken without the buffer, but a
+woken transactional store enters S0 only with a buffer reservation, and the
+buffer may be full behind the held entry. An entry therefore yields to a
+write-back of its line. When the presented write-back matches it
+(``yield_reg``, registered from the hold compare), it wakes no further
+request, lets the woken ones return (they already hold their reservations),
+and sends its CompAck. Requests still parked are woken after the CompAck in a
+second wake-up, on the line and way that the entry still holds
+(``acked_reg``), and the entry then ends without a second CompAck. The read is
+closed by then, so the write-back leaves. A snoop in the second wake-up is
+answered from the line's state like that of any line in the cache, and a
+woken request that finds the line gone asks for it again with a new request,
+which ``wbq_hit`` keeps behind the write-back. Each held write-back thus
+waits for one CompAck, and that CompAck waits only for the home and for pipe
+passes of requests already woken, so the buffer always drains.
+
+``rbh_coh_sva`` records the reads open on the port and asserts that no
+WriteBack or Evict of such a line is sent, in every test
+(``a_wb_after_compack``).
 
 Signature
 ---------
