@@ -194,6 +194,8 @@ module rbh_cache #(
   wire                              smb_cc_valid;
   wire                              smb_cc_busy;
   wire                              smb_cc_pop;
+  wire [                 SET_W-1:0] smb_cc_pop_set;
+  wire [                 WAY_W-1:0] smb_cc_pop_way;
   wire                              snp_lr_req;
   wire [                 SET_W-1:0] snp_lr_set;
   wire [                 WAY_W-1:0] snp_lr_way;
@@ -329,6 +331,9 @@ module rbh_cache #(
   wire [     SNP_CREDITS*SET_W-1:0] snp_drain_set;
   wire [     SNP_CREDITS*WAY_W-1:0] snp_drain_way;
   wire [           SNP_CREDITS-1:0] snp_drain_busy;
+  wire [           SNP_CREDITS-1:0] snp_drain_copy;
+  wire [           SNP_CREDITS-1:0] snp_copy_present;
+  wire [           SNP_CREDITS-1:0] snp_copy_read;
   wire                              ev_drain_valid;
   wire [                 SET_W-1:0] ev_drain_set;
   wire [                 WAY_W-1:0] ev_drain_way;
@@ -716,7 +721,8 @@ module rbh_cache #(
       .MSHRS       (MSHRS),
       .WBUF        (WBUF),
       .SMB_ENTRIES (SMB_ENTRIES),
-      .HOLD_ENTRIES(HOLD_ENTRIES)
+      .HOLD_ENTRIES(HOLD_ENTRIES),
+      .SNP_SLOTS   (SNP_CREDITS)
   ) u_stpipe (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -778,6 +784,8 @@ module rbh_cache #(
       .smb_cc_valid      (smb_cc_valid),
       .smb_cc_busy       (smb_cc_busy),
       .smb_cc_pop        (smb_cc_pop),
+      .smb_cc_pop_set    (smb_cc_pop_set),
+      .smb_cc_pop_way    (smb_cc_pop_way),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -815,6 +823,10 @@ module rbh_cache #(
       .snp_p2_inv        (p2_hit_inv),
       .snp_p2_set        (p2_hit_set),
       .snp_p2_way        (p2_hit_way),
+      .snp_slot_set      (snp_drain_set),
+      .snp_slot_way      (snp_drain_way),
+      .snp_copy_present  (snp_copy_present),
+      .snp_copy_read     (snp_copy_read),
       .vic_set           (vic_set),
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
@@ -898,6 +910,7 @@ module rbh_cache #(
       .snp_drain_set  (snp_drain_set),
       .snp_drain_way  (snp_drain_way),
       .snp_drain_busy (snp_drain_busy),
+      .snp_drain_copy (snp_drain_copy),
       .ev_drain_valid (ev_drain_valid),
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
@@ -907,8 +920,8 @@ module rbh_cache #(
       .cc_way         (smb_cc_way),
       .cc_busy        (smb_cc_busy),
       .hold_clr_valid (smb_cc_pop),
-      .hold_clr_set   (smb_cc_set),
-      .hold_clr_way   (smb_cc_way),
+      .hold_clr_set   (smb_cc_pop_set),
+      .hold_clr_way   (smb_cc_pop_way),
       .commit_point   (commit_point),
       .abort_point    (abort_point)
   );
@@ -1156,6 +1169,9 @@ module rbh_cache #(
       .snp_drain_set  (snp_drain_set),
       .snp_drain_way  (snp_drain_way),
       .snp_drain_busy (snp_drain_busy),
+      .snp_drain_copy (snp_drain_copy),
+      .snp_copy_present(snp_copy_present),
+      .snp_copy_read  (snp_copy_read),
       .snp_lr_req     (snp_lr_req),
       .snp_lr_set     (snp_lr_set),
       .snp_lr_way     (snp_lr_way),

@@ -62,6 +62,11 @@ module rbh_snoop #(
     output wire [SNP_CREDITS*SET_W-1:0] snp_drain_set,
     output wire [SNP_CREDITS*WAY_W-1:0] snp_drain_way,
     input  wire [      SNP_CREDITS-1:0] snp_drain_busy,
+    output wire [      SNP_CREDITS-1:0] snp_drain_copy,
+
+    // queued clean copies of the slot lines, and the copies a line read takes
+    input  wire [      SNP_CREDITS-1:0] snp_copy_present,
+    output wire [      SNP_CREDITS-1:0] snp_copy_read,
     output wire                      snp_lr_req,
     output wire [         SET_W-1:0] snp_lr_set,
     output wire [         WAY_W-1:0] snp_lr_way,
@@ -132,6 +137,7 @@ module rbh_snoop #(
   reg [    SLOTS-1:0] beat_reg;
   reg [    SLOTS-1:0] lr_wait_reg;
   reg [    SLOTS-1:0] wb_wait_reg;
+  reg [    SLOTS-1:0] copy_wait_reg;
   reg [     ID_W-1:0] slot_id_reg   [0:SLOTS-1];
   reg [     ST_W-1:0] slot_state_reg[0:SLOTS-1];
   reg [    SET_W-1:0] slot_set_reg  [0:SLOTS-1];
@@ -330,8 +336,18 @@ module rbh_snoop #(
   // Every slot that waits for a line read has its line drained at once, and
   // the oldest slot whose line has drained reads it. A second snoop would
   // otherwise start its drain only after the first line read.
+  //
+  // A line with a queued clean copy is read first as that copy. Its held
+  // merge-buffer entries are left out of the drain, and the read goes to the
+  // write-back buffer as well. A slot that waits for the copy takes the same
+  // read as its data, and a slot that needs the line as it is now reads it
+  // again once the held entries have written. Neither waits for the copies
+  // queued ahead of its own.
   reg               cap_valid_reg;
+  reg               cap_keep_reg;
+  reg  [ SLOTS-1:0] p3_onehot_reg;
   reg  [SLOT_W-1:0] cap_slot_reg;
+  wire [ SLOTS-1:0] copy_mode;
 
   wire [ SLOTS-1:0] lr_ready;
   wire [ SLOTS-1:0] lr_pick;
@@ -344,13 +360,18 @@ module rbh_snoop #(
 
   generate
     for (drain = 0; drain < SLOTS; drain = drain + 1) begin : g_drain
-      assign snp_drain_valid[drain] = lr_wait_reg[drain];
+      assign snp_drain_valid[drain] = lr_wait_reg[drain] || copy_wait_reg[drain];
+      assign snp_drain_copy[drain] = copy_wait_reg[drain] && !p3_onehot_reg[drain];
       assign snp_drain_set[drain*SET_W+:SET_W] = slot_set_reg[drain];
       assign snp_drain_way[drain*WAY_W+:WAY_W] = slot_way_reg[drain];
     end
   endgenerate
 
-  assign lr_ready = lr_wait_reg & ~snp_drain_busy;
+  // A live write-set line keeps its W bit until the abort point in P3, so
+  // the copy read waits one cycle after P2. In P3 the drain still counts the
+  // held entries, so no line read then passes them.
+  assign copy_mode = copy_wait_reg & snp_copy_present & ~p3_onehot_reg;
+  assign lr_ready = (lr_wait_reg | copy_mode) & ~snp_drain_busy;
   assign lr_pick = oldest(lr_ready);
 
   always @* begin : b_lr_pick
@@ -372,6 +393,10 @@ module rbh_snoop #(
   assign snp_lr_set = lr_pick_set;
   assign snp_lr_way = lr_pick_way;
   assign lr_done    = snp_lr_req & snp_lr_gnt;
+  assign snp_copy_read = lr_pick & copy_mode & {SLOTS{lr_done}};
+
+  // Keep the read data unless it was only the copy of a line still needed
+  wire lr_keep = ~|(lr_pick & copy_mode & lr_wait_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -383,6 +408,7 @@ module rbh_snoop #(
 
   always @(posedge clk) begin
     cap_slot_reg <= lr_pick_slot;
+    cap_keep_reg <= lr_keep;
   end
 
   // Wbuf data read
@@ -503,6 +529,14 @@ module rbh_snoop #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p3_onehot_reg <= {SLOTS{1'b0}};
+    end else begin
+      p3_onehot_reg <= p2_onehot;
+    end
+  end
+
   // Free a slot once its response and data have left
   wire [SLOTS-1:0] free_now;
 
@@ -521,6 +555,7 @@ module rbh_snoop #(
       beat_reg    <= {SLOTS{1'b0}};
       lr_wait_reg <= {SLOTS{1'b0}};
       wb_wait_reg <= {SLOTS{1'b0}};
+      copy_wait_reg <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         older_reg[i] <= {SLOTS{1'b0}};
       end
@@ -545,6 +580,8 @@ module rbh_snoop #(
           beat_reg[i]    <= 1'b0;
           lr_wait_reg[i] <= answer_array;
           wb_wait_reg[i] <= answer_wbuf & ~p2_wb_ready;
+          copy_wait_reg[i] <= line_hit &
+              (answer_array | (answer_wbuf & ~p2_wb_ready & wsq_clean_copy));
         end
 
         // Retire the response
@@ -552,18 +589,27 @@ module rbh_snoop #(
           rsp_reg[i] <= 1'b0;
         end
 
-        // Retire the line read
+        // Retire the line read, or the copy read ahead of it
+        if (!p2_onehot[i] && copy_wait_reg[i] && !snp_copy_present[i]) begin
+          copy_wait_reg[i] <= 1'b0;
+        end
         if (lr_pick[i] && lr_done) begin
-          lr_wait_reg[i] <= 1'b0;
+          if (copy_mode[i]) begin
+            copy_wait_reg[i] <= 1'b0;
+            wb_wait_reg[i]   <= 1'b0;
+          end else begin
+            lr_wait_reg[i] <= 1'b0;
+          end
         end
 
         // Capture line data
-        if (cap_valid_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+        if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
           ready_reg[i] <= 1'b1;
         end
         if (wb_pick[i] && wb_take) begin
-          ready_reg[i]   <= 1'b1;
-          wb_wait_reg[i] <= 1'b0;
+          ready_reg[i]     <= 1'b1;
+          wb_wait_reg[i]   <= 1'b0;
+          copy_wait_reg[i] <= 1'b0;
         end
 
         // Advance the data beats
@@ -588,7 +634,7 @@ module rbh_snoop #(
         slot_way_reg[i]   <= hit_way;
         slot_wbuf_reg[i]  <= wsq_id;
       end
-      if (cap_valid_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+      if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
         slot_data_reg[i] <= line_rdata;
       end else if (p2_onehot[i] && p2_wb_ready) begin
         slot_data_reg[i] <= wsr_data;

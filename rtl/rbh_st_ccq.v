@@ -2,13 +2,14 @@
 `include "rbh_defs.vh"
 
 module rbh_st_ccq #(
-    parameter WAYS    = `RBH_WAYS_DEF,
-    parameter SET_W   = 7,
-    parameter WAY_W   = 3,
-    parameter WBUF_W  = 3,
-    parameter ENTRIES = 4,
-    parameter PTR_W   = $clog2(ENTRIES),
-    parameter CNT_W   = $clog2(ENTRIES + 1)
+    parameter WAYS      = `RBH_WAYS_DEF,
+    parameter SET_W     = 7,
+    parameter WAY_W     = 3,
+    parameter WBUF_W    = 3,
+    parameter SNP_SLOTS = `RBH_SNP_CREDITS_DEF,
+    parameter ENTRIES   = 4,
+    parameter PTR_W     = $clog2(ENTRIES),
+    parameter CNT_W     = $clog2(ENTRIES + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,18 +25,28 @@ module rbh_st_ccq #(
     output wire [ WAYS-1:0] line_pend,
     output wire             full,
 
+    // snoop slot lines, copies present and copies read by a snoop line read
+    input  wire [SNP_SLOTS*SET_W-1:0] snp_slot_set,
+    input  wire [SNP_SLOTS*WAY_W-1:0] snp_slot_way,
+    output wire [      SNP_SLOTS-1:0] snp_copy_present,
+    input  wire [      SNP_SLOTS-1:0] snp_copy_read,
+
     // line read, gated by the merge buffer's drain of the head line
     input  wire              head_busy,
     output wire              head_valid,
     output wire [ SET_W-1:0] head_set,
     output wire [ WAY_W-1:0] head_way,
-    output wire              head_pop,
     output wire              cc_lr_req,
     output wire [ SET_W-1:0] cc_lr_set,
     output wire [ WAY_W-1:0] cc_lr_way,
     input  wire              cc_lr_gnt,
     output wire              cc_cap_valid,
     output wire [WBUF_W-1:0] cc_cap_id,
+
+    // line whose copy was read, which releases its held merge-buffer entries
+    output wire             read_valid,
+    output wire [SET_W-1:0] read_set,
+    output wire [WAY_W-1:0] read_way,
 
     // ways locked in the victim set
     input  wire [SET_W-1:0] vic_set,
@@ -54,7 +65,7 @@ module rbh_st_ccq #(
   reg  [   SET_W-1:0] cap_set_reg;
   reg  [   WAY_W-1:0] cap_way_reg;
 
-  genvar c, w;
+  genvar c, w, s;
 
   // Match the set in S2 for every way
   // The store pipe selects the way with its tag match, which settles late.
@@ -68,21 +79,75 @@ module rbh_st_ccq #(
     end
   endgenerate
 
+  // The count includes entries read out of order until the read pointer
+  // passes them, so full is conservative.
   assign full = (count_reg == ENTRIES[CNT_W-1:0]);
 
+  // Match the snoop slot lines
+  // A snoop line read of a line with a queued copy reads that copy as well,
+  // so a snoop never waits for the copies queued ahead of it.
+  wire [SNP_SLOTS*ENTRIES-1:0] slot_match;
+  wire [          ENTRIES-1:0] snoop_read_oh;
+
+  generate
+    for (s = 0; s < SNP_SLOTS; s = s + 1) begin : g_slot
+      for (c = 0; c < ENTRIES; c = c + 1) begin : g_ent
+        assign slot_match[s*ENTRIES+c] = valid_reg[c] &&
+            (set_reg[c] == snp_slot_set[s*SET_W+:SET_W]) &&
+            (way_reg[c] == snp_slot_way[s*WAY_W+:WAY_W]);
+      end
+      assign snp_copy_present[s] = |slot_match[s*ENTRIES+:ENTRIES];
+    end
+    for (c = 0; c < ENTRIES; c = c + 1) begin : g_snoop_read
+      wire [SNP_SLOTS-1:0] slot_read;
+      for (s = 0; s < SNP_SLOTS; s = s + 1) begin : g_slot
+        assign slot_read[s] = snp_copy_read[s] && slot_match[s*ENTRIES+c];
+      end
+      assign snoop_read_oh[c] = |slot_read;
+    end
+  endgenerate
+
   // Read the head line
-  wire pop = head_valid && cc_lr_gnt;
+  wire [ENTRIES-1:0] rd_oh = {{(ENTRIES - 1) {1'b0}}, 1'b1} << rd_ptr_reg;
+  wire head_read = head_valid && cc_lr_gnt;
+  wire [ENTRIES-1:0] read_oh = (head_read ? rd_oh : {ENTRIES{1'b0}}) | snoop_read_oh;
 
   assign head_valid = valid_reg[rd_ptr_reg];
-
   assign head_set = set_reg[rd_ptr_reg];
   assign head_way = way_reg[rd_ptr_reg];
-  assign head_pop = pop;
   assign cc_lr_req = head_valid && !head_busy;
   assign cc_lr_set = head_set;
   assign cc_lr_way = head_way;
   assign cc_cap_valid = cap_valid_reg;
   assign cc_cap_id = cap_id_reg;
+
+  // Select the copy read in this cycle
+  reg [SET_W-1:0] read_set_mux;
+  reg [WAY_W-1:0] read_way_mux;
+  reg [WBUF_W-1:0] read_id_mux;
+  integer n;
+
+  always @(*) begin
+    read_set_mux = {SET_W{1'b0}};
+    read_way_mux = {WAY_W{1'b0}};
+    read_id_mux  = {WBUF_W{1'b0}};
+    for (n = 0; n < ENTRIES; n = n + 1) begin
+      if (read_oh[n]) begin
+        read_set_mux = read_set_mux | set_reg[n];
+        read_way_mux = read_way_mux | way_reg[n];
+        read_id_mux  = read_id_mux | id_reg[n];
+      end
+    end
+  end
+
+  assign read_valid = |read_oh;
+  assign read_set = read_set_mux;
+  assign read_way = read_way_mux;
+
+  // Move the read pointer past the read entry or past a hole
+  wire occupied = (count_reg != {CNT_W{1'b0}});
+  wire rd_hole = occupied && !valid_reg[rd_ptr_reg];
+  wire advance = rd_hole || |(read_oh & rd_oh);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -92,17 +157,17 @@ module rbh_st_ccq #(
       count_reg     <= {CNT_W{1'b0}};
       cap_valid_reg <= 1'b0;
     end else begin
+      valid_reg <= (valid_reg & ~read_oh) |
+          (alloc_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << wr_ptr_reg) : {ENTRIES{1'b0}});
       if (alloc_valid) begin
-        valid_reg[wr_ptr_reg] <= 1'b1;
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
-      if (pop) begin
-        valid_reg[rd_ptr_reg] <= 1'b0;
+      if (advance) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, alloc_valid} -
-                   {{(CNT_W - 1) {1'b0}}, pop};
-      cap_valid_reg <= pop;
+                   {{(CNT_W - 1) {1'b0}}, advance};
+      cap_valid_reg <= read_valid;
     end
   end
 
@@ -112,10 +177,10 @@ module rbh_st_ccq #(
       way_reg[wr_ptr_reg] <= alloc_way;
       id_reg[wr_ptr_reg]  <= alloc_id;
     end
-    if (pop) begin
-      cap_id_reg  <= id_reg[rd_ptr_reg];
-      cap_set_reg <= head_set;
-      cap_way_reg <= head_way;
+    if (read_valid) begin
+      cap_id_reg  <= read_id_mux;
+      cap_set_reg <= read_set_mux;
+      cap_way_reg <= read_way_mux;
     end
   end
 

@@ -56,6 +56,7 @@ module rbh_st_smb #(
     input  wire [SNP_SLOTS*SET_W-1:0] snp_drain_set,
     input  wire [SNP_SLOTS*WAY_W-1:0] snp_drain_way,
     output wire [      SNP_SLOTS-1:0] snp_drain_busy,
+    input  wire [      SNP_SLOTS-1:0] snp_drain_copy,
     input  wire             ev_drain_valid,
     input  wire [SET_W-1:0] ev_drain_set,
     input  wire [WAY_W-1:0] ev_drain_way,
@@ -131,6 +132,8 @@ module rbh_st_smb #(
   genvar i, b, k, d;
 
   // Match the entries against every snoop drain
+  // A snoop that reads a queued clean copy of its line waits only for the
+  // entries older than that copy, because held entries write after it.
   wire [SNP_SLOTS*ENTRIES-1:0] drain_match;
 
   generate
@@ -138,7 +141,8 @@ module rbh_st_smb #(
       for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
         assign drain_match[d*ENTRIES+i] = valid_reg[i] && snp_drain_valid[d] &&
             (set_reg[i] == snp_drain_set[d*SET_W+:SET_W]) &&
-            (way_reg[i] == snp_drain_way[d*WAY_W+:WAY_W]);
+            (way_reg[i] == snp_drain_way[d*WAY_W+:WAY_W]) &&
+            !(snp_drain_copy[d] && hold_reg[i]);
       end
       assign snp_drain_busy[d] = |drain_match[d*ENTRIES+:ENTRIES];
     end

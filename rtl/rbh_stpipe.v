@@ -9,6 +9,7 @@ module rbh_stpipe #(
     parameter WBUF         = `RBH_WBUF_DEF,
     parameter SMB_ENTRIES  = `RBH_SMB_DEF,
     parameter HOLD_ENTRIES = 8,
+    parameter SNP_SLOTS    = `RBH_SNP_CREDITS_DEF,
     parameter SET_W        = $clog2(SETS),
     parameter WAY_W        = $clog2(WAYS),
     parameter TAG_W        = `RBH_LINE_W - SET_W,
@@ -94,6 +95,8 @@ module rbh_stpipe #(
     output wire                     smb_cc_valid,
     input  wire                     smb_cc_busy,
     output wire                     smb_cc_pop,
+    output wire [        SET_W-1:0] smb_cc_pop_set,
+    output wire [        WAY_W-1:0] smb_cc_pop_way,
 
     // clean-copy line read
     output wire             cc_lr_req,
@@ -137,6 +140,12 @@ module rbh_stpipe #(
     input wire             snp_p2_inv,
     input wire [SET_W-1:0] snp_p2_set,
     input wire [WAY_W-1:0] snp_p2_way,
+
+    // snoop slot lines, their queued clean copies and copies read by a snoop
+    input  wire [SNP_SLOTS*SET_W-1:0] snp_slot_set,
+    input  wire [SNP_SLOTS*WAY_W-1:0] snp_slot_way,
+    output wire [      SNP_SLOTS-1:0] snp_copy_present,
+    input  wire [      SNP_SLOTS-1:0] snp_copy_read,
 
     // ways locked by pending clean-copy reads (comb)
     input  wire [SET_W-1:0] vic_set,
@@ -743,34 +752,41 @@ module rbh_stpipe #(
 
   // Clean-copy queue
   rbh_st_ccq #(
-      .WAYS   (WAYS),
-      .SET_W  (SET_W),
-      .WAY_W  (WAY_W),
-      .WBUF_W (WBUF_W),
-      .ENTRIES(CC_ENTRIES)
+      .WAYS     (WAYS),
+      .SET_W    (SET_W),
+      .WAY_W    (WAY_W),
+      .WBUF_W   (WBUF_W),
+      .SNP_SLOTS(SNP_SLOTS),
+      .ENTRIES  (CC_ENTRIES)
   ) u_ccq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_valid (cc_alloc_valid),
-      .alloc_set   (s2_set),
-      .alloc_way   (s2_way),
-      .alloc_id    (cc_alloc_id),
-      .s2_set      (s2_set),
-      .line_pend   (cc_pend_way),
-      .full        (cc_full),
-      .head_busy   (smb_cc_busy),
-      .head_valid  (smb_cc_valid),
-      .head_set    (smb_cc_set),
-      .head_way    (smb_cc_way),
-      .head_pop    (smb_cc_pop),
-      .cc_lr_req   (cc_lr_req),
-      .cc_lr_set   (cc_lr_set),
-      .cc_lr_way   (cc_lr_way),
-      .cc_lr_gnt   (cc_lr_gnt),
-      .cc_cap_valid(cc_cap_valid),
-      .cc_cap_id   (cc_cap_id),
-      .vic_set     (vic_set),
-      .cc_lock_mask(cc_lock_mask)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (cc_alloc_valid),
+      .alloc_set       (s2_set),
+      .alloc_way       (s2_way),
+      .alloc_id        (cc_alloc_id),
+      .s2_set          (s2_set),
+      .line_pend       (cc_pend_way),
+      .full            (cc_full),
+      .snp_slot_set    (snp_slot_set),
+      .snp_slot_way    (snp_slot_way),
+      .snp_copy_present(snp_copy_present),
+      .snp_copy_read   (snp_copy_read),
+      .head_busy       (smb_cc_busy),
+      .head_valid      (smb_cc_valid),
+      .head_set        (smb_cc_set),
+      .head_way        (smb_cc_way),
+      .cc_lr_req       (cc_lr_req),
+      .cc_lr_set       (cc_lr_set),
+      .cc_lr_way       (cc_lr_way),
+      .cc_lr_gnt       (cc_lr_gnt),
+      .cc_cap_valid    (cc_cap_valid),
+      .cc_cap_id       (cc_cap_id),
+      .read_valid      (smb_cc_pop),
+      .read_set        (smb_cc_pop_set),
+      .read_way        (smb_cc_pop_way),
+      .vic_set         (vic_set),
+      .cc_lock_mask    (cc_lock_mask)
   );
 
   // Merge buffer fill

@@ -47,6 +47,7 @@ module rbh_snoop_sva #(
     input logic [   SNP_CREDITS-1:0] dat_reg,
     input logic [   SNP_CREDITS-1:0] ready_reg,
     input logic                      cap_valid_reg,
+    input logic [       SNP_CREDITS-1:0] lr_wait_reg,
     input logic [        SLOT_W-1:0] cap_slot_reg,
     input logic [         REL_W-1:0] release_count_reg
 );
@@ -129,7 +130,7 @@ module rbh_snoop_sva #(
     for (d = 0; d < SNP_CREDITS; d++) begin : g_drain
       a_drain_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          snp_drain_valid[d] && !(snp_lr_req && snp_lr_gnt && lr_slot[d]) |=>
+          lr_wait_reg[d] && !(snp_lr_req && snp_lr_gnt && lr_slot[d]) |=>
           snp_drain_valid[d] && $stable(snp_drain_set[d*SET_W+:SET_W]) &&
           $stable(snp_drain_way[d*WAY_W+:WAY_W]));
     end
@@ -228,6 +229,7 @@ bind rbh_snoop rbh_snoop_sva #(
     .dat_reg          (dat_reg),
     .ready_reg        (ready_reg),
     .cap_valid_reg    (cap_valid_reg),
+    .lr_wait_reg      (lr_wait_reg),
     .cap_slot_reg     (cap_slot_reg),
     .release_count_reg(release_count_reg)
 );

@@ -6,7 +6,9 @@ module rbh_stpipe_sva #(
     parameter SMB_ENTRIES  = 8,
     parameter HOLD_ENTRIES = 8,
     parameter SMB_CNT_W    = 4,
-    parameter HOLD_CNT_W   = 3
+    parameter HOLD_CNT_W   = 3,
+    parameter CC_ENTRIES   = 4,
+    parameter CC_CNT_W     = 3
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -58,6 +60,10 @@ module rbh_stpipe_sva #(
     input wire                  smb_cc_busy,
     input wire                  cc_lr_gnt,
     input wire                  cc_cap_valid,
+    input wire [CC_ENTRIES-1:0] cc_valid,
+    input wire [CC_ENTRIES-1:0] cc_snoop_read,
+    input wire                  cc_head_read,
+    input wire [CC_CNT_W-1:0]   cc_count,
     input wire                  stm_valid,
     input wire                  stm_park,
     input wire                  wk_valid,
@@ -249,8 +255,18 @@ module rbh_stpipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (cc_lr_req && cc_lr_gnt) |=> cc_cap_valid);
   a_cc_cap_cause :
   assert property (@(posedge clk) disable iff (!rst_n) cc_cap_valid |-> $past(
-      cc_lr_req && cc_lr_gnt
+      cc_lr_req && cc_lr_gnt || cc_snoop_read != '0
   ));
+
+  // Copies read by a snoop line read, one at a time and never beside the head
+  a_cc_snoop_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cc_snoop_read));
+  a_cc_snoop_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (cc_snoop_read & ~cc_valid) == '0);
+  a_cc_snoop_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cc_head_read && cc_snoop_read != '0));
+  a_cc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_count >= CC_CNT_W'($countones(cc_valid)));
 
   // Woken stores report once, three cycles after wake-up
   a_wake_report :
@@ -282,7 +298,9 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .SMB_ENTRIES (SMB_ENTRIES),
     .HOLD_ENTRIES(HOLD_ENTRIES),
     .SMB_CNT_W   (SMB_CNT_W),
-    .HOLD_CNT_W  (HOLD_CNT_W)
+    .HOLD_CNT_W  (HOLD_CNT_W),
+    .CC_ENTRIES  (CC_ENTRIES),
+    .CC_CNT_W    ($clog2(CC_ENTRIES + 1))
 ) u_stpipe_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -334,6 +352,10 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .smb_cc_busy   (smb_cc_busy),
     .cc_lr_gnt     (cc_lr_gnt),
     .cc_cap_valid  (cc_cap_valid),
+    .cc_valid      (u_ccq.valid_reg),
+    .cc_snoop_read (u_ccq.snoop_read_oh),
+    .cc_head_read  (u_ccq.head_read),
+    .cc_count      (u_ccq.count_reg),
     .stm_valid     (stm_valid),
     .stm_park      (stm_park),
     .wk_valid      (wk_valid),

@@ -73,6 +73,8 @@ module tb_rbh_stpipe;
   logic [HART_W-1:0] smb_fill_hart;
   logic [$clog2(SMB_ENTRIES+1)-1:0] smb_used;
   logic smb_cc_busy, smb_cc_pop;
+  logic [SET_W-1:0] smb_cc_pop_set;
+  logic [WAY_W-1:0] smb_cc_pop_way;
   logic cc_lr_req, cc_lr_gnt;
   logic [SET_W-1:0] cc_lr_set;
   logic [WAY_W-1:0] cc_lr_way;
@@ -124,7 +126,8 @@ module tb_rbh_stpipe;
       .MSHRS       (MSHRS),
       .WBUF        (WBUF),
       .SMB_ENTRIES (SMB_ENTRIES),
-      .HOLD_ENTRIES(HOLD_ENTRIES)
+      .HOLD_ENTRIES(HOLD_ENTRIES),
+      .SNP_SLOTS   (1)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -186,6 +189,8 @@ module tb_rbh_stpipe;
       .smb_cc_valid      (smb_cc_valid),
       .smb_cc_busy       (smb_cc_busy),
       .smb_cc_pop        (smb_cc_pop),
+      .smb_cc_pop_set    (smb_cc_pop_set),
+      .smb_cc_pop_way    (smb_cc_pop_way),
       .cc_lr_req         (cc_lr_req),
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
@@ -223,6 +228,10 @@ module tb_rbh_stpipe;
       .snp_p2_inv        (snp_p2_inv),
       .snp_p2_set        (snp_p2_set),
       .snp_p2_way        (snp_p2_way),
+      .snp_slot_set      (snp_drain_set),
+      .snp_slot_way      (snp_drain_way),
+      .snp_copy_present  (),
+      .snp_copy_read     (1'b0),
       .vic_set           (vic_set),
       .cc_lock_mask      (cc_lock_mask),
       .wb_rsv_req        (wb_rsv_req),
@@ -304,6 +313,7 @@ module tb_rbh_stpipe;
       .snp_drain_set  (snp_drain_set),
       .snp_drain_way  (snp_drain_way),
       .snp_drain_busy (snp_drain_busy),
+      .snp_drain_copy (1'b0),
       .ev_drain_valid (ev_drain_valid),
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
@@ -313,8 +323,8 @@ module tb_rbh_stpipe;
       .cc_way         (smb_cc_way),
       .cc_busy        (smb_cc_busy),
       .hold_clr_valid (smb_cc_pop),
-      .hold_clr_set   (smb_cc_set),
-      .hold_clr_way   (smb_cc_way),
+      .hold_clr_set   (smb_cc_pop_set),
+      .hold_clr_way   (smb_cc_pop_way),
       .commit_point   (commit_point),
       .abort_point    (abort_point)
   );
