@@ -240,7 +240,9 @@ entries have written. The snoop pipe drives one drain for each response slot
 (``snp_drain_*`` carries one set, way, valid and busy bit per slot), so every
 snoop that waits for a line read has its line drained at once, and the oldest
 slot whose line has drained reads it in the next grant. The clean-copy queue
-drains the line at its head in the same way.
+drains the line at its head in the same way. A snoop line read of a line
+whose clean copy is still queued is also the read of that copy (see `Clean
+copies and snoops`_).
 
 The entries of a drained line are urgent. On a bank that holds an urgent
 entry, the merge buffer picks its read and its write among the urgent entries
@@ -285,14 +287,14 @@ forwarded bytes. These are the store pipe's ports to it:
      - valid entries, for the reservation at S0
    * - ``smb_cc_set``, ``smb_cc_way``
      - out
-     - line of the oldest queued clean copy
+     - line of the clean copy at the head of the queue
    * - ``smb_cc_busy``
      - in
      - entries older than that clean copy still hold bytes of its line
-   * - ``smb_cc_pop``
+   * - ``smb_cc_pop``, ``smb_cc_pop_set``, ``smb_cc_pop_way``
      - out
-     - the line read of that clean copy is granted, which releases the held
-       entries of its line
+     - a clean copy is read in this cycle, by the head read or by a snoop
+       line read, which releases the held entries of its line
    * - ``smb_fwd_mask``, ``smb_fwd_data``
      - in
      - bytes forwarded to the load in L2, below the bytes of S2
@@ -365,6 +367,95 @@ entry no longer answers snoops (it is still sent to the home), because the
 array then holds the committed data and a later silent drop of the line must
 not expose the pre-transaction data. At the abort point of that hart the
 entry becomes an ordinary WriteBackKeep, which holds the current data.
+
+Clean copies and snoops
+-----------------------
+
+The clean-copy queue (``rbh_st_ccq``) holds up to four copies still to be
+read, in push order, and at most one per line. Its head drains its line and
+reads it at clean-copy priority, below refill beats. The read is captured by
+the write-back buffer in the next cycle (``cc_cap_*``).
+
+A snoop line read of a line whose copy is queued reads that copy as well,
+wherever the copy stands in the queue. The snoop pipe names the slot on
+``snp_copy_read``, the queue frees the entry, and the write-back buffer
+captures the read on ``cc_cap_*`` as for a head read. The entry leaves a hole
+that the read pointer skips one cycle later, and the queue counts the hole as
+taken until then. A snoop line read is never granted beside a clean-copy
+read, so at most one copy is read in a cycle.
+
+A response slot sets ``copy_wait_reg`` in P2 when the line is valid and the
+snoop is answered from the array, or from a clean copy whose data is not yet
+in the write-back buffer. While the queue reports a copy of the slot's line
+(``snp_copy_present``), the slot drains its line with ``snp_drain_copy``,
+which leaves the held merge-buffer entries out of ``snp_drain_busy``, and its
+next line read is the copy read. The copy read waits until the cycle after P3,
+because a snoop of a live write-set line aborts its hart in P3 and the W bits
+of the line stay set until then. The array then holds the line as it was
+before the transactional store that pushed the copy, because every byte
+written since that push is in a held entry. A slot that waits for the clean
+copy takes this read as its data and clears its wait for the buffer. A slot
+answered from the array drops the read, and reads the line again once the
+released entries have written. When the queue reads the copy first, the slot
+clears ``copy_wait_reg`` and takes its data from the write-back buffer or
+reads the line as usual.
+
+Snoop data bound
+----------------
+
+The interface specification (section Snoop timing) bounds the second data
+beat of a snoop at 14 cycles after acceptance. For a snoop accepted in cycle
+``c`` with the credits available, the beat is sent no later than the sum of
+these terms. A drain step is a read of a partial entry, the merge in the next
+cycle, and the write one cycle later, after which the busy output drops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Term
+     - Cycles
+     - Condition
+   * - P0 to P2, answer recorded in the slot, drain driven
+     - 3
+     -
+   * - Entries of the line turn urgent
+     - 1
+     -
+   * - Drain of the line
+     - 3
+     - one partial entry per doubleword, the banks in parallel
+   * - Line read granted as the busy output drops
+     - 0
+     -
+   * - Capture, ready flag, first and second beat
+     - 3
+     -
+   * - Clean copies queued ahead of the line's own copy
+     - 0
+     - any number, because the snoop line read is the copy read
+   * - Second read of a line with a queued copy
+     - 2 to 4
+     - snoop answered from the array (the copy's transaction has committed),
+       4 when a held entry shares a doubleword with an older entry, so that
+       its read meets the copy read on its macro
+   * - Line read of an older response slot in the same cycle
+     - 1 each
+     - at most one for each older slot whose drain ends in that cycle
+
+A snoop that waits for the clean copy of a live write-set line therefore
+sends its second beat by ``c+10``, and one answered from the array while the
+line's copy is still queued by ``c+14``, before any older slot takes a line
+read cycle from it. The copy read itself never comes before ``c+4``, which
+is within the drain of a line with a partial entry. In the second case the
+bound holds with no margin, so a line read of an older slot in the same
+cycle, or a second partial entry of the line on one doubleword, pushes the
+beat past it. That case needs a transaction that commits with its copy still
+queued and a snoop of the line right after the commit point. The merge-buffer entries of other lines, the loads of the
+bank and the copies in the queue add nothing, because the drained entries
+outrank them and mark their banks aged. Two partial entries of the line on
+one doubleword, which only a plain store on a write-set line of its own hart
+can leave, add one more drain step.
 
 Wbuf reservations
 -----------------
