@@ -219,6 +219,18 @@ Coherence
        transaction (conflict on D, within 6 cycles) and carries the line from
        before TBEGIN with state I. One ordered before it carries the same
        data with state S or I and no abort.
+   * - ``snoop_copy_worst``
+     - Two-hart build only. Transactional stores of hart 1 to lines A and B
+       and of hart 0 to lines C and D fill the clean-copy queue with D's copy
+       last. Every line and the dirty line F have a partial merge-buffer
+       entry on one bank, A to C have more on four other banks, and a load
+       to that bank of line E enters in every cycle. SnpShared or
+       SnpInvalidate to F and then to D, one cycle apart, 0 to 4 cycles after
+       the store to D, with credits available.
+     - The second data beat of both snoops comes within 14 cycles of
+       acceptance. D's answer and the abort of hart 0 follow the order of
+       the snoop and the store to D as in ``snoop_queued_copies``, F returns
+       its current data, and hart 1 does not abort.
    * - ``read_wb_order``
      - A plain store or a load misses on an absent line, and a transactional
        store joins the miss. The home grants no RSP-out credit until 0, 3, 12

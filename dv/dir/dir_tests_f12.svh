@@ -117,6 +117,113 @@ task automatic test_snoop_queued_copies();
   end_checks();
 endtask
 
+`ifdef RBH_DIR_SMT2
+// Snoop a line whose clean copy is the last of a full queue of both harts
+// Lines A and B get transactional stores of hart 1 and lines C and D of hart
+// 0, so the four copies fill the clean-copy queue with D's copy last. Every
+// line, and the dirty line F, has a partial entry on bank 3, and A to C have
+// partial entries on banks 0, 1, 2 and 4, while loads of line E enter bank 3
+// in every cycle. A snoop of F, answered from the array after its drain,
+// takes the other response slot one cycle before the snoop of D.
+task automatic copy_worst_run(logic op, int distance);
+  logic [37:0] lines[$];
+  logic [37:0] d;
+  logic [37:0] f = ln(4280 + distance, 20);
+  logic [37:0] e = ln(4290 + distance, 21);
+  logic [511:0] clean;
+  logic [511:0] other;
+  abort_rec_t r;
+  longint start;
+  longint sent;
+  longint last_accept;
+  longint last_store_rsp;
+  bit aborted;
+  int stores[$];
+  int s;
+  int sf;
+  int t;
+  $display("[%0d] worst-case copy run: op %0d, snoop %0d cycles after the last store", cyc, op, distance);
+  for (int i = 0; i < 4; i++) lines.push_back(ln(4260 + 4 * distance + i, 22 + i));
+  d = lines[3];
+  begin_test();
+  fill_lines('{lines[0], lines[1], lines[2], lines[3], e, f}, 1);
+
+  // Leave partial entries on bank 3 and on four other banks, and load bank 3
+  start = cyc + 10;
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'h01 << i, 0, 0, start + i);
+  t = store(0, ad(f, 3), rnd64(), 8'h10, 0, 0, start + 4);
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i % 3], i < 3 ? i : 4), rnd64(), 8'h02, 0, 0, start + 5 + i);
+  for (int i = 0; i < 60; i++) t = load(0, ad(e, 3), 8'hff, 0, 0, start + 1);
+
+  // Begin on both harts, then push the four copies, D's last
+  t = command(1, `RBH_CMD_TBEGIN, 0, start + 8);
+  t = command(0, `RBH_CMD_TBEGIN, 0, start + 8);
+  stores.push_back(store(1, ad(lines[0], 5), rnd64(), 8'hff, 1, 0, start + 12));
+  stores.push_back(store(1, ad(lines[1], 5), rnd64(), 8'hff, 1, 0, start + 13));
+  stores.push_back(store(0, ad(lines[2], 5), rnd64(), 8'hff, 1, 0, start + 14));
+  stores.push_back(store(0, ad(lines[3], 5), rnd64(), 8'hff, 1, 0, start + 15));
+  sf = snoop_send(op, f, start + 15 + distance - 1);
+  s = snoop_send(op, d, start + 15 + distance);
+  abort_any_ok[0] = 1'b1;
+  wait_snoop(sf);
+  wait_snoop(s);
+  tick(12);
+
+  // Check both answers against the order of the snoop and the store to D
+  sent = snoops[s].sent;
+  last_accept = acc_cycle[stores[3]];
+  last_store_rsp = rsp_cycle.exists(stores[3]) ? rsp_cycle[stores[3]] : -1;
+  aborted = abort_log[0].size() != 0;
+  $display("[%0d] store to D accepted %0d, answered %0d, snoop of F +%0d/+%0d, snoop of D accepted %0d, SnpResp +%0d, last beat +%0d, abort %0d",
+           cyc, last_accept, last_store_rsp, snoops[sf].resp - snoops[sf].sent,
+           snoops[sf].last_beat - snoops[sf].sent, sent, snoops[s].resp - sent, snoops[s].last_beat - sent, aborted);
+  if (sent <= last_accept) check(!aborted, "snoop accepted with the store to D aborted the transaction");
+  if (last_store_rsp >= 0 && sent >= last_store_rsp)
+    check(aborted, "snoop after the store response to D did not abort the transaction");
+  check(abort_log[1].size() == 0, "hart 1 aborted, but no snoop touched its lines");
+  clean = arch_line(d);
+  other = arch_line(f);
+  if (aborted) check_snoop(snoops[s], `RBH_ST_I, 1, clean, "clean copy");
+  else check_snoop(snoops[s], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, clean, "dirty line");
+  check_snoop(snoops[sf], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, other, "other line");
+
+  // Measure both snoops from acceptance
+  for (int k = 0; k < 2; k++) begin
+    int q = k == 0 ? sf : s;
+    check(snoops[q].last_beat >= 0 && snoops[q].last_beat - snoops[q].sent <= 14,
+          $sformatf("last snoop data beat of line %h %0d cycles after acceptance, bound 14", snoops[q].line,
+                    snoops[q].last_beat - snoops[q].sent));
+    if (snoops[q].last_beat - snoops[q].sent > queued_copy_beat_max)
+      queued_copy_beat_max = snoops[q].last_beat - snoops[q].sent;
+  end
+
+  // End both transactions and return the lines
+  abort_any_ok[0] = 1'b0;
+  if (!aborted) begin
+    expect_abort(0, `RBH_CAUSE_EXPLICIT, '0, 8'h21);
+    t = command(0, `RBH_CMD_TABORT, 8'h21);
+    wait_abort(0, 0, r);
+  end
+  txn(0, `RBH_CMD_TACK);
+  expect_abort(1, `RBH_CAUSE_EXPLICIT, '0, 8'h22);
+  t = command(1, `RBH_CMD_TABORT, 8'h22);
+  wait_abort(1, 0, r);
+  txn(1, `RBH_CMD_TACK);
+  wait_quiet();
+  flush_check();
+  touched.delete();
+endtask
+
+task automatic test_snoop_copy_worst();
+  queued_copy_beat_max = 0;
+  for (int op = 0; op < 2; op++)
+    for (int distance = 0; distance <= 4; distance++) copy_worst_run(op[0], distance);
+  $display("[%0d] last snoop data beat at most +%0d", cyc, queued_copy_beat_max);
+  measure("snoop_copy_worst_last_beat", $sformatf("%0d", queued_copy_beat_max), "14", queued_copy_beat_max <= 14);
+  end_checks();
+endtask
+`endif
+
 // Cycle in which the home sent the last refill beat of a line, or -1
 function automatic longint refill_sent(logic [37:0] line);
   for (int i = 0; i < 16; i++)
@@ -188,3 +295,6 @@ endtask
 
 `DIR_TEST(snoop_queued_copies)
 `DIR_TEST(read_wb_order)
+`ifdef RBH_DIR_SMT2
+`DIR_TEST(snoop_copy_worst)
+`endif

@@ -409,19 +409,14 @@ test builds, on a machine that swapped for part of the time.
   (Formal proofs, section Clean copy and eviction of one line). The row is
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- A snoop to a write-set line whose clean copy waits behind the clean copies
-  of other lines misses the data bound of the interface specification
-  (Snoop timing). With credits available, the SnpResp came 4 cycles after
-  acceptance, but the second data beat came 15, 19 and 23 cycles after it
-  with 2, 3 and 4 clean copies queued and the snoop 1 cycle after the last
-  transactional store, against 14. Each queued copy added 4 cycles. Without
-  the partial stores and loads on the bank the beat came 7 cycles after
-  acceptance with 1 to 4 copies. The data matched the reference model
-  (`make dir-st` and `make dir-smt2`, `snoop_queued_copies`, listed in
-  `dv/known_failures.lst`, 18 of its 44 runs late on both tops). Under make
-  the run stops at the first late beat, because the design's assertion
-  `a_snoop_data_bound` fails there, so the figures come from the same test
-  binary run with `+verilator+error+limit+100000`.
+- A snoop answered from the array while the clean copy of its line is still
+  queued, after a transaction that committed with its copy queued, reads the
+  line twice. Its second data beat then meets the 14-cycle bound of the
+  interface specification (Snoop timing) with no margin when a held store
+  shares a doubleword with an older partial store (Microarchitecture,
+  section Snoop data bound). A line read of an older response slot in the
+  same cycle, or a second partial store of the line on that doubleword,
+  would push it past the bound. No test drives that case.
 - A transactional store that joins a plain store's ReadUnique pushes its
   clean copy as a WriteBackKeep 12 cycles after the refill whether or not
   the CompAck of the read has left. With the RSP-out credits held 12 and 40
