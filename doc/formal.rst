@@ -289,6 +289,11 @@ cycle 1 is the first cycle of the start state, and a depth of N covers cycles
      - Abort point with a transactional store live in the held-store buffer
      - control
      - 5
+   * - ``reach_snoop_queued_copy``
+     - A response slot waits for the clean copy of its line while the copy of
+       another line is at the head of the clean-copy queue
+     - control
+     - 7
    * - ``reach_evict_read``
      - Line read for an eviction
      - data
@@ -318,7 +323,8 @@ transactional store of the hart is in the store pipe or the held-store buffer
 SnpInvalidate of a unique line changes the directory record with its SnpResp,
 which ``swmr`` checks in the cycle after. A snoop accepted in cycle c is
 checked for its SnpResp up to cycle c+13 and for its second data beat up to
-cycle c+15.
+cycle c+15. A response slot starts to wait for a clean copy in cycle c+3, so
+its second beat is checked up to 12 cycles after that event.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +363,9 @@ cycle c+15.
        accepted (13)
      - 16
    * - ``snoop_data``
-     - Snoop of a dirty line accepted (15)
-     - 18
+     - Snoop of a dirty line accepted (15), slot waiting for a clean copy
+       behind the copy of another line (12)
+     - 20
 
 ``dv/formal/run.sh`` holds the same table. After the tasks it reads the reach
 cycles from the cover tasks and fails a task whose depth does not take in each
@@ -628,6 +635,17 @@ left in cycles 17 and 18. The snoop drains, the bank priority of snoop drains
 over the clean copy over evictions, and the urgent drain of the clean copy
 at the head of its queue are now in place, and with them the task passes at
 its CI depth of 19.
+
+A snoop can also meet its line's clean copy behind the copies of other
+lines in the clean-copy queue. At proof size the queue holds four copies and
+the merge buffer four entries, so the case arises, and the cover point
+``reach_snoop_queued_copy`` reaches it in cycle 7. Transactional stores
+push the copies of two lines in cycles 4 and 5, and a snoop of the second
+line accepted in cycle 4 waits for its copy while the first copy is at the
+head of the queue. The
+snoop line read now reads the queued copy itself (Microarchitecture, section
+Clean copies and snoops), and ``snoop_data`` checks the case at a CI depth of
+20, the reach cycle plus the 12 cycles allowed after it plus one.
 
 Earlier runs from reset
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ commit: depth 12
 abort: depth 9
 swmr: depth 13
 snoop: depth 16
-snoop_data: depth 19
+snoop_data: depth 20
 cover_control: depth 20
 cover_data: depth 20
 cover_order: depth 18

@@ -280,6 +280,14 @@ module rbh_cache_formal (
   wire [3:0] smb_tx = u_cache.u_smb.tx_reg;
   wire [3:0] hold_live = u_cache.u_stpipe.u_hold.live_reg & ~u_cache.u_stpipe.u_hold.dead_reg;
   wire [3:0] hold_tx = u_cache.u_stpipe.u_hold.tx_reg;
+  wire [3:0] ccq_valid = u_cache.u_stpipe.u_ccq.valid_reg;
+  wire [7:0] ccq_slot_match = u_cache.u_stpipe.u_ccq.slot_match;
+  wire [3:0] ccq_first = 4'b0001 << u_cache.u_stpipe.u_ccq.rd_ptr_reg;
+  wire [1:0] snoop_copy_wait = u_cache.u_snoop.copy_wait_reg;
+  wire [1:0] snoop_behind;
+  assign snoop_behind[0] = snoop_copy_wait[0] && (ccq_slot_match[3:0] & ~ccq_first) != 0;
+  assign snoop_behind[1] = snoop_copy_wait[1] && (ccq_slot_match[7:4] & ~ccq_first) != 0;
+  wire snoop_queued_copy = snoop_behind != 0 && (ccq_valid & ccq_first) != 0;
   wire [WBUF-1:0] wbuf_valid = u_cache.u_wbuf.valid_reg;
   wire [WBUF-1:0] wbuf_data_valid = u_cache.u_wbuf.data_valid_reg;
   wire [WBUF*`RBH_LINE_BITS-1:0] wbuf_data = u_cache.u_wbuf.data_reg;
@@ -744,6 +752,7 @@ module rbh_cache_formal (
       cover (marker_live && wb_dat_now && wb_dat_kind == `RBH_VK_WB_RELEASE);
       reach_snoop_data : cover (marker_live && m_dat_valid && m_dat_src == `RBH_DATO_SRC_SNP);
       reach_woken_store : cover (woken_valid[2]);
+      reach_snoop_queued_copy : cover (snoop_queued_copy);
       reach_clean_copy_victim :
       cover (clean_copy_push && victim_push && clean_copy_line == victim_line);
     end

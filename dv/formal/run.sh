@@ -149,7 +149,8 @@ swmr reach_inval_unique_resp 1
 swmr reach_eviction_data 0
 snoop reach_inval_unique 13
 snoop reach_snoop_dirty 13
-snoop_data reach_snoop_dirty 15"
+snoop_data reach_snoop_dirty 15
+snoop_data reach_snoop_queued_copy 12"
 reach=$(sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/\2 \1/p' \
           "$build"/rbh_cache_cover_*/engine_0/logfile.txt 2>/dev/null)
 for task in $tasks; do
