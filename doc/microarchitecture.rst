@@ -444,18 +444,28 @@ cycle, and the write one cycle later, after which the busy output drops.
      - at most one for each older slot whose drain ends in that cycle
 
 A snoop that waits for the clean copy of a live write-set line therefore
-sends its second beat by ``c+10``, and one answered from the array while the
-line's copy is still queued by ``c+14``, before any older slot takes a line
-read cycle from it. The copy read itself never comes before ``c+4``, which
-is within the drain of a line with a partial entry. In the second case the
-bound holds with no margin, so a line read of an older slot in the same
-cycle, or a second partial entry of the line on one doubleword, pushes the
-beat past it. That case needs a transaction that commits with its copy still
-queued and a snoop of the line right after the commit point. The merge-buffer entries of other lines, the loads of the
+sends its second beat by ``c+10``, before any older slot takes a line read
+cycle from it. The merge-buffer entries of other lines, the loads of the
 bank and the copies in the queue add nothing, because the drained entries
-outrank them and mark their banks aged. Two partial entries of the line on
-one doubleword, which only a plain store on a write-set line of its own hart
-can leave, add one more drain step.
+outrank them and mark their banks aged. The copy read never comes before
+``c+4``, which is within the drain of a line with a partial entry. Two
+partial entries of the line on one doubleword, which only a plain store on a
+write-set line of its own hart can leave, add one more drain step.
+
+A snoop answered from the array while the line's copy is still queued sends
+its second beat by ``c+14``. This case needs a transaction that commits with
+its copy still queued and a snoop of the line right after the commit point.
+The bound then holds with no margin, so a line read of an older slot in the
+same cycle, or a second partial entry of the line on one doubleword, pushes
+the beat past it.
+
+``make dir-st``, test ``snoop_queued_copies``, measured the second beat at
+most 12 cycles after acceptance in all 44 runs. In the runs in which the
+snoop waited for its clean copy behind none to three copies of other lines,
+on a bank with partial entries and a load in every cycle, it came after 8 to
+12 cycles, and after 7 without the partial entries and loads. The runs on
+the loaded bank thus show up to two cycles more than the terms above, which
+has not been traced to its cause.
 
 Wbuf reservations
 -----------------
