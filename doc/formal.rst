@@ -568,8 +568,9 @@ start of a task's engine to its end, as the runner prints it.
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
-     - 19
-     - snoop answered with data 2
+     - 20
+     - snoop answered with data 2, slot waiting for a clean copy behind
+       another line's copy 7
      - Passed
      - 555
    * - ``flash``
@@ -615,7 +616,20 @@ also ran ``cover_control`` (now nine events, 80 seconds) and ``cover_data``
 (57 seconds), and passed 4 checks. The engine times of the other tasks add up to 1,870 seconds, and the last task ended
 699 seconds after sby started, within the 3,600-second limit.
 ``snoop_data`` and ``isolation_data`` are the longest tasks (555 and 543
-seconds). The depth check of ``snoop_data`` needs 18 of its 19 cycles.
+seconds). The depth check of ``snoop_data`` needed 18 of its 19 cycles.
+
+The cover point ``reach_snoop_queued_copy`` and the depth of 20 for
+``snoop_data`` were added after that run, together with the snoop line read
+that reads a queued clean copy. ``make formal FORMAL_TASKS=cover_control
+FORMAL_JOBS=2``, run on that change before its last edit (which makes the
+copy read wait one cycle longer and does not move the event), reached all
+ten control events, the new one in cycle 7, in 144 seconds, and the four data
+events in 98. The depth check of ``snoop_data`` now needs all 20 of its
+cycles. ``snoop_data`` at depth 20 was then run alone with sby on the final
+change, on two cores shared with other builds. It had checked cycles 0 to 17
+without a counterexample when this was written, with cycle 18 still running
+after more than 500 seconds of engine time, so the task has not yet passed
+at its new depth.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
