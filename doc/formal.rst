@@ -626,10 +626,10 @@ copy read wait one cycle longer and does not move the event), reached all
 ten control events, the new one in cycle 7, in 144 seconds, and the four data
 events in 98. The depth check of ``snoop_data`` now needs all 20 of its
 cycles. ``snoop_data`` at depth 20 was then run alone with sby on the final
-change, on two cores shared with other builds. It had checked cycles 0 to 17
-without a counterexample when this was written, with cycle 18 still running
-after more than 500 seconds of engine time, so the task has not yet passed
-at its new depth.
+change, on two cores shared with other builds. It checked cycles 0 to 17
+without a counterexample in 68 seconds of ABC time and was stopped in cycle
+18 after 660 seconds of processor time, so the task has not yet passed at
+its new depth.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
