@@ -289,6 +289,11 @@ cycle 1 is the first cycle of the start state, and a depth of N covers cycles
      - Abort point with a transactional store live in the held-store buffer
      - control
      - 5
+   * - ``reach_snoop_queued_copy``
+     - A response slot waits for the clean copy of its line while the copy of
+       another line is at the head of the clean-copy queue
+     - control
+     - 7
    * - ``reach_evict_read``
      - Line read for an eviction
      - data
@@ -318,7 +323,8 @@ transactional store of the hart is in the store pipe or the held-store buffer
 SnpInvalidate of a unique line changes the directory record with its SnpResp,
 which ``swmr`` checks in the cycle after. A snoop accepted in cycle c is
 checked for its SnpResp up to cycle c+13 and for its second data beat up to
-cycle c+15.
+cycle c+15. A response slot starts to wait for a clean copy in cycle c+3, so
+its second beat is checked up to 12 cycles after that event.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +363,9 @@ cycle c+15.
        accepted (13)
      - 16
    * - ``snoop_data``
-     - Snoop of a dirty line accepted (15)
-     - 18
+     - Snoop of a dirty line accepted (15), slot waiting for a clean copy
+       behind the copy of another line (12)
+     - 20
 
 ``dv/formal/run.sh`` holds the same table. After the tasks it reads the reach
 cycles from the cover tasks and fails a task whose depth does not take in each
@@ -561,8 +568,9 @@ start of a task's engine to its end, as the runner prints it.
    * - ``snoop_data``
      - Bounded snoop response, data beats
      - Bounded
-     - 19
-     - snoop answered with data 2
+     - 20
+     - snoop answered with data 2, slot waiting for a clean copy behind
+       another line's copy 7
      - Passed
      - 555
    * - ``flash``
@@ -608,7 +616,20 @@ also ran ``cover_control`` (now nine events, 80 seconds) and ``cover_data``
 (57 seconds), and passed 4 checks. The engine times of the other tasks add up to 1,870 seconds, and the last task ended
 699 seconds after sby started, within the 3,600-second limit.
 ``snoop_data`` and ``isolation_data`` are the longest tasks (555 and 543
-seconds). The depth check of ``snoop_data`` needs 18 of its 19 cycles.
+seconds). The depth check of ``snoop_data`` needed 18 of its 19 cycles.
+
+The cover point ``reach_snoop_queued_copy`` and the depth of 20 for
+``snoop_data`` were added after that run, together with the snoop line read
+that reads a queued clean copy. ``make formal FORMAL_TASKS=cover_control
+FORMAL_JOBS=2``, run on that change before its last edit (which makes the
+copy read wait one cycle longer and does not move the event), reached all
+ten control events, the new one in cycle 7, in 144 seconds, and the four data
+events in 98. The depth check of ``snoop_data`` now needs all 20 of its
+cycles. ``snoop_data`` at depth 20 was then run alone with sby on the final
+change, on two cores shared with other builds. It checked cycles 0 to 17
+without a counterexample in 68 seconds of ABC time and was stopped in cycle
+18 after 660 seconds of processor time, so the task has not yet passed at
+its new depth.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
@@ -628,6 +649,17 @@ left in cycles 17 and 18. The snoop drains, the bank priority of snoop drains
 over the clean copy over evictions, and the urgent drain of the clean copy
 at the head of its queue are now in place, and with them the task passes at
 its CI depth of 19.
+
+A snoop can also meet its line's clean copy behind the copies of other
+lines in the clean-copy queue. At proof size the queue holds four copies and
+the merge buffer four entries, so the case arises, and the cover point
+``reach_snoop_queued_copy`` reaches it in cycle 7. Transactional stores
+push the copies of two lines in cycles 4 and 5, and a snoop of the second
+line accepted in cycle 4 waits for its copy while the first copy is at the
+head of the queue. The
+snoop line read now reads the queued copy itself (Microarchitecture, section
+Clean copies and snoops), and ``snoop_data`` checks the case at a CI depth of
+20, the reach cycle plus the 12 cycles allowed after it plus one.
 
 Earlier runs from reset
 ~~~~~~~~~~~~~~~~~~~~~~~

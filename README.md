@@ -170,7 +170,7 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
 | Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
 | Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 19 | passed | 555 | snoop answered with data 2 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed at depth 19; at depth 20 no counterexample up to cycle 17, not completed | 555 at depth 19 | snoop answered with data 2, snoop behind another line's clean copy 7 |
 | Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
 | Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
 | Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
@@ -409,19 +409,14 @@ test builds, on a machine that swapped for part of the time.
   (Formal proofs, section Clean copy and eviction of one line). The row is
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- A snoop to a write-set line whose clean copy waits behind the clean copies
-  of other lines misses the data bound of the interface specification
-  (Snoop timing). With credits available, the SnpResp came 4 cycles after
-  acceptance, but the second data beat came 15, 19 and 23 cycles after it
-  with 2, 3 and 4 clean copies queued and the snoop 1 cycle after the last
-  transactional store, against 14. Each queued copy added 4 cycles. Without
-  the partial stores and loads on the bank the beat came 7 cycles after
-  acceptance with 1 to 4 copies. The data matched the reference model
-  (`make dir-st` and `make dir-smt2`, `snoop_queued_copies`, listed in
-  `dv/known_failures.lst`, 18 of its 44 runs late on both tops). Under make
-  the run stops at the first late beat, because the design's assertion
-  `a_snoop_data_bound` fails there, so the figures come from the same test
-  binary run with `+verilator+error+limit+100000`.
+- A snoop answered from the array while the clean copy of its line is still
+  queued, after a transaction that committed with its copy queued, reads the
+  line twice. Its second data beat then meets the 14-cycle bound of the
+  interface specification (Snoop timing) with no margin when a held store
+  shares a doubleword with an older partial store (Microarchitecture,
+  section Snoop data bound). A line read of an older response slot in the
+  same cycle, or a second partial store of the line on that doubleword,
+  would push it past the bound. No test drives that case.
 - A transactional store that joins a plain store's ReadUnique pushes its
   clean copy as a WriteBackKeep 12 cycles after the refill whether or not
   the CompAck of the read has left. With the RSP-out credits held 12 and 40
