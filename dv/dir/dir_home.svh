@@ -118,7 +118,6 @@ bit           grant_shared[logic [37:0]];
 bit           snoop_bound_check = 1'b1;
 longint       snoop_lat_max = 0;
 bit           credit_grant_check = 1'b1;
-bit           read_wb_order_check = 1'b0;
 longint       compack_log[logic [37:0]][$];
 
 function automatic void home_reset();
@@ -218,7 +217,9 @@ function automatic void take_request();
         fail_check($sformatf("second read of line %h while ID %0d is open", line, i));
     for (int i = 0; i < 8; i++)
       if (wb_ids[i].busy && wb_ids[i].line == line)
-        fail_check($sformatf("read of line %h while WriteBack or Evict ID %0d is open", line, 16 + i));
+        fail_check($sformatf({"ordering: read op %0d of line %h while %s ID %0d of the line, ",
+                              "sent in cycle %0d, has no acknowledgment"}, op, line,
+                             wb_ids[i].op == `RBH_REQ_EVICT ? "Evict" : "WriteBack", 16 + i, wb_ids[i].req));
     mshr_ids[txn[3:0]] = '{1'b1, op, line, 0, cyc, cyc + read_lat, -1, hold_reads || (op == `RBH_REQ_UPGRADE && hold_upgrades)};
   end else if (op <= `RBH_REQ_EVICT) begin
     if (!txn[`RBH_TXN_WBUF_BIT] || txn[3]) begin
@@ -232,11 +233,12 @@ function automatic void take_request();
     // Reject a WriteBack or Evict of a line whose read still waits for its CompAck
     // A CompAck of that read in the same cycle counts as sent first, because the
     // channels have no order between them.
-    if (read_wb_order_check)
-      for (int i = 0; i < 16; i++)
-        if (mshr_ids[i].busy && mshr_ids[i].line == line &&
-            !(m_rsp_valid && m_rsp_op == `RBH_RSPO_COMP_ACK && m_rsp_id == 6'(i)))
-          fail_check($sformatf("WriteBack or Evict op %0d of line %h while read ID %0d is open", op, line, i));
+    for (int i = 0; i < 16; i++)
+      if (mshr_ids[i].busy && mshr_ids[i].line == line &&
+          !(m_rsp_valid && m_rsp_op == `RBH_RSPO_COMP_ACK && m_rsp_id == 6'(i)))
+        fail_check($sformatf({"ordering: %s of line %h (ID %0d) while read op %0d ID %0d of the line, ",
+                              "sent in cycle %0d, has no CompAck"}, op == `RBH_REQ_EVICT ? "Evict" : "WriteBack",
+                             line, txn, mshr_ids[i].op, i, mshr_ids[i].req));
     wb_ids[txn[2:0]] = '{1'b1, op, line, 0, 512'h0, cyc, op == `RBH_REQ_EVICT, cyc, 1'b0};
     if (op == `RBH_REQ_EVICT) wb_log.push_back('{op, line, 512'h0, 1'b0, cyc});
   end else begin
