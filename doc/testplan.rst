@@ -20,6 +20,14 @@ ready low on that channel. Accesses of the two harts of one cache take effect
 in the order in which they are performed, which for an access that responds is
 the cycle before its response.
 
+The home node of the directed testbench checks the rules of the interface
+specification, section Ordering, in every test. A run fails when the cache
+sends a second read of a line while one is open, a read of a line while a
+WriteBack or Evict of it waits for its acknowledgment, or a WriteBack or
+Evict of a line while a ReadShared, ReadUnique or Upgrade of it waits for its
+CompAck. A CompAck in the same cycle as the WriteBack or Evict counts as sent
+first, because the channels have no order between them.
+
 Tests named ``smt2_`` run on ``rbh_top_smt2`` only. The test lists say which
 other tests run on each top and in which testbench. Where the system
 testbench (tb) and the directed testbench (dir) each have a test of one name,
@@ -219,15 +227,31 @@ Coherence
        transaction (conflict on D, within 6 cycles) and carries the line from
        before TBEGIN with state I. One ordered before it carries the same
        data with state S or I and no abort.
+   * - ``snoop_queued_copies_full``
+     - As ``snoop_queued_copies``, with the copy queue as full as the store
+       port allows. After TBEGIN six transactional stores to dirty lines are
+       presented back to back (on rbh_top_smt2 three from each hart, with
+       hart 1 one cycle ahead), and the store to D comes last. Byte stores
+       leave a partial merge-buffer entry on every bank, loads stream over
+       every bank, and two or three SnpShared of other dirty lines are
+       accepted in the cycles just before the snoop to D, which is a
+       SnpShared or SnpInvalidate 0 to 4 cycles after the store to D. Each
+       case is a run of its own (both builds).
+     - The SnpResp of D comes within 12 cycles and its second data beat
+       within 14 cycles of acceptance. The answer and the abort follow the
+       order of the snoop and the store to D as in ``snoop_queued_copies``,
+       the data matches the reference model, the other snoops answer S with
+       their lines, hart 1 never aborts, and memory matches the model after
+       the flush.
    * - ``read_wb_order``
      - A plain store or a load misses on an absent line, and a transactional
        store joins the miss. The home grants no RSP-out credit until 0, 3, 12
        or 40 cycles after the refill, which grants E, or S with the load
        (both builds).
-     - No WriteBack or Evict of the line reaches the home while its read
-       waits for its CompAck (a CompAck in the same cycle counts as first),
-       no Upgrade goes out before that CompAck, the transaction commits, and
-       memory matches the reference model.
+     - The home's ordering check passes, so no WriteBack or Evict of the
+       line reaches the home while its read waits for its CompAck. No Upgrade
+       goes out before that CompAck, the transaction commits, and memory
+       matches the reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back
@@ -986,6 +1010,21 @@ before it.
        comes within 3 cycles of TCOMMIT. The waiting eviction completes, each
        full set writes back one victim once with its data, and memory matches
        the model after the flush.
+   * - ``miss_beside_waiting_eviction``
+     - Nine sets are filled with dirty lines. With the write-back buffer
+       empty, each hart misses on an empty set with a load and with a store.
+       The home then withholds every acknowledgment, and load misses to the
+       full sets evict until one eviction waits for an entry. Each hart then
+       presents a load and a store to further empty sets, and a later load
+       misses on the set of the waiting eviction. The acknowledgments are
+       released 120 cycles later (both builds).
+     - Each load miss sends its ReadShared as many cycles after acceptance
+       as the load miss with the empty buffer, and both figures are printed
+       as ``MEASURE`` lines. No store is accepted while the eviction waits,
+       because fewer than three entries are free. The later miss of the
+       waiting set sends its read only after that set's eviction and after
+       the older miss's read. Every line reads back and memory matches the
+       model after the flush.
    * - ``edge2_held_loads``
      - Hart 0's loads take every slot of the MSHR of an absent line, so hart
        0's store to the low bytes of doubleword 0 and hart 1's store to its
