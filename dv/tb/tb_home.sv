@@ -120,6 +120,9 @@ module tb_home
   int send_gap_percent = 10;
   int credit_limit[3] = '{4, 4, 8};
   bit logging = 1;
+  bit snoop_data_check = 0;
+  int snoops_checked;
+  int ordering_faults;
   bit debug = 0;
   bit tracing = 0;
   line_t trace_line;
@@ -152,6 +155,7 @@ module tb_home
   bit [1:0] wb_beats[PORTS][32];
   line_data_t wb_data[PORTS][32];
   longint wb_req_edge[PORTS][32];
+  bit wb_open[PORTS][32];
 
   bit snoop_busy[PORTS][64];
   bit snoop_answered[PORTS][64];
@@ -160,6 +164,7 @@ module tb_home
   bit [1:0] snoop_beats[PORTS][64];
   line_data_t snoop_data[PORTS][64];
   longint snoop_resp_edge[PORTS][64];
+  longint snoop_sent_edge[PORTS][64];
   line_t snoop_line[PORTS][64];
 
   // Credit accounting
@@ -289,6 +294,7 @@ module tb_home
         txn_wait_ack[p][t] = 0;
         wb_beats[p][t] = 0;
         wb_req_edge[p][t] = NEVER;
+        wb_open[p][t] = 0;
       end
       for (int s = 0; s < snoop_ids; s++) begin
         snoop_busy[p][s] = 0;
@@ -331,6 +337,9 @@ module tb_home
   task automatic snoop_ports(line_t line, int targets, bit op, int ep);
     int ids[PORTS];
     bit pending;
+    bit owner_snooped = !owner.exists(line) || owner[line] < 0 || targets[owner[line]];
+    longint first_accept = NEVER;
+    bit data_seen = 0;
     for (int p = 0; p < port_count; p++) begin
       if (!targets[p]) continue;
       ids[p] = -1;
@@ -367,7 +376,14 @@ module tb_home
       int s;
       if (!targets[p]) continue;
       s = ids[p];
-      if (snoop_has_data[p][s]) memory[line] = snoop_data[p][s];
+      if (snoop_sent_edge[p][s] < first_accept) first_accept = snoop_sent_edge[p][s];
+      if (snoop_has_data[p][s]) begin
+        memory[line] = snoop_data[p][s];
+        data_seen = 1;
+        if (snoop_data_check)
+          check_current_later(line, snoop_data[p][s], snoop_sent_edge[p][s],
+                              $sformatf("port %0d snoop %0d data", p, s));
+      end
       trace(line, $sformatf("port %0d SnpResp state %0d data %0d", p, snoop_state[p][s],
                             snoop_has_data[p][s]), read_memory(line));
       if (op == `RBH_SNP_INVALIDATE && snoop_state[p][s] != `RBH_ST_I)
@@ -377,7 +393,41 @@ module tb_home
       else drop_holder(line, p);
       snoop_busy[p][s] = 0;
     end
+
+    // Without data from the owner, memory must be current
+    if (snoop_data_check && owner_snooped && !data_seen)
+      check_current_later(line, read_memory(line), first_accept,
+                          "memory after a snoop without data");
   endtask
+
+  // Check three edges later, so that a commit event sampled with the answer has been published
+  task automatic check_current_later(line_t line, line_data_t value, longint accept, string what);
+    int ep = home_epoch;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        if (ep == home_epoch) check_current(line, value, accept, what);
+      end
+    join_none
+  endtask
+
+  // Compare a line that must be current with the reference model at a snoop's acceptance
+  // A snoop is ordered before a store accepted after it and after one that responded before
+  // it, so the window is the acceptance edge alone.
+  function automatic void check_current(line_t line, line_data_t value, longint accept,
+                                        string what);
+    bit ok = 1;
+    snoops_checked++;
+    for (int j = 0; j < 64; j++) begin
+      longint addr = {line, 6'(j)};
+      if (!scoreboard.byte_ok(addr, value[j*8+:8], AGENT_SOURCE + 6, accept, accept)) begin
+        ok = 0;
+        fail($sformatf("home: %s for 0x%010h byte %0d is 0x%02h at snoop acceptance %0d %s",
+                       what, line, j, value[j*8+:8], accept, scoreboard.describe(addr)));
+      end
+    end
+    if (ok) pass();
+  endfunction
 
   // Send a line to a requester and wait for its CompAck
   task automatic send_line(int port, bit [4:0] txn, line_t line, bit [1:0] state, int ep);
@@ -486,8 +536,20 @@ module tb_home
   // Snoop a port only where the directory allows it, as a request of another cache would: a
   // SnpShared to the recorded owner, a SnpInvalidate to any recorded holder
   task automatic snoop_holder(int port, bit op, line_t line);
+    snoop_holder_turn(port, op, line, take_ticket(line), home_epoch);
+  endtask
+
+  // Take the line's turn now and snoop a recorded holder in it, so that requests that arrive
+  // later wait behind the snoop
+  task automatic snoop_holder_now(int port, bit op, line_t line);
     int unsigned ticket = take_ticket(line);
     int ep = home_epoch;
+    fork
+      snoop_holder_turn(port, op, line, ticket, ep);
+    join_none
+  endtask
+
+  task automatic snoop_holder_turn(int port, bit op, line_t line, int unsigned ticket, int ep);
     int recorded;
     wait_turn(line, ticket, ep);
     if (ep != home_epoch) return;
@@ -645,6 +707,32 @@ module tb_home
     return !rng.chance(credit_gap_percent);
   endfunction
 
+  // No WriteBack or Evict of a line while a read of it from that cache waits for its CompAck,
+  // and no read while a WriteBack or Evict of it waits for its acknowledgment. Responses are
+  // taken before requests at an edge, so a CompAck in the cycle of the request counts as first,
+  // and so does an acknowledgment driven in the cycle before.
+  function automatic void check_ordering(int p, bit [2:0] op, line_t line, bit [4:0] txn);
+    string names[6] = '{"ReadShared", "ReadUnique", "Upgrade", "WriteBackRelease",
+                        "WriteBackKeep", "Evict"};
+    if (op <= `RBH_REQ_UPGRADE) begin
+      for (int t = 16; t < 24; t++) begin
+        if (wb_open[p][t] && wb_line[p][t] == line) begin
+          ordering_faults++;
+          fail($sformatf("home: port %0d sent %s of 0x%010h (ID %0d) while its write-back ID %0d, requested in cycle %0d, waits for its acknowledgment",
+                         p, names[op], line, txn, t, wb_req_edge[p][t]));
+        end
+      end
+    end else begin
+      for (int t = 0; t < 16; t++) begin
+        if (txn_busy[p][t] && wb_line[p][t] == line) begin
+          ordering_faults++;
+          fail($sformatf("home: port %0d sent %s of 0x%010h (ID %0d) while its read ID %0d waits for its CompAck",
+                         p, names[op], line, txn, t));
+        end
+      end
+    end
+  endfunction
+
   // Receive everything the caches sent at this edge
   task automatic receive_port(int p);
     // Count credits the port now holds
@@ -721,8 +809,10 @@ module tb_home
         int unsigned ticket = take_ticket(line);
         int ep = home_epoch;
         int pp = p;
+        check_ordering(p, op, line, txn);
         txn_busy[p][txn] = 1;
         wb_line[p][txn] = line;
+        if (op >= `RBH_REQ_WB_RELEASE) wb_open[p][txn] = 1;
         if (op == `RBH_REQ_WB_RELEASE || op == `RBH_REQ_WB_KEEP) wb_req_edge[p][txn] = cycle;
         fork
           handle_request(pp, op, line, txn, ticket, ep);
@@ -790,6 +880,7 @@ module tb_home
       snp_op[p] <= m.op;
       snp_addr[p] <= m.line;
       snp_id[p] <= m.id;
+      snoop_sent_edge[p][m.id] = cycle + 1;
       log_message(p, LOG_SNP, int'(m.op), m.line, int'(m.id), 0, 0);
     end else begin
       snp_valid[p] <= 1'b0;
@@ -804,6 +895,7 @@ module tb_home
       rspi_op[p] <= m.op;
       rspi_txn[p] <= m.txn;
       if (m.op == `RBH_RSPI_UPG_GRANT && !m.txn[4]) txn_sent_edge[p][m.txn] = cycle + 1;
+      if (m.op != `RBH_RSPI_UPG_GRANT && m.txn[4]) wb_open[p][m.txn] = 0;
     end else begin
       rspi_valid[p] <= 1'b0;
     end

@@ -7,6 +7,17 @@
   int snoop_answers[2];
   int snoop_beats_seen[2][64];
   bit snoop_bound_check = 0;
+
+  // Credits that each cache holds for RSP out and DAT out, and the snoops that lacked them
+  int rsp_credits_held[2];
+  int dat_credits_held[2];
+  bit snoop_open[2][64];
+  bit snoop_answered_seen[2][64];
+  bit snoop_short[2][64];
+  int snoops_bounded[2];
+  int snoops_excused[2];
+  int snoop_bounded_latency_max[2];
+  int snoop_bounded_beat_max[2];
   bit port_checks = 1;
 
   // The first cycle of a reset is checked only where a test asks for it
@@ -27,27 +38,46 @@
       reset_release = cycle + 1;
       credit_check_done = 0;
       for (int c = 0; c < 2; c++) for (int k = 0; k < 3; k++) credit_pulses[c][k] = 0;
+      for (int c = 0; c < 2; c++) begin
+        rsp_credits_held[c] = 0;
+        dat_credits_held[c] = 0;
+        for (int s = 0; s < 64; s++) snoop_open[c][s] = 0;
+      end
     end else begin
       for (int c = 0; c < 2; c++) begin
         if (snp_crd[c]) credit_pulses[c][0]++;
         if (rspi_crd[c]) credit_pulses[c][1]++;
         if (dati_crd[c]) credit_pulses[c][2]++;
+        if (rsp_crd[c]) rsp_credits_held[c]++;
+        if (dat_crd[c]) dat_credits_held[c]++;
+        if (rsp_valid[c]) rsp_credits_held[c]--;
+        if (dat_valid[c]) dat_credits_held[c]--;
         if (snp_valid[c]) begin
           snoop_accept_edge[c][snp_id[c]] = cycle;
           snoop_beats_seen[c][snp_id[c]] = 0;
+          snoop_open[c][snp_id[c]] = 1;
+          snoop_answered_seen[c][snp_id[c]] = 0;
+          snoop_short[c][snp_id[c]] = 0;
         end
+
+        // The bound holds only while the home keeps one RSP and two DAT credits available
+        if (snoop_bound_check && rsp_valid[c] && rsp_op[c] == `RBH_RSPO_SNP_RESP)
+          snoop_bound_close(c, int'(rsp_id[c]), 1, rsp_data[c]);
+        if (snoop_bound_check && dat_valid[c] && dat_src[c] == `RBH_DATO_SRC_SNP && dat_beat[c])
+          snoop_bound_close(c, int'(dat_id[c]), 0, 0);
+        for (int s = 0; s < 64; s++)
+          if (snoop_open[c][s] && ((!snoop_answered_seen[c][s] && rsp_credits_held[c] < 1) ||
+                                   dat_credits_held[c] < 2))
+            snoop_short[c][s] = 1;
+
         if (rsp_valid[c] && rsp_op[c] == `RBH_RSPO_SNP_RESP) begin
           automatic int latency = int'(cycle - snoop_accept_edge[c][rsp_id[c]]);
           snoop_answers[c]++;
           if (latency > snoop_latency_max[c]) snoop_latency_max[c] = latency;
-          if (snoop_bound_check && latency > 12)
-            fail($sformatf("cache %0d: SnpResp %0d cycles after its snoop", c, latency));
         end
         if (dat_valid[c] && dat_src[c] == `RBH_DATO_SRC_SNP && dat_beat[c]) begin
           automatic int latency = int'(cycle - snoop_accept_edge[c][dat_id[c]]);
           if (latency > snoop_beat_latency_max[c]) snoop_beat_latency_max[c] = latency;
-          if (snoop_bound_check && latency > 14)
-            fail($sformatf("cache %0d: last snoop beat %0d cycles after its snoop", c, latency));
         end
       end
       if (port_checks && !credit_check_done && cycle == reset_release + 8) begin
@@ -66,6 +96,26 @@
       end
     end
   end
+
+  // Check the SnpResp or the last data beat of a snoop against its bound
+  function automatic void snoop_bound_close(int c, int id, bit response, bit with_data);
+    int latency = int'(cycle - snoop_accept_edge[c][id]);
+    int bound = response ? 12 : 14;
+    if (!snoop_short[c][id]) begin
+      if (response && latency > snoop_bounded_latency_max[c])
+        snoop_bounded_latency_max[c] = latency;
+      if (!response && latency > snoop_bounded_beat_max[c]) snoop_bounded_beat_max[c] = latency;
+      if (latency > bound)
+        fail($sformatf("cache %0d: %s of snoop %0d came %0d cycles after its acceptance, bound %0d",
+                       c, response ? "SnpResp" : "last data beat", id, latency, bound));
+      else pass();
+    end
+    if (response) snoop_answered_seen[c][id] = 1;
+    if (response && with_data) return;
+    if (snoop_short[c][id]) snoops_excused[c]++;
+    else snoops_bounded[c]++;
+    snoop_open[c][id] = 0;
+  endfunction
 
   // Outputs while reset is asserted
   for (genvar c = 0; c < 2; c++) begin : gen_reset_check
