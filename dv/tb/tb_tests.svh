@@ -2519,6 +2519,309 @@
     final_checks();
   endtask
 
+  // Clean copies of dirty lines, with snoops while they wait in the write-back buffer
+  bit copies_on;
+  tb_access copy_store[bit [38:0]];
+  int copy_source[bit [38:0]];
+  bit copy_open[2][32];
+  bit copy_snoop_id[2][64];
+  int copy_arrivals[2];
+  longint copy_last_edge[2] = '{-100, -100};
+  int copy_last_source[2];
+  int copies_made;
+  int copies_by_source[4];
+  int copies_close;
+  int copies_both_harts;
+  int copy_snoops;
+  int copy_snoops_queued;
+  int copy_snoop_data;
+  int copy_queue_max;
+  int copy_snoops_posted;
+  int copy_agent_requests;
+
+  function automatic bit [38:0] copy_key(int c, line_t line);
+    return {1'(c), line};
+  endfunction
+
+  // A live transaction of the cache has a store to the line accepted before this edge
+  function automatic bit copy_written_live(int c, line_t line);
+    for (int h = 0; h < HARTS; h++) begin
+      tb_core k = cores[c*2+h];
+      if (k == null || k.tx_state != ACTIVE || k.abort_seen) continue;
+      foreach (k.attempt_accesses[i]) begin
+        tb_access a = k.attempt_accesses[i];
+        if (a.store && a.accept >= 0 && a.accept < cycle && line_t'(a.addr >> 6) == line)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Clean copies of the cache made and not yet acknowledged, as far as the port shows
+  function automatic int copies_queued(int c);
+    int count = 0;
+    for (int t = 16; t < 24; t++) if (copy_open[c][t]) count++;
+    foreach (copy_store[key])
+      if (key[38] == c && copy_store[key].accept >= 0 && copy_store[key].accept < cycle) count++;
+    return count;
+  endfunction
+
+  // Count clean copies and the snoops that meet them
+  always @(posedge clk) begin
+    if (copies_on && rst_n) begin
+      for (int c = 0; c < 2; c++) begin
+        if (req_valid[c] && req_op[c] == `RBH_REQ_WB_KEEP &&
+            copy_store.exists(copy_key(c, req_addr[c]))) begin
+          automatic int source = copy_source[copy_key(c, req_addr[c])];
+          copies_made++;
+          copies_by_source[source]++;
+          if (cycle - copy_last_edge[c] <= 8) begin
+            copies_close++;
+            if (copy_last_source[c] != source) copies_both_harts++;
+          end
+          copy_last_edge[c] = cycle;
+          copy_last_source[c] = source;
+          copy_open[c][req_txn[c]] = 1;
+          copy_store.delete(copy_key(c, req_addr[c]));
+        end
+        if (rspi_valid[c] && rspi_op[c] == `RBH_RSPI_WB_ACK) copy_open[c][rspi_txn[c]] = 0;
+        if (snp_valid[c]) begin
+          copy_snoop_id[c][snp_id[c]] = 0;
+          if (copy_written_live(c, snp_addr[c])) begin
+            automatic int queued = copies_queued(c);
+            copy_snoops++;
+            copy_snoop_id[c][snp_id[c]] = 1;
+            if (queued >= 2) copy_snoops_queued++;
+            if (queued > copy_queue_max) copy_queue_max = queued;
+          end
+        end
+        if (rsp_valid[c] && rsp_op[c] == `RBH_RSPO_SNP_RESP && rsp_data[c] &&
+            copy_snoop_id[c][rsp_id[c]])
+          copy_snoop_data++;
+      end
+    end
+  end
+
+  // Wait for the other hart of the cache to reach the same round
+  task automatic copy_barrier(int c, int round);
+    copy_arrivals[c]++;
+    while (copy_arrivals[c] < (round + 1) * HARTS) @(posedge clk);
+  endtask
+
+  function automatic bit [7:0] partial_enables(tb_rng rng);
+    bit [7:0] be = 8'(rng.next()) & 8'(rng.next());
+    return be == 0 ? 8'h01 << rng.range(0, 7) : be;
+  endfunction
+
+  // Snoop a written line a few cycles after its store, through the home or an agent
+  task automatic copy_snoop(int c, tb_access store, line_t line, int delay, int how);
+    bit [63:0] unused;
+    while (store.accept < 0 && !store.discarded) @(posedge clk);
+    edges(delay);
+    if (how == 0) begin
+      u_home.snoop_holder_now(c, `RBH_SNP_SHARED, line);
+      copy_snoops_posted++;
+    end else if (how == 1) begin
+      u_home.snoop_holder_now(c, `RBH_SNP_INVALIDATE, line);
+      copy_snoops_posted++;
+    end else begin
+      copy_agent_requests++;
+      if (how == 2) agent_load(c, byte_addr(line, 0), 8'hFF, unused);
+      else agent_store(c, byte_addr(line, 1), 8'h0F, 64'h0BAD_C0DE_0000_0000 | 64'(cycle));
+    end
+  endtask
+
+  // One round of a hart: own lines dirty, then the first transactional stores to them
+  task automatic copy_round(tb_core k, int c, int round, tb_rng rng, line_t own[$],
+                            line_t others[$]);
+    tb_access plain[$];
+    tb_access stores[$];
+    tb_access loads[$];
+    line_t picked[$];
+    tb_command cmd;
+    int bank = rng.range(0, 7);
+    int count = rng.range(2, 4);
+    line_t stream;
+    bit committed;
+
+    // Pick distinct lines of this hart
+    while (picked.size() < count) begin
+      line_t line = own[rng.range(0, own.size() - 1)];
+      bit seen = 0;
+      foreach (picked[i]) if (picked[i] == line) seen = 1;
+      if (!seen) picked.push_back(line);
+    end
+    foreach (picked[i]) copy_store.delete(copy_key(c, picked[i]));
+
+    // Make the lines dirty, and read a line of another hart now and then
+    foreach (picked[i])
+      plain.push_back(k.issue(1, byte_addr(picked[i], rng.range(0, 7)), partial_enables(rng),
+                              rng.wide(), 0, 0));
+    if (rng.chance(30))
+      loads.push_back(k.issue(0, byte_addr(others[rng.range(0, others.size() - 1)],
+                                           rng.range(0, 7)), 8'hFF, 0, 0, 0));
+    foreach (plain[i]) k.wait_access(plain[i]);
+    foreach (loads[i]) k.wait_access(loads[i]);
+    plain.delete();
+    loads.delete();
+
+    // Start together with the other hart of the cache
+    copy_barrier(c, round);
+
+    // Leave byte stores to one bank in the merge buffer and open the transaction behind them
+    foreach (picked[i])
+      if (rng.chance(60))
+        plain.push_back(k.issue(1, byte_addr(picked[i], bank), 8'h01 << rng.range(0, 7),
+                                rng.wide(), 0, 0));
+    foreach (plain[i]) k.wait_accepted(plain[i]);
+    tbegin(k);
+
+    // First transactional stores on consecutive cycles, loads of the same bank beside them
+    stream = own[rng.range(0, own.size() - 1)];
+    foreach (picked[i]) begin
+      tb_access store = k.issue(1, byte_addr(picked[i], rng.chance(50) ? bank : rng.range(0, 7)),
+                                partial_enables(rng), rng.wide(), 1, 0);
+      stores.push_back(store);
+      copy_store[copy_key(c, picked[i])] = store;
+      copy_source[copy_key(c, picked[i])] = k.source;
+    end
+    for (int n = rng.range(6, 16); n > 0; n--) begin
+      line_t line = rng.chance(20) ? picked[rng.range(0, picked.size() - 1)] : stream;
+      loads.push_back(k.issue(0, byte_addr(line, rng.chance(85) ? bank : rng.range(0, 7)),
+                              partial_enables(rng), 0, 1, 0));
+    end
+
+    // Snoop some written lines while their copies wait, the last one most often
+    foreach (picked[i]) begin
+      if (rng.chance(i == picked.size() - 1 ? 70 : 35)) begin
+        automatic tb_access store = stores[i];
+        automatic line_t line = picked[i];
+        automatic int delay = rng.range(0, 4);
+        automatic int how = rng.chance(80) ? rng.range(0, 1) : rng.range(2, 3);
+        fork
+          copy_snoop(c, store, line, delay, how);
+        join_none
+      end
+    end
+
+    foreach (stores[i]) k.wait_accepted(stores[i]);
+    foreach (loads[i]) k.wait_access(loads[i]);
+    foreach (plain[i]) k.wait_access(plain[i]);
+    k.step(rng.range(0, 6));
+
+    // Commit, or abort by hand now and then
+    if (!k.abort_seen && rng.chance(15)) begin
+      k.command(`RBH_CMD_TABORT, 8'h3C, cmd);
+      k.wait_abort();
+    end else if (!k.abort_seen) begin
+      k.command(`RBH_CMD_TCOMMIT, 0, cmd);
+      k.wait_outcome(committed);
+    end
+    if (k.abort_seen) k.acknowledge();
+    k.step(rng.range(0, 6));
+  endtask
+
+  task automatic copy_driver(int c, int h, int rounds, line_t own[$], line_t others[$]);
+    tb_core k = core(c, h);
+    tb_rng rng = new(64'(seed) ^ (64'(c * 2 + h + 1) << 32) ^ 64'h434F_5059);
+    for (int round = 0; round < rounds; round++) begin
+      copy_round(k, c, round, rng, own, others);
+      if ((round + 1) % 20 == 0)
+        note($sformatf("copies: %s round %0d, %0d clean copies, %0d snoops to written lines so far",
+                       k.name, round + 1, copies_made, copy_snoops));
+    end
+  endtask
+
+  // Many first transactional stores to dirty lines, with snoops at the written lines
+  task automatic test_random_clean_copy_snoops(int rounds);
+    line_t own[4][$];
+    line_t every[$];
+    int harts_total = 2 * HARTS;
+    int total_rounds = rounds * harts_total;
+    int commits = 0;
+    int aborts = 0;
+    int conflicts = 0;
+    int worst_response = 0;
+    int worst_beat = 0;
+
+    // Ten lines of each hart over many sets
+    for (int i = 0; i < 4; i++)
+      for (int j = 0; j < 10; j++) begin
+        own[i].push_back(make_line((i * 29 + j * 11 + 5) % 128, 300 + j));
+        every.push_back(own[i][j]);
+      end
+    counter_expect.delete();
+    gen_agent[0].u_agent.pool = every;
+    gen_agent[1].u_agent.pool = every;
+    u_home.latency_max = 2;
+    u_home.credit_gap_percent = 0;
+    u_home.send_gap_percent = 0;
+    u_home.credit_limit = '{15, 15, 15};
+    u_home.snoop_data_check = 1;
+    reset_system();
+    snoop_bound_check = 1;
+    copies_on = 1;
+    note($sformatf("copies: %0d rounds on each of %0d harts", rounds, harts_total));
+
+    fork
+      copy_driver(0, 0, rounds, own[0], own[2]);
+      if (HARTS == 2) copy_driver(0, 1, rounds, own[1], own[3]);
+      copy_driver(1, 0, rounds, own[2], own[0]);
+      if (HARTS == 2) copy_driver(1, 1, rounds, own[3], own[1]);
+      agent_random(0, rounds * 4, 12);
+      agent_random(1, rounds * 4, 12);
+    join
+    final_checks();
+    sweep_pool();
+    copies_on = 0;
+    report_core_stats();
+
+    // Figures of the run
+    foreach (cores[i]) if (cores[i] != null) begin
+      commits += cores[i].commits;
+      aborts += cores[i].aborts;
+      conflicts += cores[i].cause_count[`RBH_CAUSE_CONFLICT];
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (snoop_bounded_latency_max[c] > worst_response) worst_response = snoop_bounded_latency_max[c];
+      if (snoop_bounded_beat_max[c] > worst_beat) worst_beat = snoop_bounded_beat_max[c];
+    end
+    note($sformatf("copies: %0d clean copies (by hart %0d %0d %0d %0d), %0d within 8 cycles of the cache's last one, %0d of them after the other hart's",
+                   copies_made, copies_by_source[0], copies_by_source[1], copies_by_source[2],
+                   copies_by_source[3], copies_close, copies_both_harts));
+    note($sformatf("copies: %0d snoops to written lines, %0d with 2 or more copies queued (at most %0d), %0d answered with data, from %0d home snoops and %0d agent requests",
+                   copy_snoops, copy_snoops_queued, copy_queue_max, copy_snoop_data,
+                   copy_snoops_posted, copy_agent_requests));
+    note($sformatf("copies: %0d commits, %0d aborts (%0d conflicts), %0d snoop data and memory checks",
+                   commits, aborts, conflicts, u_home.snoops_checked));
+    note($sformatf("copies: worst SnpResp %0d cycles and last data beat %0d cycles after acceptance over %0d bounded snoops, %0d snoops short of credits",
+                   worst_response, worst_beat, snoops_bounded[0] + snoops_bounded[1],
+                   snoops_excused[0] + snoops_excused[1]));
+
+    // The run must have reached the case often enough
+    expect_true(copies_made >= total_rounds, $sformatf("copies: %0d clean copies, at least %0d expected",
+                                                       copies_made, total_rounds));
+    expect_true(copies_close >= total_rounds / 2, $sformatf(
+                "copies: %0d clean copies close together, at least %0d expected", copies_close,
+                total_rounds / 2));
+    if (HARTS == 2)
+      expect_true(copies_both_harts >= total_rounds / 8, $sformatf(
+                  "copies: %0d clean copies right after the other hart's, at least %0d expected",
+                  copies_both_harts, total_rounds / 8));
+    expect_true(copy_snoops >= total_rounds / 4, $sformatf(
+                "copies: %0d snoops to written lines, at least %0d expected", copy_snoops,
+                total_rounds / 4));
+    expect_true(copy_snoop_data >= total_rounds / 8, $sformatf(
+                "copies: %0d snoops answered from a clean copy, at least %0d expected",
+                copy_snoop_data, total_rounds / 8));
+    expect_true(copy_snoops_queued >= total_rounds / 16, $sformatf(
+                "copies: %0d snoops with 2 or more copies queued, at least %0d expected",
+                copy_snoops_queued, total_rounds / 16));
+    expect_true(conflicts >= total_rounds / 8, $sformatf(
+                "copies: %0d conflict aborts, at least %0d expected", conflicts, total_rounds / 8));
+    expect_true(snoops_bounded[0] + snoops_bounded[1] > 0, "copies: no snoop had its credits");
+  endtask
+
   // Items per core of a random test, +items=N for long runs
   function automatic int random_items(int items);
     void'($value$plusargs("items=%d", items));
@@ -2582,6 +2885,7 @@
       "random_bursts": test_random(random_items(150), 0, 0, 0, PRESENT_BURSTS);
       "random_stream": test_random(random_items(150), 0, 0, 0, PRESENT_STREAM);
       "random_turns": test_random_turns(random_items(300));
+      "random_clean_copy_snoops": test_random_clean_copy_snoops(random_items(60));
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();
