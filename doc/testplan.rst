@@ -26,6 +26,43 @@ testbench (tb) and the directed testbench (dir) each have a test of one name,
 the row describes both versions when they differ. Test names are stable,
 because other documents and the regression scripts refer to them.
 
+Home-node checks
+----------------
+
+The home node of the system testbench checks the coherence port of each
+cache and caching agent as it receives messages. The checks below fail the
+test with a message that names the port, the line and the transaction IDs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Check
+     - Rule
+     - Tests
+   * - Read and write-back order
+     - No WriteBack or Evict of a line arrives while a ReadShared,
+       ReadUnique or Upgrade of that line from the same port waits for its
+       CompAck, and no read arrives while a WriteBack or Evict of the line
+       from that port waits for its acknowledgment (interface
+       specification, sections Ordering and Home-node contract). A CompAck
+       in the cycle of the request, and an acknowledgment driven in the
+       cycle before it, count as first, because the channels are not
+       ordered.
+     - Every test
+   * - Current data after a snoop
+     - Every snoop answer with data, and home memory after a snoop of the
+       owner answered without data, holds each byte as the reference model
+       gives it at the snoop's acceptance. The check runs three cycles after
+       the answer, so that a commit seen in the same cycle is published.
+     - ``random_clean_copy_snoops``
+   * - Snoop timing
+     - SnpResp within 12 cycles and the last data beat within 14 cycles of
+       acceptance, for every snoop during which the cache holds at least one
+       RSP-out credit and two DAT-out credits. A snoop short of credits is
+       counted and not checked.
+     - ``measure_snoop_bound``, ``random_clean_copy_snoops``
+
 Directed tests
 --------------
 
@@ -1247,6 +1284,32 @@ other hart holds a turn.
        of its transactional accesses to the line responded before its commit
        point. Every load and the final sweep must match the reference model.
        Two-hart build only.
+   * - ``random_clean_copy_snoops``
+     - Each hart has ten lines of its own over many sets and runs 60
+       rounds. In a round it makes 2 to 4 of them dirty with partial plain
+       stores, leaves byte stores to one bank in the store merge buffer,
+       opens a transaction and stores to each line once more on consecutive
+       cycles, while 6 to 16 transactional loads, most of them to the same
+       bank of one other line, enter beside the stores. The two harts of a cache start each
+       round together, so both push clean copies close together. The last
+       written line is snooped in 70 % of the rounds and each other one in
+       35 %, 0 to 4 cycles after its store is accepted, by a SnpShared or SnpInvalidate that the home sends in a
+       turn taken before the clean copy's WriteBackKeep arrives, or by a load
+       or store of a caching agent. The transaction then commits, or aborts
+       by TABORT in 15 % of the rounds. The home grants 15 credits per
+       channel without gaps, and the caching agents add random traffic on
+       the same lines. Snoop data and timing are checked as in Home-node
+       checks. The run prints the clean copies (WriteBackKeep of a line that
+       the transaction wrote), those that followed the cache's previous
+       copy within 8 cycles, the snoops accepted on a line of a live write
+       set, those that met two or more queued copies and those answered
+       with data, the aborts and the worst snoop times. It fails when there
+       are fewer clean copies than rounds, fewer close copies than half the
+       rounds, fewer snoops to written lines than a quarter of the rounds,
+       fewer snoops answered with data or conflict aborts than an eighth of
+       them, or fewer snoops that met two queued copies than a sixteenth.
+       In the two-hart build an eighth of the rounds must also give a copy
+       right after one of the other hart. Both builds, seed 21.
 
 Target measurements
 -------------------
