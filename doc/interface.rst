@@ -1111,11 +1111,14 @@ evictions, and only a clean copy takes the eighth.
 
 A miss whose victim needs an entry while fewer than two are free of
 reservations waits, with its read unsent, until an acknowledgment frees one.
-Misses to absent lines are allocated a way one at a time, so every later one
-waits behind it, including a miss to a set with a free way. An Upgrade of a
-shared line needs no allocation. No bound is set on that wait, which depends
-on the home. The store port is closed in the meantime as `Handshakes`_ gives,
-because fewer than three entries are free of reservations.
+No bound is set on that wait, which depends on the home. One such eviction
+waits at a time. Later misses go on meanwhile: a miss to a set with a free
+way, or whose victim needs no entry, is allocated and sends its read as
+fast as with an empty buffer. A later miss to the waiting eviction's set sends its
+read only after that eviction's request, and a later miss whose victim also
+needs an entry waits as well. The store port is closed in the meantime as
+`Handshakes`_ gives, because fewer than three entries are free of
+reservations.
 
 Incoming responses and data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -118,10 +118,13 @@ task automatic test_miss_beside_waiting_eviction();
   end
 
   // Miss on empty sets and behind the waiting eviction
+  // The harts miss 20 cycles apart, as with the empty buffer, so that the
+  // two misses do not meet in the skid register and the allocation pipe.
   for (int h = 0; h < NH; h++) begin
     wait_loads[h] = load(h, ad(ln(7120 + h, 80 + h), 2));
-    wait_stores[h] = store(h, ad(ln(7130 + h, 90 + h), 3), rnd64(), 8'hff);
+    until_cycle(cyc + 20);
   end
+  for (int h = 0; h < NH; h++) wait_stores[h] = store(h, ad(ln(7130 + h, 90 + h), 3), rnd64(), 8'hff);
   later = ln(7011, misses[waiting][6:0]);
   later_load = load(0, ad(later, 4), 8'hff, 0, 0, cyc + 5);
   held_until = cyc + WAITING_HOLD;
