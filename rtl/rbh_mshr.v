@@ -193,6 +193,7 @@ module rbh_mshr #(
   wire    [              MSHRS-1:0] entry_upg_pending;
   wire    [              MSHRS-1:0] entry_data_recv;
   wire    [              MSHRS-1:0] entry_wbh_hit;
+  wire    [              MSHRS-1:0] entry_yield;
   wire    [              MSHRS-1:0] room_one;
   wire    [              MSHRS-1:0] room_two;
   wire    [              MSHRS-1:0] alloc_want;
@@ -418,6 +419,7 @@ module rbh_mshr #(
           .upg_pending   (entry_upg_pending[g]),
           .data_recv     (entry_data_recv[g]),
           .read_open     (entry_read_open[g]),
+          .yielding      (entry_yield[g]),
           .slot_live     (entry_slot_live[g*SLOTS+:SLOTS]),
           .slot_fly      (entry_slot_fly[g*SLOTS+:SLOTS])
       );
@@ -564,6 +566,7 @@ module rbh_mshr #(
       .wks_id       (wks_id),
       .wks_slot     (wks_slot),
       .abort_point  (abort_point),
+      .entry_yield  (entry_yield),
       .ld_issue     (ld_issue),
       .ld_issue_id  (ld_issue_id),
       .ld_issue_slot(ld_issue_slot),

@@ -91,6 +91,7 @@ module rbh_mshr_entry #(
     output wire                     upg_pending,
     output wire                     data_recv,
     output wire                     read_open,
+    output wire                     yielding,
     output wire [        SLOTS-1:0] slot_live,
     output wire [        SLOTS-1:0] slot_fly
 );
@@ -172,7 +173,8 @@ module rbh_mshr_entry #(
   // Yield to a write-back of this line
   // The write-back is held until the CompAck, so the entry stops waking its
   // parked requests and sends the CompAck first. A woken transactional store
-  // needs a write-back entry, and the buffer cannot drain past the held one.
+  // needs a write-back entry, and the buffer cannot drain past the held one,
+  // so the wake-up unit parks such a store again while it waits (st_drop).
   wire yield = yield_reg && !acked_reg;
 
   // Free slots, lowest first
@@ -237,6 +239,11 @@ module rbh_mshr_entry #(
     older_next = older_reg;
 
     for (k = 0; k < SLOTS; k = k + 1) begin
+      // Park a store cut from the wake-up register again
+      if (st_drop && st_drop_slot == k[2:0]) begin
+        fly_next[k] = 1'b0;
+      end
+
       if (live_reg[k] && slot_abort[k] && (!fly_reg[k] || (st_drop && st_drop_slot == k[2:0])))
       begin
         live_next[k] = 1'b0;
@@ -662,6 +669,7 @@ module rbh_mshr_entry #(
   assign data_recv   = got_resp_reg &&
         (phase_reg == PH_WAIT || phase_reg == PH_WAKE || phase_reg == PH_ACK);
   assign read_open = open;
+  assign yielding = yield;
   assign slot_live = live_reg;
   assign slot_fly = fly_reg;
 

@@ -18,6 +18,7 @@ module rbh_mshr_wake #(
     input wire [          MSHRS*3-1:0] st_cand_slot,
     input wire [ MSHRS*`RBH_ACC_W-1:0] st_cand_acc,
     input wire [        NUM_HARTS-1:0] abort_point,
+    input wire [            MSHRS-1:0] entry_yield,
 
     // load pipe
     output wire                   wkl_valid,
@@ -86,8 +87,13 @@ module rbh_mshr_wake #(
   // Drop a held transactional store wake-up that its pipe does not take at
   // the abort point. It could otherwise reach the store pipe after the hart
   // has acknowledged the abort.
+  // Also send a waiting store back to its entry while the entry yields to a
+  // held write-back. A transactional store may wait here for a write-back
+  // entry that frees only after the entry's CompAck, and the entry sends it
+  // only once nothing of its own is in flight. The entry keeps the store
+  // parked and wakes it again after the CompAck.
   always @* begin
-    st_cut = 1'b0;
+    st_cut = st_valid_reg && !wks_ready && entry_yield[st_id_reg];
     for (h = 0; h < NUM_HARTS; h = h + 1) begin
       if (st_valid_reg && !wks_ready && st_acc_reg[`RBH_ACC_TX] &&
           st_acc_reg[`RBH_ACC_HART] == h[0] && abort_point[h]) begin

@@ -20,6 +20,7 @@ module rbh_mshr_sva #(
     input wire [             MSHR_W-1:0] mreq_id,
     input wire                           wbq_hit,
     input wire [              MSHRS-1:0] entry_read_open,
+    input wire [              MSHRS-1:0] entry_yield,
     input wire [              MSHRS-1:0] req_want,
     input wire                           req_any,
     input wire [             MSHR_W-1:0] req_pick,
@@ -198,6 +199,12 @@ module rbh_mshr_sva #(
   a_read_open_owed :
   assert property (@(posedge clk) disable iff (!rst_n) entry_read_open == ack_owed_reg);
 
+  // Park again a store that waits while its entry yields
+  a_yield_store_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wks_valid && !wks_ready && entry_yield[wks_id] |=>
+        !(wks_valid && wks_id == $past(wks_id) && wks_slot == $past(wks_slot)));
+
   a_request_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n) !starved);
 
@@ -253,6 +260,7 @@ bind rbh_mshr rbh_mshr_sva #(
     .mreq_id        (mreq_id),
     .wbq_hit        (wbq_hit),
     .entry_read_open(entry_read_open),
+    .entry_yield    (entry_yield),
     .req_want       (req_want),
     .req_any        (req_any),
     .req_pick       (req_pick),
