@@ -228,6 +228,20 @@ Coherence
        waits for its CompAck (a CompAck in the same cycle counts as first),
        no Upgrade goes out before that CompAck, the transaction commits, and
        memory matches the reference model.
+   * - ``yield_wake_store``
+     - A plain store misses on line L, and two transactional stores to other
+       doublewords of L park on its ReadUnique. The home grants no REQ credit
+       while seven misses on full sets fill the write-back buffer with unsent
+       evictions from the top entry down. After the refill the first
+       transactional store pushes the clean copy of L into entry 0, and the
+       second waits in the store wake-up register for a write-back entry
+       while the clean copy is presented and held. The REQ credits then
+       return (both builds).
+     - The store waits behind the held clean copy for at least one cycle,
+       the read of L sends its CompAck, and every store completes within
+       3,000 cycles. No WriteBack or Evict of L reaches the home while its
+       read is open, the transaction commits, and memory matches the
+       reference model.
    * - ``wbuf_same_line_order``
      - A miss on a line whose WriteBack the home holds back.
      - The read is sent only after WriteBackAck and returns the written-back

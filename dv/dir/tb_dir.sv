@@ -262,6 +262,7 @@ module tb_dir;
   `include "dir_tests_wbfull.svh"
   `include "dir_tests_gap.svh"
   `include "dir_tests_f12.svh"
+  `include "dir_tests_yield.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
