@@ -607,7 +607,9 @@ The store pipe accepts one
 when ``wks_ready`` is high, which guarantees a merge-buffer entry, and the
 register holds it until then. A transactional store waiting in that register
 is dropped at the abort point of its hart, because it could otherwise reach
-the store pipe after the abort is acknowledged. A woken request is in flight until its pipe reports
+the store pipe after the abort is acknowledged. A store that waits there while
+its entry yields to a write-back is parked again in its slot (see `Reads and
+write-backs of one line`_). A woken request is in flight until its pipe reports
 ``wkf_valid`` in cycle 3 after it entered the pipe, with the MSHR id and slot.
 ``wkf_ok`` means it completed (responded, performed or was discarded).
 Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY`` for a lost port, a
@@ -738,21 +740,33 @@ multiplexer and 8 compares into the same arbitration. In the unit layouts the
 compares and the OR are the only logic between the input and output budgets
 of ``rbh_mshr``.
 
-The buffer sends in index order, so a held entry keeps every higher-numbered
-entry off the port until the CompAck. The CompAck must therefore never wait
-for the buffer. Before its CompAck an entry waits for its data or grant, for
-its parked requests to be woken, and for an RSP-out credit. The data and the
-credits come from the home, which serves the read without any other request
-of this cache. Loads and plain stores are woken without the buffer, but a
-woken transactional store enters S0 only with a buffer reservation, and the
-buffer may be full behind the held entry. An entry therefore yields to a
-write-back of its line. When the presented write-back matches it
-(``yield_reg``, registered from the hold compare), it wakes no further
-request, lets the woken ones return (they already hold their reservations),
-and sends its CompAck. Requests still parked are woken after the CompAck in a
-second wake-up, on the line and way that the entry still holds
-(``acked_reg``), and the entry then ends without a second CompAck. The read is
-closed by then, so the write-back leaves. A snoop in the second wake-up is
+The buffer presents its lowest-numbered entry that holds its data and has no
+older unsent entry of the same line, whatever the order in which the entries
+were created. A held entry therefore keeps every higher-numbered entry off the
+port until the CompAck, and loses the port only to a lower-numbered entry that
+becomes ready. The CompAck must never wait for the buffer. Before its CompAck
+an entry waits for its data or grant, for its parked requests to be woken, and
+for an RSP-out credit. The data and the credits come from the home, which
+serves the read without any other request of this cache. Loads and plain
+stores are woken without the buffer, but a woken transactional store enters S0
+only when it can take a buffer reservation, and it holds none while it waits
+in the store wake-up register. The buffer may be full behind the held entry
+(the ``yield_wake_store`` test builds this case), so an entry yields to a
+write-back of its line. While the presented write-back matches it
+(``yield_reg``, registered from the hold compare), the entry wakes no further
+request and lets the woken ones return. A store of the entry that waits in the
+store wake-up register and is not taken is cut there (``st_drop``) and parked
+again, with its slot kept live and its order kept. The entry then sends its
+CompAck. Because the yield is registered, the entry can still wake one request
+in the first cycle in which the write-back is presented. A store woken then
+either enters S0 or is cut in the next cycle, and a load returns from its
+pipe, so the window delays the CompAck by a few cycles and no more.
+
+Requests still parked are woken after the CompAck in a second wake-up, on the
+line and way that the entry still holds (``acked_reg``), and the entry then
+ends without a second CompAck. The read is closed by then, so the write-back
+leaves, and the buffer sends the entries behind it, which frees entries for
+the reservations of the woken stores. A snoop in the second wake-up is
 answered from the line's state like that of any line in the cache, and a
 woken request that finds the line gone asks for it again with a new request,
 which ``wbq_hit`` keeps behind the write-back. Each held write-back thus
