@@ -109,9 +109,11 @@ module rbh_coh_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(mreq_ready && wreq_ready));
 
   // A request on the port was spent one cycle before this count saw it
+  // A write-back held for the CompAck of its line takes no turn.
   a_req_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mreq_valid || wreq_valid) && req_credits > int'(m_req_valid) |-> mreq_ready || wreq_ready);
+      (mreq_valid || (wreq_valid && !wreq_hold)) && req_credits > int'(m_req_valid) |->
+      mreq_ready || wreq_ready);
 
   a_one_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) !(mack_ready && srsp_ready));
