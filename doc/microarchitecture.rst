@@ -775,7 +775,9 @@ passes of requests already woken, so the buffer always drains.
 
 ``rbh_coh_sva`` records the reads open on the port and asserts that no
 WriteBack or Evict of such a line is sent, in every test
-(``a_wb_after_compack``).
+(``a_wb_after_compack``). ``rbh_mshr_sva`` asserts that a store of a yielding
+entry that the store pipe does not take is gone from the store wake-up
+register in the next cycle (``a_yield_store_parked``).
 
 Signature
 ---------
