@@ -77,6 +77,7 @@ module rbh_arrays #(
     input  wire [         WAY_W-1:0] cc_lr_way,
     output wire                      cc_lr_gnt,
     output wire [`RBH_LINE_BITS-1:0] line_rdata,
+    input  wire [              WAYS-1:0] snp_drain_ways,
 
     // refill beat write
     input  wire                   rf_req,
@@ -207,6 +208,7 @@ module rbh_arrays #(
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
       .cc_lr_gnt         (cc_lr_gnt),
+      .snp_drain_ways    (snp_drain_ways),
       .rf_req            (rf_req),
       .rf_beat           (rf_beat),
       .rf_way            (rf_way),

@@ -72,6 +72,9 @@ module rbh_arrays_tag #(
     input  wire [WAY_W-1:0] cc_lr_way,
     output wire             cc_lr_gnt,
 
+    // ways with a snoop drain in progress
+    input wire [WAYS-1:0] snp_drain_ways,
+
     // refill beat grant
     input  wire             rf_req,
     input  wire             rf_beat,
@@ -264,10 +267,18 @@ module rbh_arrays_tag #(
   wire [WAY_W-1:0] lr_way;
   wire [ WAYS-1:0] lr_way_dec;
 
+  // Keep line reads and refill beats off a way that a snoop drains
+  // The drained entries and the snoop line read must not wait for the macro,
+  // so a refill beat stays in the refill buffer with its credit.
+  wire rf_drain_way = snp_drain_ways[rf_way];
+  wire cc_drain_way = snp_drain_ways[cc_lr_way];
+  wire ev_drain_way = snp_drain_ways[ev_lr_way];
+  wire rf_held = rf_req & ~snp_lr_req & ~rf_drain_way;
+
   assign snp_lr_gnt = snp_lr_req;
   // A snoop may wait for a clean copy, so its read goes ahead of an eviction
-  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_req;
-  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_req & ~cc_lr_req;
+  assign cc_lr_gnt = cc_lr_req & ~snp_lr_req & ~rf_held & ~cc_drain_way;
+  assign ev_lr_gnt = ev_lr_req & ~snp_lr_req & ~rf_held & ~cc_lr_req & ~ev_drain_way;
   assign lr_gnt = snp_lr_gnt | ev_lr_gnt | cc_lr_gnt;
   assign lr_set = snp_lr_req ? snp_lr_set : (cc_lr_req ? cc_lr_set : ev_lr_set);
   assign lr_way = snp_lr_req ? snp_lr_way : (cc_lr_req ? cc_lr_way : ev_lr_way);
@@ -277,7 +288,7 @@ module rbh_arrays_tag #(
   wire [BANKS-1:0] rf_banks;
   wire [ WAYS-1:0] rf_way_dec;
 
-  assign rf_gnt = rf_req & ~snp_lr_req;
+  assign rf_gnt = rf_held;
   assign rf_banks = rf_gnt ? (rf_beat ? BEAT1_BANKS : BEAT0_BANKS) : {BANKS{1'b0}};
   assign rf_way_dec = WAY_ONE << rf_way;
 

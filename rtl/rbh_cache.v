@@ -373,6 +373,11 @@ module rbh_cache #(
   wire [           SNP_CREDITS-1:0] snp_drain_copy;
   wire [           SNP_CREDITS-1:0] snp_copy_present;
   wire [           SNP_CREDITS-1:0] snp_copy_read;
+  wire [           SNP_CREDITS-1:0] snp_copy_by_id;
+  wire [    SNP_CREDITS*WBUF_W-1:0] snp_copy_id;
+  wire [     SNP_CREDITS*SET_W-1:0] snp_copy_set;
+  wire [     SNP_CREDITS*WAY_W-1:0] snp_copy_way;
+  wire [                  WAYS-1:0] snp_drain_ways;
   wire                              ev_drain_valid;
   wire [                 SET_W-1:0] ev_drain_set;
   wire [                 WAY_W-1:0] ev_drain_way;
@@ -580,6 +585,7 @@ module rbh_cache #(
       .cc_lr_way         (cc_lr_way),
       .cc_lr_gnt         (cc_lr_gnt),
       .line_rdata        (line_rdata),
+      .snp_drain_ways    (snp_drain_ways),
       .rf_req            (rf_req),
       .rf_beat           (rf_beat),
       .rf_set            (rf_set),
@@ -865,7 +871,11 @@ module rbh_cache #(
       .snp_p2_way        (p2_hit_way),
       .snp_slot_set      (snp_drain_set),
       .snp_slot_way      (snp_drain_way),
+      .snp_slot_by_id    (snp_copy_by_id),
+      .snp_slot_id       (snp_copy_id),
       .snp_copy_present  (snp_copy_present),
+      .snp_copy_set      (snp_copy_set),
+      .snp_copy_way      (snp_copy_way),
       .snp_copy_read     (snp_copy_read),
       .vic_set           (vic_set),
       .cc_lock_mask      (cc_lock_mask),
@@ -1213,8 +1223,13 @@ module rbh_cache #(
       .snp_drain_way  (snp_drain_way),
       .snp_drain_busy (snp_drain_busy),
       .snp_drain_copy (snp_drain_copy),
+      .snp_copy_by_id (snp_copy_by_id),
+      .snp_copy_id    (snp_copy_id),
       .snp_copy_present(snp_copy_present),
+      .snp_copy_set   (snp_copy_set),
+      .snp_copy_way   (snp_copy_way),
       .snp_copy_read  (snp_copy_read),
+      .snp_drain_ways (snp_drain_ways),
       .snp_lr_req     (snp_lr_req),
       .snp_lr_set     (snp_lr_set),
       .snp_lr_way     (snp_lr_way),

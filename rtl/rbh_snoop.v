@@ -65,8 +65,13 @@ module rbh_snoop #(
     output wire [      SNP_CREDITS-1:0] snp_drain_copy,
 
     // queued clean copies of the slot lines, and the copies a line read takes
-    input  wire [      SNP_CREDITS-1:0] snp_copy_present,
-    output wire [      SNP_CREDITS-1:0] snp_copy_read,
+    output wire [       SNP_CREDITS-1:0] snp_copy_by_id,
+    output wire [SNP_CREDITS*WBUF_W-1:0] snp_copy_id,
+    input  wire [       SNP_CREDITS-1:0] snp_copy_present,
+    input  wire [ SNP_CREDITS*SET_W-1:0] snp_copy_set,
+    input  wire [ SNP_CREDITS*WAY_W-1:0] snp_copy_way,
+    output wire [       SNP_CREDITS-1:0] snp_copy_read,
+    output wire [              WAYS-1:0] snp_drain_ways,
     output wire                      snp_lr_req,
     output wire [         SET_W-1:0] snp_lr_set,
     output wire [         WAY_W-1:0] snp_lr_way,
@@ -138,6 +143,7 @@ module rbh_snoop #(
   reg [    SLOTS-1:0] lr_wait_reg;
   reg [    SLOTS-1:0] wb_wait_reg;
   reg [    SLOTS-1:0] copy_wait_reg;
+  reg [    SLOTS-1:0] copy_by_id_reg;
   reg [     ID_W-1:0] slot_id_reg   [0:SLOTS-1];
   reg [     ST_W-1:0] slot_state_reg[0:SLOTS-1];
   reg [    SET_W-1:0] slot_set_reg  [0:SLOTS-1];
@@ -360,13 +366,21 @@ module rbh_snoop #(
 
   generate
     for (drain = 0; drain < SLOTS; drain = drain + 1) begin : g_drain
-      assign snp_drain_valid[drain] = lr_wait_reg[drain] || copy_wait_reg[drain];
+      assign snp_drain_valid[drain] = lr_wait_reg[drain] ||
+          (copy_wait_reg[drain] && !copy_by_id_reg[drain]);
       assign snp_drain_copy[drain] = copy_wait_reg[drain] && !p3_onehot_reg[drain];
       assign snp_drain_set[drain*SET_W+:SET_W] = slot_set_reg[drain];
       assign snp_drain_way[drain*WAY_W+:WAY_W] = slot_way_reg[drain];
+      assign snp_copy_by_id[drain] = copy_by_id_reg[drain];
+      assign snp_copy_id[drain*WBUF_W+:WBUF_W] = slot_wbuf_reg[drain];
     end
   endgenerate
 
+  // A line that was invalid in P2 may still have its copy queued, because
+  // an abort turns the copy into a write-back without reading it. Such a
+  // slot finds the copy by its write-back entry and
+  // takes the copy's set and way in P3.
+  //
   // A live write-set line keeps its W bit until the abort point in P3, so
   // the copy read waits one cycle after P2. In P3 the drain still counts the
   // held entries, so no line read then passes them.
@@ -517,6 +531,24 @@ module rbh_snoop #(
 
   assign snp_lock_mask = lock_mask;
 
+  // Collect the ways with a snoop drain in progress, in any set
+  // Each way of a bank is its own macro, so a refill beat, a clean-copy read
+  // or an eviction read on that way would delay the drain and the line read.
+  reg [WAYS-1:0] drain_ways;
+
+  always @* begin : b_drain_ways
+    integer i;
+
+    drain_ways = {WAYS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (snp_drain_valid[i]) begin
+        drain_ways[slot_way_reg[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign snp_drain_ways = drain_ways;
+
   // Locate the P2 slot
   reg [SLOTS-1:0] p2_onehot;
 
@@ -556,6 +588,7 @@ module rbh_snoop #(
       lr_wait_reg <= {SLOTS{1'b0}};
       wb_wait_reg <= {SLOTS{1'b0}};
       copy_wait_reg <= {SLOTS{1'b0}};
+      copy_by_id_reg <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         older_reg[i] <= {SLOTS{1'b0}};
       end
@@ -580,8 +613,14 @@ module rbh_snoop #(
           beat_reg[i]    <= 1'b0;
           lr_wait_reg[i] <= answer_array;
           wb_wait_reg[i] <= answer_wbuf & ~p2_wb_ready;
-          copy_wait_reg[i] <= line_hit &
-              (answer_array | (answer_wbuf & ~p2_wb_ready & wsq_clean_copy));
+          copy_wait_reg[i] <= (line_hit & answer_array) |
+              (answer_wbuf & ~p2_wb_ready & (wsq_clean_copy | ~line_hit));
+          copy_by_id_reg[i] <= ~line_hit & answer_wbuf & ~p2_wb_ready;
+        end
+
+        // Take the line of a copy found by its write-back entry in P3
+        if (!p2_onehot[i] && copy_by_id_reg[i]) begin
+          copy_by_id_reg[i] <= 1'b0;
         end
 
         // Retire the response
@@ -633,6 +672,9 @@ module rbh_snoop #(
         slot_set_reg[i]   <= p2_set;
         slot_way_reg[i]   <= hit_way;
         slot_wbuf_reg[i]  <= wsq_id;
+      end else if (copy_by_id_reg[i]) begin
+        slot_set_reg[i] <= snp_copy_set[i*SET_W+:SET_W];
+        slot_way_reg[i] <= snp_copy_way[i*WAY_W+:WAY_W];
       end
       if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
         slot_data_reg[i] <= line_rdata;

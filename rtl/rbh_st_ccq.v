@@ -25,11 +25,16 @@ module rbh_st_ccq #(
     output wire [ WAYS-1:0] line_pend,
     output wire             full,
 
-    // snoop slot lines, copies present and copies read by a snoop line read
-    input  wire [SNP_SLOTS*SET_W-1:0] snp_slot_set,
-    input  wire [SNP_SLOTS*WAY_W-1:0] snp_slot_way,
-    output wire [      SNP_SLOTS-1:0] snp_copy_present,
-    input  wire [      SNP_SLOTS-1:0] snp_copy_read,
+    // snoop slot lines or write-back IDs, copies present and copies read by a
+    // snoop line read
+    input  wire [ SNP_SLOTS*SET_W-1:0] snp_slot_set,
+    input  wire [ SNP_SLOTS*WAY_W-1:0] snp_slot_way,
+    input  wire [       SNP_SLOTS-1:0] snp_slot_by_id,
+    input  wire [SNP_SLOTS*WBUF_W-1:0] snp_slot_id,
+    output wire [       SNP_SLOTS-1:0] snp_copy_present,
+    output wire [ SNP_SLOTS*SET_W-1:0] snp_copy_set,
+    output wire [ SNP_SLOTS*WAY_W-1:0] snp_copy_way,
+    input  wire [       SNP_SLOTS-1:0] snp_copy_read,
 
     // line read, gated by the merge buffer's drain of the head line
     input  wire              head_busy,
@@ -85,18 +90,40 @@ module rbh_st_ccq #(
 
   // Match the snoop slot lines
   // A snoop line read of a line with a queued copy reads that copy as well,
-  // so a snoop never waits for the copies queued ahead of it.
+  // so a snoop never waits for the copies queued ahead of it. A slot whose
+  // line was already invalid in P2 names its copy by the write-back ID for a
+  // cycle and then takes the copy's set and way.
   wire [SNP_SLOTS*ENTRIES-1:0] slot_match;
   wire [          ENTRIES-1:0] snoop_read_oh;
 
   generate
     for (s = 0; s < SNP_SLOTS; s = s + 1) begin : g_slot
+      reg [SET_W-1:0] copy_set;
+      reg [WAY_W-1:0] copy_way;
+
       for (c = 0; c < ENTRIES; c = c + 1) begin : g_ent
-        assign slot_match[s*ENTRIES+c] = valid_reg[c] &&
-            (set_reg[c] == snp_slot_set[s*SET_W+:SET_W]) &&
-            (way_reg[c] == snp_slot_way[s*WAY_W+:WAY_W]);
+        assign slot_match[s*ENTRIES+c] = valid_reg[c] && (snp_slot_by_id[s] ?
+            (id_reg[c] == snp_slot_id[s*WBUF_W+:WBUF_W]) :
+            ((set_reg[c] == snp_slot_set[s*SET_W+:SET_W]) &&
+             (way_reg[c] == snp_slot_way[s*WAY_W+:WAY_W])));
       end
       assign snp_copy_present[s] = |slot_match[s*ENTRIES+:ENTRIES];
+
+      always @(*) begin : b_copy_line
+        integer e;
+
+        copy_set = {SET_W{1'b0}};
+        copy_way = {WAY_W{1'b0}};
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          if (slot_match[s*ENTRIES+e]) begin
+            copy_set = copy_set | set_reg[e];
+            copy_way = copy_way | way_reg[e];
+          end
+        end
+      end
+
+      assign snp_copy_set[s*SET_W+:SET_W] = copy_set;
+      assign snp_copy_way[s*WAY_W+:WAY_W] = copy_way;
     end
     for (c = 0; c < ENTRIES; c = c + 1) begin : g_snoop_read
       wire [SNP_SLOTS-1:0] slot_read;

@@ -142,10 +142,14 @@ module rbh_stpipe #(
     input wire [WAY_W-1:0] snp_p2_way,
 
     // snoop slot lines, their queued clean copies and copies read by a snoop
-    input  wire [SNP_SLOTS*SET_W-1:0] snp_slot_set,
-    input  wire [SNP_SLOTS*WAY_W-1:0] snp_slot_way,
-    output wire [      SNP_SLOTS-1:0] snp_copy_present,
-    input  wire [      SNP_SLOTS-1:0] snp_copy_read,
+    input  wire [ SNP_SLOTS*SET_W-1:0] snp_slot_set,
+    input  wire [ SNP_SLOTS*WAY_W-1:0] snp_slot_way,
+    input  wire [       SNP_SLOTS-1:0] snp_slot_by_id,
+    input  wire [SNP_SLOTS*WBUF_W-1:0] snp_slot_id,
+    output wire [       SNP_SLOTS-1:0] snp_copy_present,
+    output wire [ SNP_SLOTS*SET_W-1:0] snp_copy_set,
+    output wire [ SNP_SLOTS*WAY_W-1:0] snp_copy_way,
+    input  wire [       SNP_SLOTS-1:0] snp_copy_read,
 
     // ways locked by pending clean-copy reads (comb)
     input  wire [SET_W-1:0] vic_set,
@@ -770,7 +774,11 @@ module rbh_stpipe #(
       .full            (cc_full),
       .snp_slot_set    (snp_slot_set),
       .snp_slot_way    (snp_slot_way),
+      .snp_slot_by_id  (snp_slot_by_id),
+      .snp_slot_id     (snp_slot_id),
       .snp_copy_present(snp_copy_present),
+      .snp_copy_set    (snp_copy_set),
+      .snp_copy_way    (snp_copy_way),
       .snp_copy_read   (snp_copy_read),
       .head_busy       (smb_cc_busy),
       .head_valid      (smb_cc_valid),

@@ -206,6 +206,7 @@ module tb_rbh_arrays_env #(
       .cc_lr_set         (cc_lr_set),
       .cc_lr_way         (cc_lr_way),
       .cc_lr_gnt         (cc_lr_gnt),
+      .snp_drain_ways    ('0),
       .line_rdata        (line_rdata),
       .rf_req            (rf_req),
       .rf_beat           (rf_beat),
