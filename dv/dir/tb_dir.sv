@@ -262,6 +262,7 @@ module tb_dir;
   `include "dir_tests_wbfull.svh"
   `include "dir_tests_gap.svh"
   `include "dir_tests_f12.svh"
+  `include "dir_tests_snoopbound.svh"
   `include "dir_tests_spec.svh"
   `include "dir_tests_release.svh"
   `DIR_TEST(apb_seed_change)
