@@ -303,6 +303,30 @@ Coherence
        the data matches the reference model, the other snoops answer S with
        their lines, hart 1 never aborts, and memory matches the model after
        the flush.
+   * - ``snoop_after_abort_copy``
+     - Lines Y1, Y2, Y3 and X are dirty, each with a byte store on
+       doubleword 3, while loads keep that bank busy. Transactional stores
+       push their clean copies in that order, X's last. SnpInvalidate to Y1
+       aborts the transaction, and SnpShared or SnpInvalidate to X is
+       accepted 1 to 6 cycles later, so that from 2 cycles on it finds X
+       invalid with its copy still queued. Each case runs once without and
+       once with six held line reads of other lines, all refilled into X's
+       way, served as the snoop of X is accepted (both builds).
+     - The abort names a conflict on Y1. The snoop of X carries the line
+       from before TBEGIN with state I, and its second data beat comes
+       within 14 cycles of acceptance.
+   * - ``snoop_drain_refill_way``
+     - Lines A, B, C and X are dirty and alone in their sets, so they sit in
+       way 0, and a byte store each leaves four partial merge-buffer entries
+       on doubleword 3 while loads keep that bank busy. A transactional store
+       pushes X's clean copy, and SnpShared or SnpInvalidate to X is accepted
+       one cycle later. Six held line reads of lines alone in their sets, so
+       refilled into way 0, are served 0 to 5 cycles after the snoop is sent,
+       each in a run of its own (both builds).
+     - The answer and the abort follow the order of the snoop and the store
+       to X as in ``snoop_queued_copies``, the data is the line from before
+       TBEGIN, the second data beat comes within 14 cycles of acceptance,
+       and memory matches the reference model after the flush.
    * - ``read_wb_order``
      - A plain store or a load misses on an absent line, and a transactional
        store joins the miss. The home grants no RSP-out credit until 0, 3, 12

@@ -3,6 +3,22 @@
 longint snoop_bound_beat_max = 0;
 int     snoop_bound_runs_late = 0;
 
+// Snoop slot and data macro trace, enabled with +trace_snoop
+bit trace_snoop = 1'b0;
+initial trace_snoop = $test$plusargs("trace_snoop");
+
+always @(posedge clk) begin
+  if (trace_snoop && dut.rst_n && |dut.u_cache.u_snoop.busy_reg)
+    $display("[%0d] SNP busy=%b lrw=%b cw=%b id=%b rdy=%b dv=%b db=%b lr=%b/%b cc=%b/%b ev=%b rf=%b/%b ways=%b smb rd=%b/%b wr=%b/%b aged=%b ld=%b/%b",
+             cyc, dut.u_cache.u_snoop.busy_reg, dut.u_cache.u_snoop.lr_wait_reg,
+             dut.u_cache.u_snoop.copy_wait_reg, dut.u_cache.u_snoop.copy_by_id_reg,
+             dut.u_cache.u_snoop.ready_reg, dut.u_cache.snp_drain_valid, dut.u_cache.snp_drain_busy,
+             dut.u_cache.snp_lr_req, dut.u_cache.snp_lr_gnt, dut.u_cache.cc_lr_req, dut.u_cache.cc_lr_gnt,
+             dut.u_cache.ev_lr_gnt, dut.u_cache.rf_req, dut.u_cache.rf_gnt, dut.u_cache.snp_drain_ways,
+             dut.u_cache.smb_rd_req, dut.u_cache.smb_rd_gnt, dut.u_cache.smb_wr_req, dut.u_cache.smb_wr_gnt,
+             dut.u_cache.smb_aged, dut.u_cache.u_arrays.ld_bank_req, dut.u_cache.u_arrays.ld_bank_gnt);
+end
+
 // Take a line read of the home for each line and keep the data back
 // Every line sits alone in its set, so its refill goes to way 0, the way of
 // the snooped line. The reads are served in one burst by release_reads.
@@ -107,35 +123,41 @@ task automatic test_snoop_after_abort_copy();
 endtask
 
 // Snoop a live write-set line while refill beats of other misses name its way
-// Line X is dirty and alone in its set, so it sits in way 0. A plain byte
-// store leaves a partial entry on doubleword 1 of X while loads of line E
-// keep bank 1 busy, and a transactional store pushes the clean copy of X.
-// Six held reads of lines alone in their sets, so refilled into way 0, are
-// served `offset` cycles after the snoop of X is accepted.
+// Lines A, B, C and X are dirty and alone in their sets, so they sit in way
+// 0, and a byte store each leaves four partial entries on bank 3 while loads
+// of line E keep that bank busy. A transactional store pushes the clean copy
+// of X, and the snoop of X comes one cycle later. Six held reads of lines
+// alone in their sets, so refilled into way 0, are served `offset` cycles
+// after the snoop is sent.
 task automatic drain_refill_run(logic op, int offset);
+  logic [37:0] lines[$];
   logic [37:0] misses[$];
-  logic [37:0] x = ln(5300 + offset, 80);
+  logic [37:0] x;
   logic [37:0] e = ln(5320 + offset, 81);
   logic [511:0] clean;
   abort_rec_t r;
   longint start;
+  longint store_rsp;
+  bit aborted;
   int st;
   int s;
   int t;
   $display("[%0d] drain refill run: op %0d, reads served %0d cycles after the snoop", cyc, op, offset);
+  for (int i = 0; i < 4; i++) lines.push_back(ln(5300 + 4 * offset + i, 82 + i));
   for (int i = 0; i < 6; i++) misses.push_back(ln(5340 + 8 * offset + i, 90 + i));
+  x = lines[3];
   begin_test();
-  fill_lines('{x, e}, 1);
+  fill_lines('{lines[0], lines[1], lines[2], lines[3], e}, 1);
   hold_refills(misses);
 
-  // Leave the partial entry on bank 1 and keep loads on it
+  // Leave the partial entries on bank 3 and keep loads on it
   start = cyc + 10;
-  t = store(0, ad(x, 1), rnd64(), 8'h04, 0, 0, start);
-  for (int i = 0; i < 60; i++) t = load(0, ad(e, 1), 8'hff, 0, 0, start + 1);
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'h01 << i, 0, 0, start + i);
+  for (int i = 0; i < 60; i++) t = load(0, ad(e, 3), 8'hff, 0, 0, start + 1);
 
   // Push the copy of X, then snoop X and serve the reads
-  t = command(0, `RBH_CMD_TBEGIN, 0, start + 2);
-  st = store(0, ad(x, 5), rnd64(), 8'hff, 1, 0, start + 5);
+  t = command(0, `RBH_CMD_TBEGIN, 0, start + 5);
+  st = store(0, ad(x, 5), rnd64(), 8'hff, 1, 0, start + 8);
   abort_any_ok[0] = 1'b1;
   s = snoop_send(op, x, start + 9);
   until_cycle(start + 8 + offset);
@@ -143,21 +165,33 @@ task automatic drain_refill_run(logic op, int offset);
   wait_snoop(s);
   tick(12);
 
-  // Check the abort and the clean copy
-  check(abort_log[0].size() != 0, "the snoop of a live write-set line did not abort the transaction");
-  if (abort_log[0].size() != 0) begin
+  // Check the answer against the order of the snoop and the store
+  aborted = abort_log[0].size() != 0;
+  store_rsp = rsp_cycle.exists(st) ? rsp_cycle[st] : -1;
+  $display("[%0d] store to X accepted %0d, answered %0d, snoop accepted %0d, SnpResp +%0d, last beat +%0d, abort %0d",
+           cyc, acc_cycle[st], store_rsp, snoops[s].sent, snoops[s].resp - snoops[s].sent,
+           snoops[s].last_beat - snoops[s].sent, aborted);
+  if (snoops[s].sent <= acc_cycle[st]) check(!aborted, "snoop accepted before the store to X aborted the transaction");
+  if (store_rsp >= 0 && snoops[s].sent >= store_rsp)
+    check(aborted, "snoop after the store response to X did not abort the transaction");
+  clean = arch_line(x);
+  if (aborted) begin
     r = abort_log[0][0];
     check(r.cause == `RBH_CAUSE_CONFLICT && r.line == x,
           $sformatf("abort cause %0d line %h, expected conflict on %h", r.cause, r.line, x));
+    check_snoop(snoops[s], `RBH_ST_I, 1, clean, "clean copy beside refills");
+  end else begin
+    check_snoop(snoops[s], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, clean, "dirty line beside refills");
   end
-  $display("[%0d] store to X accepted %0d, snoop accepted %0d, SnpResp +%0d, last beat +%0d", cyc, acc_cycle[st],
-           snoops[s].sent, snoops[s].resp - snoops[s].sent, snoops[s].last_beat - snoops[s].sent);
-  clean = arch_line(x);
-  check_snoop(snoops[s], `RBH_ST_I, 1, clean, "clean copy beside refills");
   note_snoop_beat(s, "snoop of X");
 
-  // Return the lines
+  // End the transaction and return the lines
   abort_any_ok[0] = 1'b0;
+  if (!aborted) begin
+    expect_abort(0, `RBH_CAUSE_EXPLICIT, '0, 8'h21);
+    t = command(0, `RBH_CMD_TABORT, 8'h21);
+    wait_abort(0, 0, r);
+  end
   txn(0, `RBH_CMD_TACK);
   wait_quiet();
   flush_check();
