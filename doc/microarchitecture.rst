@@ -205,7 +205,9 @@ RAM ports and arbitration
    * - Data macro (bank ``b``, way ``w``)
      - snoop line read, refill beat, clean-copy or eviction line read, aged
        merge-buffer write, aged merge-buffer read, load, other merge-buffer
-       write, other merge-buffer read
+       write, other merge-buffer read. No refill beat, clean-copy or eviction
+       line read is granted on way ``w`` while a snoop drains a line in that
+       way.
 
 ``rbh_arrays`` is built from one ``rbh_arrays_tag`` and eight
 ``rbh_arrays_bank`` instances. The tag module holds the tag RAMs, the line
@@ -232,7 +234,14 @@ load, so a store stream that leaves banks free never delays a load.
 A line read occupies all eight banks of one way for one cycle, and its 512
 bits appear on ``line_rdata`` in the next cycle. Only one line read is granted
 per cycle (snoop, then clean copy, then eviction). A snoop can wait for the
-data of a clean copy, so the clean-copy read goes ahead of an eviction. The
+data of a clean copy, so the clean-copy read goes ahead of an eviction.
+
+The snoop pipe reports every way in which a response slot drains its line or
+waits for its line read (``snp_drain_ways``, one bit per way for all sets).
+A refill beat for such a way stays in the refill buffer with its credit, and
+a clean-copy or eviction line read of such a way waits, so the drained
+entries and the snoop line read never wait for their macros. The mask comes
+from the slot registers, so it adds only a way select to the grant. The
 unit whose read was
 granted captures ``line_rdata``: the snoop pipe into its response slot, and the
 wbuf for eviction and clean-copy reads on the capture strobe
@@ -384,7 +393,8 @@ Clean copies and snoops
 
 The clean-copy queue (``rbh_st_ccq``) holds up to four copies still to be
 read, in push order, and at most one per line. Its head drains its line and
-reads it at clean-copy priority, below refill beats. The read is captured by
+reads it at clean-copy priority, below refill beats and never in a way that a
+snoop drains. The read is captured by
 the write-back buffer in the next cycle (``cc_cap_*``).
 
 A snoop line read of a line whose copy is queued reads that copy as well,
@@ -396,8 +406,19 @@ taken until then. A snoop line read is never granted beside a clean-copy
 read, so at most one copy is read in a cycle.
 
 A response slot sets ``copy_wait_reg`` in P2 when the line is valid and the
-snoop is answered from the array, or from a clean copy whose data is not yet
-in the write-back buffer. While the queue reports a copy of the slot's line
+snoop is answered from the array, or when it is answered from the write-back
+buffer whose entry has no data yet, either a clean copy of a valid line or
+any entry of an invalid line.
+
+An abort turns its hart's queued copies into write-backs, and its write-set
+lines become invalid, while the copies stay queued until they are read. A
+snoop that finds its line invalid in P2 therefore names the copy by the ID
+of its write-back entry (``snp_copy_by_id``, ``snp_copy_id``). In P3 the
+queue matches that ID and returns the copy's set and way
+(``snp_copy_set``, ``snp_copy_way``), which the slot keeps, and from then on
+the slot works as below. The way stays locked by the queue entry. When no
+entry holds the ID, the copy has already been read and the slot waits for
+the buffer. While the queue reports a copy of the slot's line
 (``snp_copy_present``), the slot drains its line with ``snp_drain_copy``,
 which leaves the held merge-buffer entries out of ``snp_drain_busy``, and its
 next line read is the copy read. The copy read waits until the cycle after P3,
@@ -415,10 +436,12 @@ Snoop data bound
 ----------------
 
 The interface specification (section Snoop timing) bounds the second data
-beat of a snoop at 14 cycles after acceptance. For a snoop accepted in cycle
-``c`` with the credits available, the beat is sent no later than the sum of
-these terms. A drain step is a read of a partial entry, the merge in the next
-cycle, and the write one cycle later, after which the busy output drops.
+beat of a snoop at 14 cycles after acceptance. A snoop is accepted in P0
+(cycle ``c``), and ``rbh_coh`` registers every DAT-out beat, so a beat that
+the snoop pipe sends in cycle ``t`` is seen at the port in ``t+1``. With the
+credits available, the second beat is seen no later than the sum of these
+terms. A drain step is a read of a partial entry, the merge in the next
+cycle and the write one cycle later, after which the busy output drops.
 
 .. list-table::
    :header-rows: 1
@@ -427,10 +450,10 @@ cycle, and the write one cycle later, after which the busy output drops.
    * - Term
      - Cycles
      - Condition
-   * - P0 to P2, answer recorded in the slot, drain driven
+   * - P0 to P2, answer recorded in the slot
      - 3
      -
-   * - Entries of the line turn urgent
+   * - Drain driven in P3, entries of the line urgent from the next cycle
      - 1
      -
    * - Drain of the line
@@ -442,41 +465,78 @@ cycle, and the write one cycle later, after which the busy output drops.
    * - Capture, ready flag, first and second beat
      - 3
      -
-   * - Clean copies queued ahead of the line's own copy
-     - 0
-     - any number, because the snoop line read is the copy read
+   * - DAT-out register of ``rbh_coh``
+     - 1
+     -
+   * - Set and way of a copy found by its write-back entry
+     - 1
+     - line invalid in P2 with its copy queued (after an abort)
    * - Second read of a line with a queued copy
      - 2 to 4
      - snoop answered from the array (the copy's transaction has committed),
        4 when a held entry shares a doubleword with an older entry, so that
        its read meets the copy read on its macro
-   * - Line read of an older response slot in the same cycle
+   * - Second partial entry of the line on one doubleword
+     - 3
+     - one more drain step
+   * - Line read of another response slot
      - 1 each
-     - at most one for each older slot whose drain ends in that cycle
+     - when it takes the drained line's way during the drain, or the cycle
+       of the line read
 
-A snoop that waits for the clean copy of a live write-set line therefore
-sends its second beat by ``c+10``, before any older slot takes a line read
-cycle from it. The merge-buffer entries of other lines, the loads of the
-bank and the copies in the queue add nothing, because the drained entries
-outrank them and mark their banks aged. The copy read never comes before
-``c+4``, which is within the drain of a line with a partial entry. Two
-partial entries of the line on one doubleword, which only a plain store on a
-write-set line of its own hart can leave, add one more drain step.
+The following add nothing. Refill beats, clean-copy head reads and eviction
+line reads are held off every way in which a slot drains (``snp_drain_ways``),
+so the drained entries and the line read always find their macros free. The
+merge-buffer entries of other lines and the loads of the bank yield to the
+drained entries, which mark their banks aged. The copies queued ahead of the
+line's own copy are skipped, because the snoop line read is the copy read.
+The copy read never comes before ``c+4``, which is within the drain of a line
+with a partial entry.
 
-A snoop answered from the array while the line's copy is still queued sends
-its second beat by ``c+14``. This case needs a transaction that commits with
-its copy still queued and a snoop of the line right after the commit point.
-The bound then holds with no margin, so a line read of an older slot in the
-same cycle, or a second partial entry of the line on one doubleword, pushes
-the beat past it.
+This gives the following bounds, with no line read of another slot.
 
-``make dir-st``, test ``snoop_queued_copies``, measured the second beat at
-most 12 cycles after acceptance in all 44 runs. In the runs in which the
-snoop waited for its clean copy behind none to three copies of other lines,
-on a bank with partial entries and a load in every cycle, it came after 8 to
-12 cycles, and after 7 without the partial entries and loads. The runs on
-the loaded bank thus show up to two cycles more than the terms above, which
-has not been traced to its cause.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 14 26
+
+   * - Case
+     - Second beat at the port
+     - Margin
+   * - Copy of a live write-set line, or a dirty line answered from the
+       array
+     - ``c+11``
+     - 3
+   * - Copy of a line already invalid in P2, found by its write-back entry
+     - ``c+12``
+     - 2
+   * - Line answered from the array with its copy still queued, no held
+       entry on the doubleword of an older entry
+     - ``c+13``
+     - 1
+   * - As before, a held entry on the doubleword of an older entry
+     - ``c+15``
+     - exceeds by 1
+
+The last case needs a transaction that commits with its copy still queued, a
+plain partial entry of the line from before the transaction still in the
+merge buffer, a held entry on the same doubleword (the transactional store
+that pushed the copy, or any later store to the line), and a snoop of the
+line right after the commit point. It exceeds the bound by one cycle. A second partial
+entry of the line on one doubleword, which only a plain store on a write-set
+line of its own hart can leave, adds three cycles to any case, and each line
+read of another slot that meets the drain or the line read adds one. With
+four response slots, up to three other slots can each take two such cycles
+(a copy read and a second read), and the derivation does not rule out that
+all of them meet one snoop. These cases can exceed the bound, by up to six
+cycles plus the margin of the case. No run has shown them.
+
+``make dir-st`` measured the second beat at the port at most 11 cycles after
+acceptance in all 44 runs of ``snoop_queued_copies``, at most 12 in the 24
+runs of ``snoop_after_abort_copy`` (found by the write-back entry, also with
+six refills into the way), and at most 10 in the 12 runs of
+``snoop_drain_refill_way`` (refill beats into the drained way during the
+drain). The 11 of ``snoop_queued_copies`` is the first case of the table
+behind four partial entries on the drained way and a load in every cycle.
 
 Wbuf reservations
 -----------------
@@ -857,7 +917,8 @@ Refill and fill
 Refill beats from ``rbh_coh`` land in the refill buffer, whose size equals the
 DAT credits (``RFB_BEATS``). Each beat is written to its four banks of the
 reserved way when the bank port is granted, and ``rfd_release`` returns one
-credit per beat written. In the cycle in which the last beat is written, the
+credit per beat written. A beat whose way a snoop drains waits at the head of
+the buffer, and the beats behind it wait too. In the cycle in which the last beat is written, the
 entry queries every signature (``sfq``), and in the next cycle it drives
 ``fill_upd`` with the granted state and ``fill_upd_rset`` set for each hart
 that is transactional and hits. Wake-ups start in the cycle after that.
