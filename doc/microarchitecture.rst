@@ -530,13 +530,19 @@ four response slots, up to three other slots can each take two such cycles
 all of them meet one snoop. These cases can exceed the bound, by up to six
 cycles plus the margin of the case. No run has shown them.
 
-``make dir-st`` measured the second beat at the port at most 11 cycles after
-acceptance in all 44 runs of ``snoop_queued_copies``, at most 12 in the 24
-runs of ``snoop_after_abort_copy`` (found by the write-back entry, also with
-six refills into the way), and at most 10 in the 12 runs of
-``snoop_drain_refill_way`` (refill beats into the drained way during the
-drain). The 11 of ``snoop_queued_copies`` is the first case of the table
+``make dir-st`` and ``make dir-smt2`` measured the second beat at the port
+at most 11 cycles after acceptance in the 44 runs of ``snoop_queued_copies``,
+at most 12 in the 24 runs of ``snoop_after_abort_copy`` (copy found by its
+write-back entry, half of the runs with six refills into its way), and at
+most 10 in the 12 runs of ``snoop_drain_refill_way`` (refill beats into the
+drained way during the drain). ``snoop_copy_worst`` (``make dir-smt2``)
+measured 12, the first case of the table plus the line read of the older
+slot. The 11 of ``snoop_queued_copies`` is the first case of the table,
 behind four partial entries on the drained way and a load in every cycle.
+The system test ``random_clean_copy_snoops`` measured at most 9 cycles over
+330 bounded snoops with ``make tb-st`` and at most 11 over 605 with ``make
+tb-smt2``. No run has reached the case of a committed line with its copy
+still queued and a held entry on the doubleword of an older entry.
 
 Wbuf reservations
 -----------------
