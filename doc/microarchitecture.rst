@@ -541,8 +541,10 @@ slot. The 11 of ``snoop_queued_copies`` is the first case of the table,
 behind four partial entries on the drained way and a load in every cycle.
 The system test ``random_clean_copy_snoops`` measured at most 9 cycles over
 330 bounded snoops with ``make tb-st`` and at most 11 over 605 with ``make
-tb-smt2``. No run has reached the case of a committed line with its copy
-still queued and a held entry on the doubleword of an older entry.
+tb-smt2``. The case of a committed line with its copy still queued and a
+held entry on the doubleword of an older entry is driven by
+``snoop_commit_queued_copy`` (``make dir-st``), whose first run passes the
+bound and stops on the snoop data bound checker, as derived.
 
 Wbuf reservations
 -----------------

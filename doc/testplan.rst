@@ -315,6 +315,15 @@ Coherence
      - The abort names a conflict on Y1. The snoop of X carries the line
        from before TBEGIN with state I, and its second data beat comes
        within 14 cycles of acceptance.
+   * - ``snoop_commit_queued_copy``
+     - One-hart build. Lines A, B, C and X are dirty, each with a byte store
+       on doubleword 3 while loads keep that bank busy. Transactional stores
+       to doubleword 3 of A, B, C and X push four copies, X's last, so that
+       X's held entry shares the doubleword of its older plain entry. The
+       transaction commits, and SnpShared or SnpInvalidate to X is sent 0 to
+       4 cycles after the commit event, each in a run of its own.
+     - No abort. The snoop carries the committed line with state S or I, and
+       its second data beat comes within 14 cycles of acceptance.
    * - ``snoop_drain_refill_way``
      - Lines A, B, C and X are dirty and alone in their sets, so they sit in
        way 0, and a byte store each leaves four partial merge-buffer entries

@@ -210,5 +210,69 @@ task automatic test_snoop_drain_refill_way();
   end_checks();
 endtask
 
+// Snoop a committed line whose clean copy is still queued
+// Lines A, B, C and X are dirty and alone in their sets, so they sit in way
+// 0, and a byte store each leaves a partial entry on doubleword 3 while
+// loads of line E keep that bank busy. Transactional stores to doubleword 3
+// of A, B, C and X push four copies, X's last, so X's held entry shares the
+// doubleword of its older plain entry. The transaction commits, and the
+// snoop of X is sent `delay` cycles after the commit event.
+task automatic commit_copy_run(logic op, int delay);
+  logic [37:0] lines[$];
+  logic [37:0] x;
+  logic [37:0] e = ln(5400 + delay, 100);
+  logic [511:0] data;
+  longint start;
+  longint committed;
+  int s;
+  int t;
+  $display("[%0d] commit copy run: op %0d, snoop %0d cycles after the commit event", cyc, op, delay);
+  for (int i = 0; i < 4; i++) lines.push_back(ln(5410 + 4 * delay + i, 101 + i));
+  x = lines[3];
+  begin_test();
+  fill_lines('{lines[0], lines[1], lines[2], lines[3], e}, 1);
+
+  // Leave the partial entries on bank 3 and keep loads on it
+  start = cyc + 10;
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'h01 << i, 0, 0, start + i);
+  for (int i = 0; i < 60; i++) t = load(0, ad(e, 3), 8'hff, 0, 0, start + 1);
+
+  // Push the copies on the same doubleword, commit, then snoop X
+  t = command(0, `RBH_CMD_TBEGIN, 0, start + 5);
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'hf0, 1, 0, start + 8 + i);
+  t = command(0, `RBH_CMD_TCOMMIT, 0, start + 12);
+  wait_commit(0, 0, committed);
+  if (delay > 0) tick(delay);
+  s = snoop_send(op, x, cyc);
+  wait_snoop(s);
+  tick(12);
+
+  // Check the committed data and the bound
+  $display("[%0d] commit event %0d, snoop accepted %0d, SnpResp +%0d, last beat +%0d", cyc, committed,
+           snoops[s].sent, snoops[s].resp - snoops[s].sent, snoops[s].last_beat - snoops[s].sent);
+  check(abort_log[0].size() == 0, "the transaction aborted, but nothing conflicted");
+  data = arch_line(x);
+  check_snoop(snoops[s], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, data, "committed line");
+  note_snoop_beat(s, "snoop of X");
+
+  // Return the lines
+  wait_quiet();
+  flush_check();
+  touched.delete();
+endtask
+
+task automatic test_snoop_commit_queued_copy();
+  snoop_bound_beat_max = 0;
+  snoop_bound_runs_late = 0;
+  for (int op = 0; op < 2; op++)
+    for (int delay = 0; delay <= 4; delay++) commit_copy_run(op[0], delay);
+  $display("[%0d] %0d of 10 runs past the data bound, last beat at most +%0d", cyc, snoop_bound_runs_late,
+           snoop_bound_beat_max);
+  measure("snoop_commit_queued_copy_last_beat", $sformatf("%0d", snoop_bound_beat_max), "14",
+          snoop_bound_beat_max <= 14);
+  end_checks();
+endtask
+
 `DIR_TEST(snoop_after_abort_copy)
+`DIR_TEST(snoop_commit_queued_copy)
 `DIR_TEST(snoop_drain_refill_way)
