@@ -428,3 +428,90 @@ interrupt, both harts committing and a clean copy in the commit cycle.
        and in ``make test`` in the ``.ci/run`` of d19c63a. Its 28 runs gave 16
        aborts and 12 commits, each as the exception predicts. The rbh_txctl
        unit testbench also covers the skid-commit case.
+
+Review of the release fixes
+---------------------------
+
+Three changes were reviewed against the requirements, the interface
+specification and their RTL before they were merged: the copy read that a
+snoop takes of a line whose clean copy is still queued, the hold of a
+write-back until the CompAck of its line's read, and the waiting eviction
+beside the MSHR allocation pipe. The review traced cases by hand through the
+RTL and ran no simulation. It found no fault in the waiting eviction. It
+read in full the three changes and the sections Ordering, Snoop timing,
+Home-node contract, Snoop answers and Clean copies of the interface
+specification, and read the rest of the units only where the cases led.
+Unless a row names another run, a test is said to pass in the ``.ci/run``
+of the shipped tree given in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RF-1
+     - A ReadUnique of line L has a plain store, a transactional store, a
+       load and a second transactional store parked. The first
+       transactional store pushes the clean copy of L, which is held at the
+       REQ arbitration until the CompAck. Meanwhile evictions and other
+       clean copies take every other write-back entry. The second
+       transactional store then waits in the wake register for an entry
+       that cannot free, its MSHR entry never leaves the wake-up to send the
+       CompAck, and the held write-back blocks the buffer.
+     - critical, hang
+     - A store that waits in the wake register while its entry yields to a
+       held write-back of its line is parked again and keeps its age. The
+       entry sends its CompAck, the write-back leaves, and the store is
+       woken again on the line (Microarchitecture, section Reads and
+       write-backs of one line).
+     - ``yield_wake_store`` reaches the case on both tops and passes. On
+       the tree before the fix it stopped on an assertion with the store
+       stuck behind the held copy (rbh_top_st).
+   * - RF-2
+     - The Microarchitecture document said that the write-back buffer sends
+       in index order and that woken requests hold their reservations. The
+       review read the send order as creation order. The RTL sends the
+       lowest-numbered entry that has its data and no older unsent entry of
+       its line, and woken stores hold no reservation while they wait.
+     - minor, document
+     - The document gives both as the RTL does.
+     - Read against ``rbh_wbuf`` and ``rbh_st_port``, no test.
+   * - RF-3
+     - A snoop drains an older partial store of a write-set line in way 3
+       while the home sends refill beats of five other misses into way 3,
+       or while clean copies of other lines in way 3 are read. Each of these
+       takes the macro of the drain, and the second data beat leaves 15
+       cycles after acceptance.
+     - major, snoop bound
+     - The snoop pipe sends a registered mask of the ways it drains or
+       reads, and the arrays grant no refill beat, clean-copy read or
+       eviction read on them. A held refill beat waits in the refill buffer
+       with its credit.
+     - ``snoop_drain_refill_way`` passes on both tops, last beat 10 cycles
+       after acceptance.
+   * - RF-4
+     - A snoop reaches a line after its hart aborted, with the clean copy
+       still queued behind copies of other lines. The line is invalid, so
+       the snoop took no copy read and waited for the queue to reach the
+       copy, about 24 cycles, and without bound under a stream of refill
+       beats.
+     - major, snoop bound
+     - A snoop that finds its line invalid and its write-back entry without
+       data looks up the copy in the queue by its write-back ID and reads it
+       from the entry's set and way.
+     - ``snoop_after_abort_copy`` passes on both tops, last beat 12 cycles
+       after acceptance.
+   * - RF-5
+     - After the fixes, a snoop of a line whose transaction committed with
+       its clean copy still queued reads the line twice. With a held store
+       of the line on the doubleword of an older plain partial store, the
+       derivation gives the second data beat at 15 cycles.
+     - major, snoop bound
+     - None yet. The held entry would have to read before the copy read on
+       that macro. Listed in the README, Known issues.
+     - ``snoop_commit_queued_copy`` fails on rbh_top_st and is listed in
+       ``dv/known_failures.lst``.

@@ -341,6 +341,20 @@ wider die, and its router still grew to 16 GB in the first pass of detailed
 routing, so the narrower die alone does not bring its layout within a run of
 a few hours.
 
+rbh_wbuf of rbh_top_smt2 routed on the RTL of a8a20ba in 55 minutes of flow
+time with 6 threads, the largest run of its session and with only test
+builds beside it. Its detailed-routing passes left 6,864, 629, 302, 4, 4 and
+no violations, and its router peaked at 13.4 GB. The data bank of the arrays
+routed in 27 minutes with 2 threads, 21.5 of them in detailed routing, whose
+passes left 1,251, 137, 101, 7, 1, 1 and no violations with the router at
+4.1 GB. The one run of the tag unit, on the RTL of 2d45fa4 with 2 threads,
+had 21,200 cells after synthesis and 22,043 after global routing, which
+used 9.5 % of the routing resources with no overflow and left +111.2 ps of
+estimated setup slack at WC. Its first detailed-routing pass stood at 2,738
+violations at 70 % with the router at 9.3 GB when the session that ran it
+ended, so it has no result. The grant logic of the tag unit changed after
+that run.
+
 The merge buffer rbh_st_smb of rbh_top_smt2 routed on the RTL of 0c0668b
 in 126 minutes of flow time, 102 of them in detailed routing with two
 threads. Its global route used 29.3 % of the routing resources (46 % of M2)

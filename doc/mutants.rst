@@ -158,6 +158,13 @@ twice in the reworked MSHR entry, and the nearest copy is the one for the
 allocation and request phases, so its line number was moved to the copy for
 the wait phase, where the row was drawn.
 
+Rows m10, m26 and m31 of this table, and t10, t11 and t12 of the top-level
+table, were drawn in ``rtl/rbh_arrays.v``. Their lines moved with the tag
+RAMs, line state and R and W bits into ``rtl/rbh_arrays_tag.v`` when the
+data banks became a module of their own. The rows keep their old and new
+text and now name the new file and the line that holds the text on the
+shipped tree.
+
 .. list-table::
    :header-rows: 1
 
@@ -222,7 +229,7 @@ the wait phase, where the row was drawn.
      - rbh_txctl
      - killed
    * - m10
-     - ``rtl/rbh_arrays.v:439``
+     - ``rtl/rbh_arrays_tag.v:428``
      - control
      - bit-and-or
      - rbh_arrays
@@ -300,7 +307,7 @@ the wait phase, where the row was drawn.
      - rbh_ldpipe
      - killed
    * - m26
-     - ``rtl/rbh_arrays.v:251``
+     - ``rtl/rbh_arrays_tag.v:260``
      - data
      - negate-rhs
      - rbh_arrays
@@ -330,7 +337,7 @@ the wait phase, where the row was drawn.
      - rbh_stpipe
      - killed
    * - m31
-     - ``rtl/rbh_arrays.v:253``
+     - ``rtl/rbh_arrays_tag.v:262``
      - data
      - negate-rhs
      - rbh_arrays
@@ -425,7 +432,7 @@ pattern of their file are drawn.
      - ``rbh_stpipe.v``
      - Kill, drop, store checks and write-set update of the store pipe
    * - ``rwbits``
-     - ``rbh_arrays.v``
+     - ``rbh_arrays_tag.v``
      - Setting and clearing of the read and write bits
    * - ``snoop``
      - ``rbh_snoop.v``, ``rbh_sig.v``
@@ -614,22 +621,22 @@ killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
      - killed
      - ``tb-st/random_mixed``
    * - t10
-     - rbh_arrays
-     - ``rtl/rbh_arrays.v:654``
+     - rbh_arrays_tag
+     - ``rtl/rbh_arrays_tag.v:610``
      - ``assign snp_st_r      = snp_r_or;``
      - ``assign snp_st_r      = ~(snp_r_or);``
      - killed
      - ``tb-st/random_mixed``
    * - t11
-     - rbh_arrays
-     - ``rtl/rbh_arrays.v:442``
+     - rbh_arrays_tag
+     - ``rtl/rbh_arrays_tag.v:398``
      - ``if (st_upd_wset[hart]) begin``
      - ``if (!(st_upd_wset[hart])) begin``
      - killed
      - ``tb-st/random_mixed``
    * - t12
-     - rbh_arrays
-     - ``rtl/rbh_arrays.v:483``
+     - rbh_arrays_tag
+     - ``rtl/rbh_arrays_tag.v:439``
      - ``dirty_next = dirty_next & ~dropped;``
      - ``dirty_next = dirty_next | ~dropped;``
      - killed

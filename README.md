@@ -41,9 +41,12 @@ Two tops are built from one source: `rbh_top_st` serves one hart and
   again, ReadShared, ReadUnique and Upgrade requests, two-beat refills and
   wake-ups in age order from registers. Allocation is pipelined and can start
   a miss every cycle. A woken request that finds its line gone or shared
-  makes its entry send CompAck and request the line again.
+  makes its entry send CompAck and request the line again. An eviction that
+  waits for a write-back entry waits beside the allocation pipe, so later
+  misses to other sets send their reads meanwhile.
 - 8-entry write-back buffer for WriteBack and Evict, which answers snoops for
-  lines it holds.
+  lines it holds. A write-back of a line leaves only after the CompAck of
+  that line's read.
 - Snoop pipe on its own tag copy, with four response slots and signature
   lookups on every snoop.
 - Per-hart transaction sequencer with flattened nesting to depth 15 and six
@@ -250,14 +253,15 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Twenty-one unit runs pass `make pnr` on the RTL of the shipped tree (every
-net routed, no router DRC violation, no negative setup or hold slack at WC
-and BC): rbh_stpipe, rbh_st_smb, rbh_mshr, rbh_ldpipe, rbh_sig, rbh_snoop,
-rbh_coh, rbh_csr, rbh_txctl and rbh_victim of both tops, and rbh_wbuf of
-rbh_top_st.
-The RTL of each of these units is unchanged in the shipped tree since its
-run, and rbh_txctl has one netlist for both tops. The MSHR unit is laid out
-at 2 of its 16 entries (Synthesis and layout, section Layout). The units
+Fourteen unit runs pass `make pnr` on the RTL of the shipped tree (every net
+routed, no router DRC violation, no negative setup or hold slack at WC and
+BC): rbh_ldpipe, rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim and rbh_wbuf
+of both tops, and the data bank of the arrays, `rbh_arrays_bank`, whose one
+netlist serves both tops. The RTL of each of these units is unchanged in the
+shipped tree since its run. rbh_txctl, rbh_coh and the data bank have one
+netlist for both tops and were run once. The runs of rbh_stpipe, rbh_st_smb,
+rbh_snoop and rbh_mshr in the table were made on earlier RTL and no longer
+count. The units
 that do not pass are listed under Known issues with their best figures.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
@@ -266,8 +270,7 @@ that do not pass are listed under Known issues with their best figures.
 | rbh_snoop | rbh_top_smt2 | b42c6e9 | 20,197 | 2,622 um2 | 39.0 % | +253.2 ps | +648.4 ps | +22.0 ps | +4.0 ps | 21,342 | 0 | 29 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
 | rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
-| rbh_coh | rbh_top_st | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 22 min |
-| rbh_coh | rbh_top_smt2 | e85f9eb | 4,761 | 581 um2 | 33.0 % | +631.2 ps | +828.5 ps | +15.1 ps | +4.3 ps | 5,692 | 0 | 24 min |
+| rbh_coh | both tops | 8f26b64 | 4,769 | 580 um2 | 33.0 % | +686.0 ps | +852.2 ps | +15.6 ps | +4.4 ps | 5,701 | 0 | 10 min |
 | rbh_csr | rbh_top_st | e85f9eb | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 13 min |
 | rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
@@ -279,6 +282,8 @@ that do not pass are listed under Known issues with their best figures.
 | rbh_ldpipe | rbh_top_st | 9d928a2 | 6,100 | 714 um2 | 41.6 % | +479.9 ps | +759.7 ps | +12.5 ps | +2.4 ps | 7,122 | 0 | 18 min |
 | rbh_ldpipe | rbh_top_smt2 | 9d928a2 | 6,924 | 818 um2 | 41.5 % | +405.6 ps | +716.3 ps | +21.0 ps | +3.5 ps | 8,003 | 0 | 13 min |
 | rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
+| rbh_wbuf | rbh_top_smt2 | a8a20ba | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 55 min |
+| rbh_arrays_bank | both tops | 2d45fa4 | 4,915 and 8 macros | 430 um2 | 32.9 % | +980.5 ps | +1,374.6 ps | +55.7 ps | +5.5 ps | 5,600 | 0 | 27 min |
 | rbh_st_smb | rbh_top_st | 0c0668b | 33,457 | 4,291 um2 | 34.6 % | +211.3 ps | +626.7 ps | +52.6 ps | +4.0 ps | 33,993 | 0 | 62 min |
 | rbh_st_smb | rbh_top_smt2 | 0c0668b | 34,530 | 4,406 um2 | 34.7 % | +26.2 ps | +561.4 ps | +55.5 ps | +4.3 ps | 35,056 | 0 | 126 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
@@ -293,6 +298,9 @@ die of rbh_coh and for the hand-placed macros of rbh_arrays is given in
 Synthesis and layout, section Layout results. The six runs of rbh_stpipe,
 rbh_mshr and rbh_ldpipe ran up to four at a time with two cores each, beside
 test builds, on a machine that swapped for part of the time.
+The runs of rbh_wbuf of rbh_top_smt2 (6 threads), rbh_coh (4 threads) and
+the data bank (2 threads) used the final `syn/config.mk` and ran beside test
+builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
 
 ## Known issues
 
@@ -409,64 +417,63 @@ test builds, on a machine that swapped for part of the time.
   (Formal proofs, section Clean copy and eviction of one line). The row is
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- A snoop answered from the array while the clean copy of its line is still
-  queued, after a transaction that committed with its copy queued, reads the
-  line twice. Its second data beat then meets the 14-cycle bound of the
-  interface specification (Snoop timing) with no margin when a held store
-  shares a doubleword with an older partial store (Microarchitecture,
-  section Snoop data bound). A line read of an older response slot in the
-  same cycle, or a second partial store of the line on that doubleword,
-  would push it past the bound. No test drives that case.
-- A transactional store that joins a plain store's ReadUnique pushes its
-  clean copy as a WriteBackKeep 12 cycles after the refill whether or not
-  the CompAck of the read has left. With the RSP-out credits held 12 and 40
-  cycles after the refill, the CompAck followed 3 and 31 cycles after the
-  WriteBackKeep, which the interface specification forbids (Ordering).
-  With shorter holds both left in one cycle. When a load misses first, a
-  refill in E sends no write-back, and a refill in S sends the Upgrade of
-  the transactional store only after the CompAck (`make dir-st` and `make dir-smt2`,
-  `read_wb_order`, listed in `dv/known_failures.lst`).
-- An eviction never takes the last free entry of the write-back buffer. With
-  the home holding every acknowledgment, 8 misses to full sets of dirty lines
-  gave 7 WriteBackReleases, and the eighth waited with its read unsent until
-  an acknowledgment came. Only a clean copy filled the eighth entry (`make
-  dir-st` and `make dir-smt2`, `wbuf_full_mix` and `wbuf_full_clean_copy`).
-  The interface specification does not say whether an eviction may take the
-  last entry.
-- While an eviction waits for a write-back entry, a later miss to a set with
-  a free way waits behind it. In `wbuf_full_mix` such a miss sent its read
-  about 70 cycles late, after the acknowledgments were released. The
-  interface specification sets no bound on that wait.
-- The size parameters of both tops (`NUM_HARTS`, `MSHRS`, `WBUF` and others)
-  can be overridden. Smaller sizes are used by the formal harness and the
-  layout runs, but more than 16 MSHRs or write-back entries, or more than two
-  harts, do not fit the transaction identifiers, the hart field and the
-  register map of the shared definitions, and nothing rejects such an
-  override at elaboration.
-- `make pnr` does not pass for every unit after six rounds of layout runs,
-  so no release is tagged. The units below are listed with their best figure
-  and the stage it came from, all at the 2,600 ps clock with the 780 ps and
-  50 ps port budgets (`make pnr TOPS=<top> UNITS=<unit>`). Their routers need
-  11 to 16 GB for one to three hours each, and only one of them fits in the
-  23 GB of the machine beside the test builds.
-  - rbh_arrays of rbh_top_st, with its macros placed by hand in columns
-    (Synthesis and layout, section Floorplan of the arrays), on a die
-    narrowed from 199.6 um to 164.2 um on 4a757da, finished global routing
-    with no overflow (19.4 % of the routing resources) and +9.6 ps of setup
-    slack at WC, on a path from the `vic_st_set` input to the `vic_st_r`
-    output. Its first pass of detailed routing stood at 4,193 violations at
-    60 % after 47 minutes, with the router at 16 GB (3.7 GB of it swapped),
-    when it was stopped. The best detailed route is still that of e497bd0 on
-    the wider die, whose passes left 10,241, 1,465 and 945 violations before
-    it was stopped in its fourth pass. Neither run finished, and the RTL of
-    the arrays has not changed since 4a757da.
-  - rbh_arrays of rbh_top_smt2 finished global routing on the wider die on
-    e497bd0, with no overflow and +54.7 ps at WC, and was not detail-routed.
-  - rbh_wbuf of rbh_top_smt2 finished global routing on 0c0668b, whose
-    write-back buffer is that of the shipped tree, with +109.7 ps of setup
-    slack at WC. Its detailed route was stopped after 4 minutes, when its
-    router (9.3 GB and growing) and that of rbh_st_smb together passed 18 GB.
-    rbh_wbuf of rbh_top_st passes.
+- A snoop of a line whose transaction committed with the line's clean copy
+  still queued misses the data bound of the interface specification (Snoop
+  timing) when a held store of the line shares a doubleword with an older
+  plain partial store. The slot reads the line twice, and the derivation in
+  Microarchitecture, section Snoop data bound, gives the second data beat at
+  15 cycles after acceptance against 14. The directed test
+  `snoop_commit_queued_copy` reaches the case on rbh_top_st and fails there,
+  stopped by the design's assertion `a_snoop_data_bound` (`make dir-st`,
+  listed in `dv/known_failures.lst`). It is not in the two-hart list. A
+  second partial store of the line on that doubleword adds 3 cycles to any
+  case of the derivation, and each line read of another response slot on the
+  drained way adds 1. The derivation does not bound these below 14, and no
+  run has shown them. This is a break of the specification, so no release is
+  made.
+- The formal task `snoop_data` runs at depth 20, so that it checks the data
+  beats of the snoop behind another line's clean copy, which the cover
+  `reach_snoop_queued_copy` reaches in cycle 7. On the tree before the last
+  change of the snoop pipe (the write-back-ID copy read and the drained-way
+  hold) it found a counterexample in cycle 18 after 805 s, and no trace could
+  be written from it. Its result on the shipped RTL is the one of the
+  `.ci/run` given below.
+- An eviction's kind and signature bits are taken at victim choice. If its
+  hart commits or aborts while the eviction waits for a write-back entry, the
+  line is still inserted into the cleared signature when the eviction leaves,
+  which can cause a false conflict later. This was found by reading the
+  RTL, no test shows it, and the longer waits beside later misses make it
+  more likely.
+- While a snoop drains a way, refill beats into that way wait in the refill
+  buffer until the drain ends, so a steady stream of snoops to one way can
+  delay the refills of other lines into it. Nothing waits on such a refill in
+  a cycle, so this cannot deadlock.
+- The write-back hold is combinational from the request line of the
+  write-back buffer through the 16 MSHR line compares to the REQ arbitration.
+  `make synth` of rbh_top_st on 6f1b830, which has the hold but not the last
+  two changes (the yield parking and the drained-way hold), kept +439.9 ps of
+  setup slack at WC, over the 260 ps margin. The shipped RTL was not
+  synthesized.
+- The test builds of `dv/run_suite.sh` and `dv/run_unit.sh` pass
+  `-Wno-fatal` to Verilator, so there a size override outside the ranges of
+  the interface specification (Build variants) only warns. `make lint`
+  rejects such overrides in Verilator and slang for four cases.
+- `make pnr` does not pass for every unit on the shipped RTL, so no release
+  is tagged. All runs below are at the 2,600 ps clock with the 780 ps and
+  50 ps port budgets (`make pnr TOPS=<top> UNITS=<unit>`).
+  - The arrays are now laid out as two units (Synthesis and layout, section
+    Layout of the arrays). The data bank `rbh_arrays_bank` passes at full
+    size on 2d45fa4, whose bank RTL is that of the shipped tree. The tag and
+    state unit `rbh_arrays_tag` at 128 sets and 2 ways has no finished run.
+    Its one run, on 2d45fa4 with 2 threads, finished global routing with no
+    overflow (9.5 % of the routing resources) and +111.2 ps of estimated
+    setup slack at WC, and stood at 2,738 violations at 70 % of its first
+    detailed-routing pass, with the router at 9.3 GB, when it was ended with
+    the session that ran it. Its grant logic changed after that run.
+  - The RTL of rbh_stpipe, rbh_st_smb, rbh_snoop and rbh_mshr changed in the
+    fixes of the snoop data bound, the write-back order and the miss path,
+    so their earlier runs in the table no longer stand for the shipped RTL.
+    They have not been laid out again.
 - `.ci/run` of 3cb702d on a clean clone with an empty HOME, pinned to two
   cores (`taskset -c 0,1`) while layout runs used the other six, passed in
   4,035 s (67 minutes) with 7,390 s of user and 461 s of system CPU time,
