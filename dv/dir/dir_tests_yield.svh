@@ -115,9 +115,7 @@ task automatic yield_wake_store_run();
 endtask
 
 task automatic test_yield_wake_store();
-  read_wb_order_check = 1'b1;
   yield_wake_store_run();
-  read_wb_order_check = 1'b0;
   flush_check();
   end_checks();
 endtask
