@@ -628,8 +628,15 @@ events in 98. The depth check of ``snoop_data`` now needs all 20 of its
 cycles. ``snoop_data`` at depth 20 was then run alone with sby on the final
 change, on two cores shared with other builds. It checked cycles 0 to 17
 without a counterexample in 68 seconds of ABC time and was stopped in cycle
-18 after 660 seconds of processor time, so the task has not yet passed at
-its new depth.
+18 after 660 seconds of processor time. On the merged tree of this release
+before the write-back-ID copy read and the drained-way hold (Microarchitecture,
+section Snoop data bound), it found a counterexample in cycle 18 after 805
+seconds. On the shipped tree, in the ``make formal`` of a ``.ci/run``, it
+found one in cycle 19 after 322 seconds. In both the second data beat of a
+snoop left past its bound. The task runs ``bmc3`` without a trace
+(``aigsmt none``), and a rerun with the replay turned on stopped because the
+witness names a memory (``snp_age``) that the replay does not find, so
+neither case is diagnosed. The task is a known failure.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to

@@ -174,7 +174,8 @@ def main():
             line_hits[(name, number)] = line_hits.get((name, number), False) or hits > 0
 
     # Every file with procedural code must have been read
-    procedural = {name for name in shipped if "always" in open(name).read()}
+    procedural = {name for name in shipped
+                  if re.search(r"^\s*always\b", open(name).read(), re.M)}
     missing = sorted(procedural - {name for name, _ in line_hits})
     if missing:
         fail(f"no coverage points read for {' '.join(missing)}")

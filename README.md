@@ -102,12 +102,30 @@ in Verification flow, section Build time.
 
 ## Measured results
 
-Each latency and rate is a `MEASURE` line printed by the named test. Every
-figure below comes from one `.ci/run` of 844a317 on a clean clone with an
-empty HOME, whose RTL and tests are those of the shipped tree. It passed in
+Each latency and rate is a `MEASURE` line printed by the named test. The
+figures below, other than the rows named in the next paragraph, come from one
+`.ci/run` of 844a317 on a clean clone with an empty HOME, on the RTL before
+the snoop, write-back order and miss-path changes of the shipped tree. The
+same tests passed against their targets in the `.ci/run` of 1adc380, but
+their printed figures were not compared row by row. The run of 844a317 passed in
 1,264 s (21 minutes) on the eight cores of an otherwise idle machine (load
 average 1.5 at the start), with 7,220 s of user and 484 s of system CPU
 time. The two-core time is given under Known issues.
+
+The rows of the snoop data behind queued clean copies, of the miss beside a
+waiting eviction and of the response after the last refill beat come from
+the `.ci/run` of 1adc380 on a clean clone with an empty HOME, on the eight
+cores of the machine, in which tb st passed 56 tests and tb smt2 54 with 1
+known failure each, dir st 107 with 2 known failures, dir smt2 112 with 1
+known failure, the 11 unit runs, `make formal` 21 checks with 2 known
+failures (`cover_order`, `snoop_data`), `make mutants` with 28 killed and 2
+waived, the 11 rows of `MUTANTS_TOP=ci` killed, and lint and elab clean, in
+2,932 s. It failed only at the coverage check, whose test for files with
+procedural code matched the word "always" in a comment of `rtl/rbh_arrays.v`,
+which now holds only instances. The check now looks for `always` blocks,
+and run again on the data of the same run it passed with 99.8 % of lines
+(1,996 of 2,000), 99.9 % of branches (801 of 802) and 105 cover points (1
+excluded). The whole test command has not been run again after that fix.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -129,6 +147,10 @@ time. The two-core time is given under Known issues.
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb (`random_clean_copy_snoops` included). A line committed with its copy queued is derived at 15 and fails (Known issues) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 11 behind up to 4 queued copies, 12 with the queue full from both harts, 10 behind a full queue of the other test, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`; `make tb-smt2`, `random_clean_copy_snoops` |
+| Read of a miss to a free way while an eviction waits for a write-back entry | as with an empty write-back buffer (interface specification, Write-back buffer) | both tops | 9 cycles from acceptance with the buffer empty and 9 with an eviction waiting, for each hart | `make dir-st` and `make dir-smt2`, `miss_beside_waiting_eviction` |
+| Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
 | Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,894 of 1,898), 99.9 % of branches (739 of 740), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
@@ -173,7 +195,7 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
 | Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
 | Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed at depth 19; at depth 20 no counterexample up to cycle 17, not completed | 555 at depth 19 | snoop answered with data 2, snoop behind another line's clean copy 7 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | known failure, counterexample in cycle 19 | 322 | snoop answered with data 2, snoop behind another line's clean copy 7 |
 | Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
 | Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
 | Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
@@ -433,11 +455,14 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   made.
 - The formal task `snoop_data` runs at depth 20, so that it checks the data
   beats of the snoop behind another line's clean copy, which the cover
-  `reach_snoop_queued_copy` reaches in cycle 7. On the tree before the last
-  change of the snoop pipe (the write-back-ID copy read and the drained-way
-  hold) it found a counterexample in cycle 18 after 805 s, and no trace could
-  be written from it. Its result on the shipped RTL is the one of the
-  `.ci/run` given below.
+  `reach_snoop_queued_copy` reaches in cycle 7. On the shipped RTL its
+  bounded check (abc `bmc3`) finds a counterexample in cycle 19, a second
+  data beat past the bound of Snoop timing, after 322 s of engine time. The
+  tree before the last change of the snoop pipe gave one in cycle 18. No
+  trace could be written from either, because the witness names a memory
+  that the replay does not find, so the case is not diagnosed. The task is
+  listed in `dv/known_failures.lst`, and it is a second reason why no release
+  is made.
 - An eviction's kind and signature bits are taken at victim choice. If its
   hart commits or aborts while the eviction waits for a write-back entry, the
   line is still inserted into the cleared signature when the eviction leaves,
@@ -483,4 +508,4 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   passed with 3 known failures each, the 11 unit runs, `make mutants` with 28
   killed and 2 waived, the 11 rows of `MUTANTS_TOP=ci` killed, and coverage
   at 99.8 % of lines and 99.9 % of branches with 105 cover points (1
-  excluded). The later commits of the shipped tree change only documents.
+  excluded). It ran on the RTL before the changes of the shipped tree, whose two-core time has not been measured.
