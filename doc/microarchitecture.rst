@@ -756,9 +756,13 @@ stage and the waiting register, so no way is chosen twice. A victim that finds
 the eviction stage still busy is dropped, and its entry tries again after
 three cycles. A copy-A tag write lets a victim tag read go first, because it
 only has to land before the fill. The victim tag read in turn waits while a
-load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
-MSHRs on consecutive cycles and is then allocated one per cycle, instead of
-making its own loads replay.
+fresh or woken load asks for copy A (``ld_tag_first``), for at most 20
+cycles, so a burst of misses reaches the MSHRs on consecutive cycles and is
+then allocated one per cycle, instead of making its own loads replay. A
+replayed load never holds the victim tag read off. When a burst has more
+misses than there are MSHRs, the loads that found no entry replay in nearly
+every cycle and wait for these very allocations, so with a wait for them the
+reads would leave one every 21 cycles.
 
 An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
 and cannot take it in its cycle moves into the waiting register, with its
@@ -769,6 +773,20 @@ next victim, so a miss that needs no entry (an invalid way or a silent drop)
 is allocated and sends its request while the older eviction waits for the
 home's acknowledgments. The table lists what the eviction stage does with its
 victim.
+
+The signature bits and a kind that depends on the read set
+(``RBH_VK_WB_KEEP``, ``RBH_VK_SILENT``) are taken at victim choice, from R
+bits that clear at the end of a commit or abort point. The eviction stage and
+the waiting register therefore clear the bit of a hart at its commit or abort
+point, including a victim chosen in the point cycle. An insert presented in
+the point cycle itself is dropped by the signature, whose clear wins, so the
+late commit point stays off the insert port. A victim that is left in no read set becomes an ordinary
+eviction, a WriteBackKeep turning into a WriteBackRelease and a silent drop
+into an Evict. An eviction that leaves in the point cycle itself keeps the
+kind of a read-set line, because the line was still in the read set when it
+left. ``rbh_mshr_alloc_sva`` checks that the bits are clear and no insert of
+the hart is made in the cycle after a point, and that the kind matches the
+bits.
 
 .. list-table::
    :header-rows: 1
@@ -829,6 +847,25 @@ An entry parks a new request in its lowest free slot and records it in an
 age matrix as younger than every live request, so slots freed by wake-ups or
 an abort are used again. A slot freed while the entry wakes its requests
 stays unused until CompAck, which bounds the requests served by one response.
+
+A parked request is wakeable when no older live request of its hart in the
+entry, parked or in flight, is ordered ahead of it. Two requests of one hart
+are ordered when they overlap in bytes of one doubleword and at least one is a
+store. A transactional store is also ordered behind every older plain store
+of its hart, wherever its bytes are. Without that rule a transactional store
+to another doubleword could be performed first, make the line a write-set
+line and push its clean copy, and the plain store performed after it would
+be lost at an abort. Every store of an entry is to one line, so the rule
+costs nothing beyond the order of the stores of one hart across TBEGIN.
+``rbh_mshr_entry_sva`` checks that no transactional store is woken with an
+older plain store of its hart still live in the entry.
+
+The held-store buffer keeps the same order without a rule of its own. A
+store from the port is held behind every held entry of its line and hart,
+in flight or not, and a held store retries only after every older entry of
+its line is in flight. A store in S2 that finds an MSHR entry for its line
+parks in it or is held, and is never performed past a store parked there.
+The two-hart skid registers hold stores of the other hart only.
 
 Each pipe has a wake-up register, loaded with the oldest wakeable request of
 the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and a

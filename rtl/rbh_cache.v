@@ -179,6 +179,7 @@ module rbh_cache #(
 
   // tag copies
   wire                              ld_tag_req;
+  wire                              ld_tag_first;
   wire [                 SET_W-1:0] ld_tag_set;
   wire                              ld_tag_gnt;
   wire [            WAYS*TAG_W-1:0] ld_tag_rdata;
@@ -694,6 +695,7 @@ module rbh_cache #(
       .xhart_det    (ld_xhart_det),
       .xhart_line   (ld_xhart_line),
       .ld_tag_req   (ld_tag_req),
+      .ld_tag_first (ld_tag_first),
       .ld_tag_set   (ld_tag_set),
       .ld_tag_gnt   (ld_tag_gnt),
       .ld_tag_rdata (ld_tag_rdata),
@@ -1005,6 +1007,7 @@ module rbh_cache #(
       .st_room           (st_room),
       .st_free           (st_free),
       .ld_l1_valid       (ld_tag_req),
+      .ld_l1_first       (ld_tag_first),
       .st_s2_valid       (stblk_valid),
       .snp_p1_valid      (ssq_valid),
       .snp_p1_line       (ssq_line),
@@ -1066,6 +1069,7 @@ module rbh_cache #(
       .sfq_line          (sfq_line),
       .sfq_hit           (sfq_hit),
       .tx_active         (tx_active),
+      .commit_point      (commit_point),
       .abort_point       (abort_point),
       .mshr_tx_busy      (mshr_tx_busy),
       .cap_det           (cap_det),

@@ -42,6 +42,7 @@ module rbh_mshr #(
 
     // pipe stages whose line an eviction yields to
     input wire                   ld_l1_valid,
+    input wire                   ld_l1_first,
     input wire                   st_s2_valid,
     input wire                   snp_p1_valid,
     input wire [`RBH_LINE_W-1:0] snp_p1_line,
@@ -115,6 +116,7 @@ module rbh_mshr #(
 
     // transactions
     input  wire [  NUM_HARTS-1:0] tx_active,
+    input  wire [  NUM_HARTS-1:0] commit_point,
     input  wire [  NUM_HARTS-1:0] abort_point,
     output wire [  NUM_HARTS-1:0] mshr_tx_busy,
     output wire [  NUM_HARTS-1:0] cap_det,
@@ -454,6 +456,7 @@ module rbh_mshr #(
       .tag_done          (tag_done),
       .tag_id            (tag_id),
       .ld_l1_valid       (ld_l1_valid),
+      .ld_l1_first       (ld_l1_first),
       .ld_l2_line        (ldm_line),
       .st_s2_valid       (st_s2_valid),
       .st_s2_line        (stm_line),
@@ -498,7 +501,9 @@ module rbh_mshr #(
       .wbe_cap_valid     (wbe_cap_valid),
       .wbe_cap_id        (wbe_cap_id),
       .sig_ins_valid     (sig_ins_valid),
-      .sig_ins_line      (sig_ins_line)
+      .sig_ins_line      (sig_ins_line),
+      .commit_point      (commit_point),
+      .abort_point       (abort_point)
   );
 
   // Refill buffer and fill

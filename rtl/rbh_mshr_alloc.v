@@ -39,6 +39,7 @@ module rbh_mshr_alloc #(
 
     // pipe stages that can hit the victim
     input wire                   ld_l1_valid,
+    input wire                   ld_l1_first,
     input wire [`RBH_LINE_W-1:0] ld_l2_line,
     input wire                   st_s2_valid,
     input wire [`RBH_LINE_W-1:0] st_s2_line,
@@ -89,7 +90,11 @@ module rbh_mshr_alloc #(
     output wire                   wbe_cap_valid,
     output wire [     WBUF_W-1:0] wbe_cap_id,
     output wire [  NUM_HARTS-1:0] sig_ins_valid,
-    output wire [`RBH_LINE_W-1:0] sig_ins_line
+    output wire [`RBH_LINE_W-1:0] sig_ins_line,
+
+    // transaction ends
+    input wire [NUM_HARTS-1:0] commit_point,
+    input wire [NUM_HARTS-1:0] abort_point
 );
 
   localparam LINE_W = `RBH_LINE_W;
@@ -285,6 +290,34 @@ module rbh_mshr_alloc #(
   wire e_read = e_valid_reg && e_dirty && !e_hit;
   wire lr_want = (wait_valid_reg ? wait_read : e_read) && !ev_drain_busy && wbe_ready;
 
+  // Forget the read set at a commit or abort point
+  // The signature bits and a kind chosen for a read-set line are taken at
+  // victim choice. A hart that commits or aborts before the eviction goes
+  // clears its bit, and a line left in no read set is evicted as an ordinary
+  // line. The point of the victim-choice cycle is applied to the capture,
+  // because the R bits read in that cycle clear at its end. An insert made
+  // in the point cycle itself is left to the signature, whose clear wins, to
+  // keep the late commit point off the insert port.
+  wire [NUM_HARTS-1:0] tx_end = commit_point | abort_point;
+  wire [NUM_HARTS-1:0] v_sig = vic_sig_insert & ~tx_end;
+  wire [NUM_HARTS-1:0] e_sig_left = e_sig_reg & ~tx_end;
+  wire [NUM_HARTS-1:0] wait_sig_left = wait_sig_reg & ~tx_end;
+
+  function [`RBH_VK_W-1:0] unread_kind;
+    input [`RBH_VK_W-1:0] kind;
+    input [NUM_HARTS-1:0] sig;
+    begin
+      unread_kind = kind;
+      if (sig == {NUM_HARTS{1'b0}}) begin
+        if (kind == `RBH_VK_WB_KEEP) begin
+          unread_kind = `RBH_VK_WB_RELEASE;
+        end else if (kind == `RBH_VK_SILENT) begin
+          unread_kind = `RBH_VK_EVICT;
+        end
+      end
+    end
+  endfunction
+
   // Drop a victim that finds the eviction stage busy
   // Its tag read data is gone in the next cycle, so the entry retries. A victim
   // in the set of the waiting eviction, or of one moving there, retries too,
@@ -293,12 +326,15 @@ module rbh_mshr_alloc #(
   wire v_ok = v_valid_reg && vic_found && !vic_capacity && e_free && !v_blocked;
   wire v_fail = v_valid_reg && !v_ok;
 
-  // Let loads have tag copy A for a while
+  // Let fresh and woken loads have tag copy A for a while
   // A burst of misses then reaches the MSHRs on consecutive cycles and is
   // allocated one per cycle after it, instead of making its own loads replay.
-  // The wait is bounded so a stream of hits cannot starve an allocation.
+  // A replayed load never holds the victim read off. Once the MSHRs are full,
+  // the loads that missed replay in nearly every cycle, and they wait for
+  // these very allocations. The wait is bounded so a stream of hits cannot
+  // starve an allocation.
   reg [VT_WAIT_W-1:0] vt_wait_reg;
-  wire vt_yield = ld_l1_valid && vt_wait_reg != VT_WAIT_MAX;
+  wire vt_yield = ld_l1_first && vt_wait_reg != VT_WAIT_MAX;
   wire t_move = t_valid_reg && vt_gnt;
   wire t_load = any_alloc && (!t_valid_reg || t_move);
 
@@ -374,17 +410,23 @@ module rbh_mshr_alloc #(
       e_id_reg   <= v_id_reg;
       e_set_reg  <= v_set_reg;
       e_way_reg  <= vic_way;
-      e_kind_reg <= vic_kind;
-      e_sig_reg  <= vic_sig_insert;
+      e_kind_reg <= unread_kind(vic_kind, v_sig);
+      e_sig_reg  <= v_sig;
       e_tag_reg  <= vic_tags[vic_way*TAG_W+:TAG_W];
+    end else begin
+      e_kind_reg <= unread_kind(e_kind_reg, e_sig_left);
+      e_sig_reg  <= e_sig_left;
     end
     if (e_park) begin
       wait_id_reg   <= e_id_reg;
       wait_set_reg  <= e_set_reg;
       wait_way_reg  <= e_way_reg;
-      wait_kind_reg <= e_kind_reg;
-      wait_sig_reg  <= e_sig_reg;
+      wait_kind_reg <= unread_kind(e_kind_reg, e_sig_left);
+      wait_sig_reg  <= e_sig_left;
       wait_tag_reg  <= e_tag_reg;
+    end else begin
+      wait_kind_reg <= unread_kind(wait_kind_reg, wait_sig_left);
+      wait_sig_reg  <= wait_sig_left;
     end
     if (wait_go || e_go) begin
       cap_id_reg <= wbe_id;

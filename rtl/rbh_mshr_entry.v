@@ -207,15 +207,20 @@ module rbh_mshr_entry #(
     end
   endgenerate
 
-  // Same hart, same doubleword, overlapping bytes, at least one store
+  // Order two requests of one hart
+  // Overlapping bytes with a store order a pair. A transactional store also
+  // waits for every older plain store of its hart, wherever its bytes are,
+  // because it turns the line into a write-set line and an abort would then
+  // discard the plain bytes performed after it.
   function conflict;
     input integer older;
     input integer younger;
     conflict = slot_hart[older] == slot_hart[younger] &&
-            slot_dw[older*`RBH_DW_IDX_W+:`RBH_DW_IDX_W] ==
-            slot_dw[younger*`RBH_DW_IDX_W+:`RBH_DW_IDX_W] &&
-            |(slot_be[older*`RBH_BE_W+:`RBH_BE_W] & slot_be[younger*`RBH_BE_W+:`RBH_BE_W]) &&
-            (slot_store[older] || slot_store[younger]);
+            ((slot_dw[older*`RBH_DW_IDX_W+:`RBH_DW_IDX_W] ==
+              slot_dw[younger*`RBH_DW_IDX_W+:`RBH_DW_IDX_W] &&
+              |(slot_be[older*`RBH_BE_W+:`RBH_BE_W] & slot_be[younger*`RBH_BE_W+:`RBH_BE_W]) &&
+              (slot_store[older] || slot_store[younger])) ||
+             (slot_store[older] && !slot_tx[older] && slot_store[younger] && slot_tx[younger]));
   endfunction
 
   // Tell which parked requests an abort discards

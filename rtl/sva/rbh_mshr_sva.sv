@@ -271,9 +271,11 @@ module rbh_mshr_sva #(
       wait_id
   ) && $stable(
       wait_line
-  ) && $stable(
+  ) && ($stable(
       wait_kind
-  ));
+  ) || $past(
+      |u_alloc.tx_end
+  )));
 
   a_wait_parks_once :
   assert property (@(posedge clk) disable iff (!rst_n) stage_park |-> !wait_valid);
@@ -364,4 +366,116 @@ bind rbh_mshr rbh_mshr_sva #(
     .alloc_upd_valid(alloc_upd_valid),
     .fill_upd_valid (fill_upd_valid),
     .upg_upd_valid  (upg_upd_valid)
+);
+
+// Parked store order
+module rbh_mshr_entry_sva #(
+    parameter SLOTS = `RBH_SLOTS_DEF
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   st_issue,
+    input wire [            2:0] st_issue_slot,
+    input wire [      SLOTS-1:0] live_reg,
+    input wire [SLOTS*SLOTS-1:0] older_reg,
+    input wire [      SLOTS-1:0] slot_store,
+    input wire [      SLOTS-1:0] slot_tx,
+    input wire [      SLOTS-1:0] slot_hart
+);
+
+  reg     [SLOTS-1:0] plain_ahead;
+  integer             k;
+  integer             j;
+
+  // Find stores with an older plain store of their hart
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      plain_ahead[k] = 1'b0;
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (older_reg[j*SLOTS+k] && live_reg[j] && slot_store[j] && !slot_tx[j] &&
+            slot_hart[j] == slot_hart[k]) begin
+          plain_ahead[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_tx_store_after_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        st_issue && slot_store[st_issue_slot] && slot_tx[st_issue_slot] |->
+        !plain_ahead[st_issue_slot]);
+
+endmodule
+
+bind rbh_mshr_entry rbh_mshr_entry_sva #(
+    .SLOTS(SLOTS)
+) u_rbh_mshr_entry_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .st_issue     (st_issue),
+    .st_issue_slot(st_issue_slot),
+    .live_reg     (live_reg),
+    .older_reg    (older_reg),
+    .slot_store   (slot_store),
+    .slot_tx      (slot_tx),
+    .slot_hart    (slot_hart)
+);
+
+// Read-set bits of an eviction
+module rbh_mshr_alloc_sva #(
+    parameter NUM_HARTS = 1
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_HARTS-1:0] commit_point,
+    input wire [NUM_HARTS-1:0] abort_point,
+    input wire                 e_valid_reg,
+    input wire [NUM_HARTS-1:0] e_sig_reg,
+    input wire [`RBH_VK_W-1:0] e_kind_reg,
+    input wire                 wait_valid_reg,
+    input wire [NUM_HARTS-1:0] wait_sig_reg,
+    input wire [`RBH_VK_W-1:0] wait_kind_reg,
+    input wire [NUM_HARTS-1:0] sig_ins_valid
+);
+
+  wire [NUM_HARTS-1:0] tx_end = commit_point | abort_point;
+  wire stage_read = e_kind_reg == `RBH_VK_WB_KEEP || e_kind_reg == `RBH_VK_SILENT;
+  wire wait_read = wait_kind_reg == `RBH_VK_WB_KEEP || wait_kind_reg == `RBH_VK_SILENT;
+
+  a_sig_none_after_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        |tx_end |=> (sig_ins_valid & $past(tx_end)) == '0);
+
+  a_sig_stage_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        |tx_end |=> !e_valid_reg || (e_sig_reg & $past(tx_end)) == '0);
+
+  a_sig_wait_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        |tx_end |=> !wait_valid_reg || (wait_sig_reg & $past(tx_end)) == '0);
+
+  a_stage_kind_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        e_valid_reg |-> stage_read == (e_sig_reg != '0));
+
+  a_wait_kind_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wait_valid_reg |-> wait_read == (wait_sig_reg != '0));
+
+endmodule
+
+bind rbh_mshr_alloc rbh_mshr_alloc_sva #(
+    .NUM_HARTS(NUM_HARTS)
+) u_rbh_mshr_alloc_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .commit_point  (commit_point),
+    .abort_point   (abort_point),
+    .e_valid_reg   (e_valid_reg),
+    .e_sig_reg     (e_sig_reg),
+    .e_kind_reg    (e_kind_reg),
+    .wait_valid_reg(wait_valid_reg),
+    .wait_sig_reg  (wait_sig_reg),
+    .wait_kind_reg (wait_kind_reg),
+    .sig_ins_valid (sig_ins_valid)
 );

@@ -141,6 +141,7 @@ module tb_rbh_ldpipe;
       .xhart_det    (xhart_det),
       .xhart_line   (xhart_line),
       .ld_tag_req   (ld_tag_req),
+      .ld_tag_first (),
       .ld_tag_set   (ld_tag_set),
       .ld_tag_gnt   (ld_tag_gnt),
       .ld_tag_rdata (ld_tag_rdata),

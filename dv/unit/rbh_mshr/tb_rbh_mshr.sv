@@ -36,7 +36,7 @@ module tb_rbh_mshr;
     logic [WAY_W-1:0] stm_way;
     logic [LINE_W-1:0] stm_line;
     logic [ACC_W-1:0] stm_acc;
-    logic ld_l1_valid, st_s2_valid, snp_p1_valid;
+    logic ld_l1_valid, ld_l1_first, st_s2_valid, snp_p1_valid;
     logic [LINE_W-1:0] snp_p1_line;
     logic [SET_W-1:0] vic_set;
     logic [WAYS-1:0] vic_excl, cc_lock_mask;
@@ -63,7 +63,7 @@ module tb_rbh_mshr;
     logic [`RBH_VK_W-1:0] wbe_kind;
     logic [LINE_W-1:0] wbe_line, wbq_line;
     logic [WBUF_W-1:0] wbe_id, wbe_cap_id;
-    logic [NUM_HARTS-1:0] sig_ins_valid, sfq_hit, tx_active, abort_point, mshr_tx_busy, cap_det;
+    logic [NUM_HARTS-1:0] sig_ins_valid, sfq_hit, tx_active, commit_point, abort_point, mshr_tx_busy, cap_det;
     logic [LINE_W-1:0] sig_ins_line, sfq_line, cap_line;
     logic sfq_valid;
     logic mreq_valid, mreq_ready, mack_valid, mack_ready, grant_valid;
@@ -485,6 +485,7 @@ module tb_rbh_mshr;
         p2_line = snp_p1_line;
         ld_plan = ldq.size() > 0 && $urandom_range(99) < p_present;
         ld_l1_valid = ld_plan || $urandom_range(99) < p_hit;
+        ld_l1_first = ld_l1_valid && $urandom_range(1);
         snp_p1_valid = $urandom_range(99) < p_hit;
         snp_p1_line = aim_line();
 
@@ -492,6 +493,7 @@ module tb_rbh_mshr;
         if (p_abort > 0 && abort_at < cycle && $urandom_range(999) < p_abort) abort_at = cycle + 1;
         abort_now = (abort_at == cycle);
         abort_point = abort_now ? 1'b1 : 1'b0;
+        commit_point = '0;
 
         // Park requests from the pipes
         ldm_valid = 1'b0;
@@ -902,8 +904,9 @@ module tb_rbh_mshr;
             check(wbe_valid == (m_valid[alloc_upd_set][alloc_upd_way] &&
                   !(m_rbit[alloc_upd_set][alloc_upd_way] && !m_dirty[alloc_upd_set][alloc_upd_way])),
                   "wbuf entry for every victim that needs one");
-            check(sig_ins_valid == (m_valid[alloc_upd_set][alloc_upd_way] ? m_rbit[alloc_upd_set][alloc_upd_way] : 1'b0),
-                  "signature insert for read-set victims");
+            check(sig_ins_valid == (m_valid[alloc_upd_set][alloc_upd_way] ?
+                  m_rbit[alloc_upd_set][alloc_upd_way] && !abort_now : 1'b0),
+                  "signature insert for read-set victims, none at the abort point");
         end
         for (int c = 0; c < 3; c++) begin
             if (tw_req[c] && tw_gnt[c]) m_tag[c][tw_set][tw_way] = tw_tag;
@@ -949,6 +952,13 @@ module tb_rbh_mshr;
             check(wdat_data == (wdat_beat ? wbx[wdat_id].data[511:256] : wbx[wdat_id].data[255:0]),
                   "WriteBack data");
             wbx[wdat_id].beats++;
+        end
+
+        // Clear the read set at the end of the abort point, as the arrays do
+        if (abort_now) begin
+            for (int s = 0; s < SETS; s++) begin
+                for (int w = 0; w < WAYS; w++) m_rbit[s][w] = 1'b0;
+            end
         end
     endtask
 
@@ -1087,6 +1097,7 @@ module tb_rbh_mshr;
         ldm_valid = 0;
         stm_valid = 0;
         ld_l1_valid = 0;
+        ld_l1_first = 0;
         st_s2_valid = 0;
         snp_p1_valid = 0;
         snp_p1_line = '0;
@@ -1097,6 +1108,7 @@ module tb_rbh_mshr;
         snl_valid = 0;
         wack_valid = 0;
         abort_point = '0;
+        commit_point = '0;
         repeat (3) @(posedge clk);
         #1;
         rst_n = 1'b1;

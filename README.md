@@ -463,12 +463,6 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   that the replay does not find, so the case is not diagnosed. The task is
   listed in `dv/known_failures.lst`, and it is a second reason why no release
   is made.
-- An eviction's kind and signature bits are taken at victim choice. If its
-  hart commits or aborts while the eviction waits for a write-back entry, the
-  line is still inserted into the cleared signature when the eviction leaves,
-  which can cause a false conflict later. This was found by reading the
-  RTL, no test shows it, and the longer waits beside later misses make it
-  more likely.
 - While a snoop drains a way, refill beats into that way wait in the refill
   buffer until the drain ends, so a steady stream of snoops to one way can
   delay the refills of other lines into it. Nothing waits on such a refill in
