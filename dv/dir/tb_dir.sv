@@ -266,6 +266,7 @@ module tb_dir;
   `include "dir_tests_spec.svh"
   `include "dir_tests_release.svh"
   `include "dir_tests_yield.svh"
+  `include "dir_tests_endorder.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
@@ -348,7 +349,7 @@ module tb_dir;
                           "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle",
                           "smt2_hold_commit_other_store", "smt2_skid_commit_events",
                           "smt2_snoop_both_harts", "smt2_capacity_both_harts", "smt2_hart_registers", "smt2_seed_per_hart",
-                          "smt2_snoop_commit_pair"}) begin
+                          "smt2_snoop_commit_pair", "smt2_plain_store_before_tbegin_skid"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();

@@ -463,6 +463,16 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   that the replay does not find, so the case is not diagnosed. The task is
   listed in `dv/known_failures.lst`, and it is a second reason why no release
   is made.
+- A plain store accepted before TBEGIN can be lost when the transaction
+  aborts. Two plain stores to the same bytes of a missing line wait for its
+  refill, and a transactional store of the hart to another doubleword of the
+  line, accepted after TBEGIN, waits too. The clean copy that the home then
+  receives holds the first plain store but not the second, and after the
+  abort memory and every later load lack the bytes of the second. The
+  interface specification orders the plain store before TBEGIN (Commands)
+  and keeps it at the abort (Aborts). The directed test
+  `plain_store_before_tbegin` fails on it in `make dir-st` and is listed in
+  `dv/known_failures.lst`.
 - An eviction's kind and signature bits are taken at victim choice. If its
   hart commits or aborts while the eviction waits for a write-back entry, the
   line is still inserted into the cleared signature when the eviction leaves,
