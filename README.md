@@ -470,15 +470,25 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   receives holds the first plain store but not the second, and after the
   abort memory and every later load lack the bytes of the second. The
   interface specification orders the plain store before TBEGIN (Commands)
-  and keeps it at the abort (Aborts). The directed test
-  `plain_store_before_tbegin` fails on it in `make dir-st` and is listed in
-  `dv/known_failures.lst`.
+  and keeps it at the abort (Aborts). The directed tests
+  `plain_store_before_tbegin`, `plain_store_before_tbegin_other_dw`,
+  `plain_store_before_tbegin_held` and `plain_store_before_tbegin_refill`
+  fail on it on both tops, as does `smt2_plain_store_before_tbegin_skid` on
+  rbh_top_smt2, for either hart. They are listed in `dv/known_failures.lst`.
+  The runs of `plain_store_before_tbegin_held` in which the second plain
+  store is held because the MSHR of the line has no free slot pass.
 - An eviction's kind and signature bits are taken at victim choice. If its
-  hart commits or aborts while the eviction waits for a write-back entry, the
-  line is still inserted into the cleared signature when the eviction leaves,
-  which can cause a false conflict later. This was found by reading the
-  RTL, no test shows it, and the longer waits beside later misses make it
-  more likely.
+  hart commits or aborts before the eviction leaves, the line is inserted
+  into the cleared signature, so the next transaction of the hart aborts on a
+  SnpInvalidate of the line and answers a SnpShared of it, or of an untouched
+  absent line with the same signature bits, with S. The interface
+  specification clears the signature at the commit and abort points (Aborts,
+  Signature hashes). A clean read-set line shows it when TABORT or TCOMMIT is
+  accepted 4 cycles after the miss that evicts it, and a dirty one, whose
+  WriteBackKeep waits for a write-back entry, at 4 to 19 cycles. The directed
+  tests `eviction_across_abort`, `eviction_across_abort_dirty` and
+  `eviction_across_commit` fail on it on both tops, for either hart, and are
+  listed in `dv/known_failures.lst`.
 - While a snoop drains a way, refill beats into that way wait in the refill
   buffer until the drain ends, so a steady stream of snoops to one way can
   delay the refills of other lines into it. Nothing waits on such a refill in
