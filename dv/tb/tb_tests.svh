@@ -2521,6 +2521,7 @@
 
   // Clean copies of dirty lines, with snoops while they wait in the write-back buffer
   bit copies_on;
+  bit copy_misses;
   tb_access copy_store[bit [38:0]];
   int copy_source[bit [38:0]];
   bit copy_open[2][32];
@@ -2673,6 +2674,16 @@
       if (rng.chance(60))
         plain.push_back(k.issue(1, byte_addr(picked[i], bank), 8'h01 << rng.range(0, 7),
                                 rng.wide(), 0, 0));
+
+    // Take some lines away and store twice to one doubleword of each, so the second store waits on the miss
+    if (copy_misses)
+      foreach (picked[i])
+        if (rng.chance(50)) begin
+          int dw = rng.range(0, 7);
+          home_snoop(c, `RBH_SNP_INVALIDATE, picked[i]);
+          plain.push_back(k.issue(1, byte_addr(picked[i], dw), 8'hFF, rng.wide(), 0, 0));
+          plain.push_back(k.issue(1, byte_addr(picked[i], dw), partial_enables(rng), rng.wide(), 0, 0));
+        end
     foreach (plain[i]) k.wait_accepted(plain[i]);
     tbegin(k);
 
@@ -2733,7 +2744,7 @@
   endtask
 
   // Many first transactional stores to dirty lines, with snoops at the written lines
-  task automatic test_random_clean_copy_snoops(int rounds);
+  task automatic test_random_clean_copy_snoops(int rounds, bit misses = 0, int latency = 2);
     line_t own[4][$];
     line_t every[$];
     int harts_total = 2 * HARTS;
@@ -2753,7 +2764,7 @@
     counter_expect.delete();
     gen_agent[0].u_agent.pool = every;
     gen_agent[1].u_agent.pool = every;
-    u_home.latency_max = 2;
+    u_home.latency_max = latency;
     u_home.credit_gap_percent = 0;
     u_home.send_gap_percent = 0;
     u_home.credit_limit = '{15, 15, 15};
@@ -2761,6 +2772,7 @@
     reset_system();
     snoop_bound_check = 1;
     copies_on = 1;
+    copy_misses = misses;
     note($sformatf("copies: %0d rounds on each of %0d harts", rounds, harts_total));
 
     fork
@@ -2774,6 +2786,7 @@
     final_checks();
     sweep_pool();
     copies_on = 0;
+    copy_misses = 0;
     report_core_stats();
 
     // Figures of the run
@@ -2886,6 +2899,7 @@
       "random_stream": test_random(random_items(150), 0, 0, 0, PRESENT_STREAM);
       "random_turns": test_random_turns(random_items(300));
       "random_clean_copy_snoops": test_random_clean_copy_snoops(random_items(60));
+      "random_clean_copy_misses": test_random_clean_copy_snoops(random_items(60), 1, 20);
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();

@@ -474,9 +474,10 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   `plain_store_before_tbegin`, `plain_store_before_tbegin_other_dw`,
   `plain_store_before_tbegin_held` and `plain_store_before_tbegin_refill`
   fail on it on both tops, as does `smt2_plain_store_before_tbegin_skid` on
-  rbh_top_smt2, for either hart. They are listed in `dv/known_failures.lst`.
-  The runs of `plain_store_before_tbegin_held` in which the second plain
-  store is held because the MSHR of the line has no free slot pass.
+  rbh_top_smt2, for either hart. In the system testbench
+  `random_clean_copy_misses` (`make tb-st`) sees it as snoop data and memory
+  without the second plain store. These tests are listed in
+  `dv/known_failures.lst`.
 - An eviction's kind and signature bits are taken at victim choice. If its
   hart commits or aborts before the eviction leaves, the line is inserted
   into the cleared signature, so the next transaction of the hart aborts on a
