@@ -439,6 +439,15 @@ Coherence
      - Sixteen load misses to sixteen sets on consecutive cycles, with 15 REQ
        credits held by the cache (both builds).
      - The sixteen ReadShared requests leave on consecutive cycles.
+   * - ``miss_burst_20``, ``miss_burst_32``, ``miss_burst_mixed``
+     - 20 or 32 load misses, or 24 misses with a store every third one, to
+       different absent sets, presented on consecutive cycles with a home
+       latency of 60 cycles, after the same run with 16 misses alone (both
+       builds, each hart in turn).
+     - One read per line. The first 16 reads leave on consecutive cycles,
+       or in the mixed run no further apart than with 16 misses alone, and
+       the sixteenth leaves no later after the first acceptance than with
+       16 misses alone. Every load value as the reference model predicts.
    * - ``snoop_refill_race``
      - A snoop to a line with a read outstanding, before the refill data.
      - Answered as absent, the read completes.
@@ -1509,6 +1518,16 @@ Each measurement prints its result and fails when the target is missed.
        orders, with full and partial byte enables (both builds).
      - One load and one store accepted every cycle, every load value as the
        reference model predicts
+   * - ``same_dw_stream_full``, ``same_dw_stream_rotate``, ``same_dw_stream_halves``
+     - A store makes one line unique. Then one hart presents a load and a
+       store of one doubleword of it in every cycle, 600 of each, with the
+       other hart idle (in the two-hart build once for each hart). The byte
+       enables are full on both, or byte stores rotating over the
+       doubleword with byte loads three bytes ahead, or stores of bytes 0
+       to 3 with loads of bytes 4 to 7.
+     - No cycle in which a request waits and its port is closed, from the
+       first cycle of the stream, and every load value as the reference
+       model predicts. The rates are printed.
    * - ``store_wake_throughput``
      - 16 stores parked in four held ReadUnique misses, then 400 store hits
        to modified lines, one presented per cycle (alternating harts in the

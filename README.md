@@ -337,6 +337,22 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   `store_byte_burst`), and at 500 per 1,000 cycles on both tops (`make tb-st`
   and `make tb-smt2`, `store_byte_burst`), in the `.ci/run` of 844a317. The
   four runs are listed in `dv/known_failures.lst`.
+- Loads and stores of one hart to one doubleword are not accepted one of
+  each per cycle, as the interface specification requires in section
+  Accesses. With 600 of each presented in every cycle on rbh_top_st, the
+  load port was closed in 898 cycles and the store port in 590 with full
+  byte enables, 574 and 577 with byte stores rotating ahead of byte loads,
+  and the load port in 40 cycles when the stores and loads use different
+  halves of the doubleword (`make dir-st`, `same_dw_stream_full`,
+  `same_dw_stream_rotate` and `same_dw_stream_halves`). Every load value
+  is correct.
+- More misses than MSHRs slow the first 16 reads. With 20 load misses to
+  different sets accepted on consecutive cycles and a home latency of 60
+  cycles, the first 16 ReadShared requests left up to 21 cycles apart, and
+  the sixteenth 156 cycles after the first acceptance instead of 37 with 16
+  misses alone (`make dir-st`, `miss_burst_20`). With 32 load misses the
+  sixteenth left after 344 cycles, and with a store miss every third access
+  after 159 cycles against 36 (`miss_burst_32`, `miss_burst_mixed`).
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
