@@ -344,8 +344,11 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   byte enables, 574 and 577 with byte stores rotating ahead of byte loads,
   and the load port in 40 cycles when the stores and loads use different
   halves of the doubleword (`make dir-st`, `same_dw_stream_full`,
-  `same_dw_stream_rotate` and `same_dw_stream_halves`). Every load value
-  is correct.
+  `same_dw_stream_rotate` and `same_dw_stream_halves`). On rbh_top_smt2,
+  with either hart streaming and the other idle, the figures are the same
+  except with full byte enables, where the load port was closed in 1,627
+  cycles and the store port in 1,277 (`make dir-smt2`, the same tests).
+  Every load value is correct.
 - More misses than MSHRs slow the first 16 reads. With 20 load misses to
   different sets accepted on consecutive cycles and a home latency of 60
   cycles, the first 16 ReadShared requests left up to 21 cycles apart, and
@@ -353,6 +356,8 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   misses alone (`make dir-st`, `miss_burst_20`). With 32 load misses the
   sixteenth left after 344 cycles, and with a store miss every third access
   after 159 cycles against 36 (`miss_burst_32`, `miss_burst_mixed`).
+  rbh_top_smt2 gives the same figures for either hart (`make dir-smt2`, the
+  same tests).
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
