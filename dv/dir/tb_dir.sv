@@ -268,6 +268,7 @@ module tb_dir;
   `include "dir_tests_yield.svh"
   `include "dir_tests_mshrfix.svh"
   `include "dir_tests_endorder.svh"
+  `include "dir_tests_rates.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
