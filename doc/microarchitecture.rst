@@ -756,13 +756,20 @@ stage and the waiting register, so no way is chosen twice. A victim that finds
 the eviction stage still busy is dropped, and its entry tries again after
 three cycles. A copy-A tag write lets a victim tag read go first, because it
 only has to land before the fill. The victim tag read in turn waits while a
-fresh or woken load asks for copy A (``ld_tag_first``), for at most 20
-cycles, so a burst of misses reaches the MSHRs on consecutive cycles and is
-then allocated one per cycle, instead of making its own loads replay. A
-replayed load never holds the victim tag read off. When a burst has more
-misses than there are MSHRs, the loads that found no entry replay in nearly
-every cycle and wait for these very allocations, so with a wait for them the
-reads would leave one every 21 cycles.
+load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
+MSHRs on consecutive cycles and is then allocated one per cycle, instead of
+making its own loads replay. Only loads that can still make progress hold the
+read off:
+
+- a woken load (``ld_tag_woken``) always, because its entry has to finish,
+- a fresh load from the port (``ld_tag_fresh``) while an MSHR is free after
+  the load in L2 and the store in S2 have taken theirs.
+
+A replayed load never holds the read off. When a burst has more misses than
+there are MSHRs, the loads that found no entry replay in nearly every cycle
+and wait for these very allocations, so a wait for them would let the reads
+leave only once every 21 cycles. A hit that loses copy A to a victim tag read
+replays.
 
 An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
 and cannot take it in its cycle moves into the waiting register, with its

@@ -641,6 +641,26 @@ Transactions
      - The transactional store is never answered after the abort event, the
        plain loads of the line after TACK return the data of the reference
        model, and memory matches it at the end.
+   * - ``plain_tx_store_order``
+     - Two plain stores to doubleword 2 of an absent line, the second on the
+       same bytes or on its other half, and in a third mode a plain store to
+       doubleword 5, then TBEGIN and transactional stores to doublewords 3
+       and 2, all parked in one MSHR. TABORT 0 to 24 cycles after the refill
+       (both builds).
+     - The plain loads of the line after TACK return the data of the
+       reference model, and memory matches it at the end.
+   * - ``evict_point_sweep``
+     - A line read by a transaction heads a full set, clean or dirty, and
+       eight plain misses to the set evict it while TABORT is accepted 0 to
+       24 cycles after the first miss. A new transaction then stores to
+       another line, a SnpInvalidate of the evicted line follows, and the
+       transaction commits (both builds).
+     - No abort of the new transaction, and memory matches the reference
+       model at the end.
+   * - ``misses_beyond_mshrs``
+     - 20 load misses to 20 sets on consecutive cycles with a home latency
+       of 60 cycles (both builds).
+     - The first 16 ReadShared requests leave on consecutive cycles.
    * - ``tx_commit_with_store``
      - A transactional store accepted in the TCOMMIT cycle to a clean line,
        a dirty line and a write-set line. A plain miss in the same full set

@@ -179,7 +179,8 @@ module rbh_cache #(
 
   // tag copies
   wire                              ld_tag_req;
-  wire                              ld_tag_first;
+  wire                              ld_tag_fresh;
+  wire                              ld_tag_woken;
   wire [                 SET_W-1:0] ld_tag_set;
   wire                              ld_tag_gnt;
   wire [            WAYS*TAG_W-1:0] ld_tag_rdata;
@@ -695,7 +696,8 @@ module rbh_cache #(
       .xhart_det    (ld_xhart_det),
       .xhart_line   (ld_xhart_line),
       .ld_tag_req   (ld_tag_req),
-      .ld_tag_first (ld_tag_first),
+      .ld_tag_fresh (ld_tag_fresh),
+      .ld_tag_woken (ld_tag_woken),
       .ld_tag_set   (ld_tag_set),
       .ld_tag_gnt   (ld_tag_gnt),
       .ld_tag_rdata (ld_tag_rdata),
@@ -1007,7 +1009,8 @@ module rbh_cache #(
       .st_room           (st_room),
       .st_free           (st_free),
       .ld_l1_valid       (ld_tag_req),
-      .ld_l1_first       (ld_tag_first),
+      .ld_l1_fresh       (ld_tag_fresh),
+      .ld_l1_woken       (ld_tag_woken),
       .st_s2_valid       (stblk_valid),
       .snp_p1_valid      (ssq_valid),
       .snp_p1_line       (ssq_line),

@@ -44,7 +44,8 @@ module rbh_ldpipe #(
 
     // tag copy A
     output wire                  ld_tag_req,
-    output wire                  ld_tag_first,
+    output wire                  ld_tag_fresh,
+    output wire                  ld_tag_woken,
     output wire [     SET_W-1:0] ld_tag_set,
     input  wire                  ld_tag_gnt,
     input  wire [WAYS*TAG_W-1:0] ld_tag_rdata,
@@ -559,8 +560,9 @@ module rbh_ldpipe #(
   assign ld_bank_set = l1_line[SET_W-1:0];
   assign ld_bank_idx = l1_dwa_reg[DW_W-1:0];
 
-  // Mark the lookups that a victim tag read waits for
-  assign ld_tag_first = l1_access & (l1_fresh_reg | l1_woken_reg);
+  // Mark the lookups that a victim tag read may wait for
+  assign ld_tag_fresh = l1_access & l1_fresh_reg;
+  assign ld_tag_woken = l1_access & l1_woken_reg;
 
   // Report an uncacheable access inside a transaction
   assign uc_det      = {NUM_HARTS{l1_uc_abort}} & l1_hart_oh_reg;

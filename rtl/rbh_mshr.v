@@ -42,7 +42,8 @@ module rbh_mshr #(
 
     // pipe stages whose line an eviction yields to
     input wire                   ld_l1_valid,
-    input wire                   ld_l1_first,
+    input wire                   ld_l1_fresh,
+    input wire                   ld_l1_woken,
     input wire                   st_s2_valid,
     input wire                   snp_p1_valid,
     input wire [`RBH_LINE_W-1:0] snp_p1_line,
@@ -443,6 +444,7 @@ module rbh_mshr #(
       .entry_line        (entry_line),
       .entry_way         (entry_way),
       .entry_held        (entry_held),
+      .entry_valid       (entry_valid),
       .alloc_take        (alloc_take),
       .alloc_take_id     (alloc_take_id),
       .alloc_miss        (alloc_miss),
@@ -456,7 +458,8 @@ module rbh_mshr #(
       .tag_done          (tag_done),
       .tag_id            (tag_id),
       .ld_l1_valid       (ld_l1_valid),
-      .ld_l1_first       (ld_l1_first),
+      .ld_l1_fresh       (ld_l1_fresh),
+      .ld_l1_woken       (ld_l1_woken),
       .ld_l2_line        (ldm_line),
       .st_s2_valid       (st_s2_valid),
       .st_s2_line        (stm_line),

@@ -22,6 +22,7 @@ module rbh_mshr_alloc #(
     input wire [MSHRS*`RBH_LINE_W-1:0] entry_line,
     input wire [      MSHRS*WAY_W-1:0] entry_way,
     input wire [            MSHRS-1:0] entry_held,
+    input wire [            MSHRS-1:0] entry_valid,
 
     // allocation events
     output wire              alloc_take,
@@ -39,7 +40,8 @@ module rbh_mshr_alloc #(
 
     // pipe stages that can hit the victim
     input wire                   ld_l1_valid,
-    input wire                   ld_l1_first,
+    input wire                   ld_l1_fresh,
+    input wire                   ld_l1_woken,
     input wire [`RBH_LINE_W-1:0] ld_l2_line,
     input wire                   st_s2_valid,
     input wire [`RBH_LINE_W-1:0] st_s2_line,
@@ -326,15 +328,21 @@ module rbh_mshr_alloc #(
   wire v_ok = v_valid_reg && vic_found && !vic_capacity && e_free && !v_blocked;
   wire v_fail = v_valid_reg && !v_ok;
 
+  // Find whether the misses now in L2 and S2 can take the last free MSHRs
+  wire [MSHRS-1:0] entry_idle = ~entry_valid;
+  wire one_idle = (entry_idle & (entry_idle - 1'b1)) == {MSHRS{1'b0}};
+  wire mshrs_taken = entry_idle == {MSHRS{1'b0}} || (one_idle && (l2_busy_reg || st_s2_valid));
+
   // Let fresh and woken loads have tag copy A for a while
   // A burst of misses then reaches the MSHRs on consecutive cycles and is
   // allocated one per cycle after it, instead of making its own loads replay.
-  // A replayed load never holds the victim read off. Once the MSHRs are full,
-  // the loads that missed replay in nearly every cycle, and they wait for
-  // these very allocations. The wait is bounded so a stream of hits cannot
-  // starve an allocation.
+  // A fresh load stops holding the victim read off once the MSHRs are taken,
+  // and a replayed load never does, because a load that misses then waits
+  // for these very allocations and would replay in nearly every cycle. A
+  // woken load always may, because its entry has to finish. The wait is
+  // bounded so a stream of hits cannot starve an allocation.
   reg [VT_WAIT_W-1:0] vt_wait_reg;
-  wire vt_yield = ld_l1_first && vt_wait_reg != VT_WAIT_MAX;
+  wire vt_yield = (ld_l1_woken || (ld_l1_fresh && !mshrs_taken)) && vt_wait_reg != VT_WAIT_MAX;
   wire t_move = t_valid_reg && vt_gnt;
   wire t_load = any_alloc && (!t_valid_reg || t_move);
 

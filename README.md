@@ -349,15 +349,6 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   except with full byte enables, where the load port was closed in 1,627
   cycles and the store port in 1,277 (`make dir-smt2`, the same tests).
   Every load value is correct.
-- More misses than MSHRs slow the first 16 reads. With 20 load misses to
-  different sets accepted on consecutive cycles and a home latency of 60
-  cycles, the first 16 ReadShared requests left up to 21 cycles apart, and
-  the sixteenth 156 cycles after the first acceptance instead of 37 with 16
-  misses alone (`make dir-st`, `miss_burst_20`). With 32 load misses the
-  sixteenth left after 344 cycles, and with a store miss every third access
-  after 159 cycles against 36 (`miss_burst_32`, `miss_burst_mixed`).
-  rbh_top_smt2 gives the same figures for either hart (`make dir-smt2`, the
-  same tests).
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
@@ -484,33 +475,6 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   that the replay does not find, so the case is not diagnosed. The task is
   listed in `dv/known_failures.lst`, and it is a second reason why no release
   is made.
-- A plain store accepted before TBEGIN can be lost when the transaction
-  aborts. Two plain stores to the same bytes of a missing line wait for its
-  refill, and a transactional store of the hart to another doubleword of the
-  line, accepted after TBEGIN, waits too. The clean copy that the home then
-  receives holds the first plain store but not the second, and after the
-  abort memory and every later load lack the bytes of the second. The
-  interface specification orders the plain store before TBEGIN (Commands)
-  and keeps it at the abort (Aborts). The directed tests
-  `plain_store_before_tbegin`, `plain_store_before_tbegin_other_dw`,
-  `plain_store_before_tbegin_held` and `plain_store_before_tbegin_refill`
-  fail on it on both tops, as does `smt2_plain_store_before_tbegin_skid` on
-  rbh_top_smt2, for either hart. In the system testbench
-  `random_clean_copy_misses` (`make tb-st`) sees it as snoop data and memory
-  without the second plain store. These tests are listed in
-  `dv/known_failures.lst`.
-- An eviction's kind and signature bits are taken at victim choice. If its
-  hart commits or aborts before the eviction leaves, the line is inserted
-  into the cleared signature, so the next transaction of the hart aborts on a
-  SnpInvalidate of the line and answers a SnpShared of it, or of an untouched
-  absent line with the same signature bits, with S. The interface
-  specification clears the signature at the commit and abort points (Aborts,
-  Signature hashes). A clean read-set line shows it when TABORT or TCOMMIT is
-  accepted 4 cycles after the miss that evicts it, and a dirty one, whose
-  WriteBackKeep waits for a write-back entry, at 4 to 19 cycles. The directed
-  tests `eviction_across_abort`, `eviction_across_abort_dirty` and
-  `eviction_across_commit` fail on it on both tops, for either hart, and are
-  listed in `dv/known_failures.lst`.
 - While a snoop drains a way, refill beats into that way wait in the refill
   buffer until the drain ends, so a steady stream of snoops to one way can
   delay the refills of other lines into it. Nothing waits on such a refill in
