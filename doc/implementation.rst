@@ -20,7 +20,27 @@ clock tree exists. No placement is made, so the slack has no wire delay.
 Paths between units are timed only here, because ``make pnr`` lays out each
 unit on its own with port budgets that do not add up across units. Each full
 top must therefore keep at least 10 % of the period (260 ps) of setup slack
-before placement, as room for wire delay.
+before placement, as room for wire delay. ``syn/report.tcl`` exits with an
+error when the worst setup slack at WC is below that margin, and ``make
+synth`` then fails.
+
+The minimum port budgets do not compose either. Every unit input assumes
+50 ps after the edge, while every unit output is held only to -50 ps, so a
+path from a flop of one unit into a flop of another has neither margin.
+``make synth`` therefore also times the full-top netlist for hold at the BC
+corner, after the setup report, and prints the worst hold path of each pair
+of units. It fails when a path between two unit instances has negative hold
+slack. Each hart's copy of a unit and each data bank count as instances of
+their own, and the tag and bank units of the arrays are told apart. Hold
+within a unit and at the block's ports is not failed here, because the
+unit's own layout repairs and times it at BC with its clock tree. A missing
+BC corner (``CORNERS`` in ``syn/config.mk``) or a missing report fails the
+step.
+
+Note that the clock is ideal in this check. Every flop sees the edge at
+0 ps, so the hold slack says nothing about the skew between the clock trees
+of two units once they are built. The netlist has no wire delay and none of
+the hold buffers of layout, and both only add delay to a path.
 
 In ``make synth`` the Yosys time of rbh_top_st was 7.1 CPU minutes at 79942f6.
 When the ABC area script was adopted at 008dbeb, it took 14 CPU minutes against
