@@ -125,8 +125,7 @@ nesting depth, signatures and every register. RAM contents (tags and data) are
 not reset and are never used before they are written.
 
 The first cycle with ``rst_n`` high is called the first cycle after reset. In
-that cycle the core port may accept loads, stores and commands, and APB may
-access the registers. The cache starts granting its own credits (SNP, RSP in,
+that cycle every ready output is high, and APB may access the registers. The cache starts granting its own credits (SNP, RSP in,
 DAT in) in that cycle and has granted all of them within 8 cycles. It counts
 credit pulses from the home from that cycle on.
 
@@ -561,7 +560,7 @@ the hart's ``s_ld_ready`` and ``s_st_ready`` are low from the next cycle on.
 The hold keeps the plain accesses that follow a transaction from becoming
 visible before the transaction is known to commit. It ends in one of two ways:
 
-- After a commit, ready may be high again from the cycle of ``m_evt_commit``.
+- After a commit, the hold ends in the cycle of ``m_evt_commit``.
 - After an abort, ready stays low until TACK has been accepted, and may be
   high again from the cycle after.
 
@@ -649,10 +648,10 @@ harts`_ gives. When such a request can arrive in the same cycle as
 another one, the order is free and either cause may be reported. Two requests
 of the same cause in one cycle may report either address.
 
-The abort point is the cycle before ``m_evt_abort``. It is at most 5 cycles
-after a conflicting snoop is accepted, after a TABORT or TBEGIN is accepted,
-or after ``irq`` is sampled high, so the abort event follows within 6 cycles.
-By the abort point:
+The abort point is the cycle after the winning request arrives, and
+``m_evt_abort`` follows in the next cycle. So ``m_evt_abort`` comes 2 cycles
+after TABORT, TBEGIN or ``irq`` sampled high, and 4 cycles after a conflicting
+snoop is accepted. By the abort point:
 
 - every write-set line of the hart is invalid and its data is gone. Where the
   line was dirty before TBEGIN, the pre-transaction data (the clean copy) is in
@@ -871,8 +870,9 @@ Credits
 
 Every channel is credited. A message (a beat on DAT) is sent only with a
 credit, and each one spends one credit. A receiver grants one credit per
-one-cycle pulse on the ``*_crd`` wire, at most one per cycle. Both sides start
-with zero credits after reset.
+one-cycle pulse on the ``*_crd`` wire, at most one per cycle. A credit can be
+spent from the cycle after its pulse. Both sides start with zero credits after
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -922,6 +922,10 @@ acknowledgment.
 
 Snoop IDs are chosen by the home. The home reuses one only after it has
 received the SnpResp and any data beats of the snoop that carried it.
+
+A load miss sends ReadShared, a store miss ReadUnique, and a store to a line
+held S Upgrade. A store that joins a load's miss before its read is sent makes
+it a ReadUnique.
 
 Ordering
 ~~~~~~~~
@@ -978,7 +982,9 @@ The cache is correct only with a home node that follows these rules.
 #. A WriteBack from the recorded owner updates memory and keeps the owner
    (WriteBackKeep) or removes it (WriteBackRelease). A WriteBack from any
    other cache is acknowledged, its data is dropped, and the home's record of
-   that cache is unchanged.
+   that cache is unchanged. An Evict is acknowledged and leaves memory
+   unchanged, and the home may remove the cache from its record of the line
+   or keep it.
 #. A SnpResp without data from a recorded holder means that memory is current.
    A cache drops a line silently only when memory, or its own write-back
    buffer, holds the current data.
