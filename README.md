@@ -228,8 +228,11 @@ Protocol models.
 
 `make synth` synthesizes each top at full size and times the netlist at the
 slow corner against the 384 MHz clock, before placement. Each top must keep
-260 ps of setup slack as room for wire delay. The method and the worst paths
-are given in Synthesis and layout, section Synthesis.
+260 ps of setup slack as room for wire delay. The netlist is also timed for
+hold at the fast corner with an ideal clock, and a path between two units
+with negative hold slack fails the target, as a setup slack below the margin
+does. The method and the worst paths are given in Synthesis and layout,
+section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
 |---|---|---|---|---|---|---|
