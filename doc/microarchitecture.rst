@@ -205,9 +205,10 @@ RAM ports and arbitration
    * - Data macro (bank ``b``, way ``w``)
      - snoop line read, refill beat, clean-copy or eviction line read, aged
        merge-buffer write, aged merge-buffer read, load, other merge-buffer
-       write, other merge-buffer read. No refill beat, clean-copy or eviction
-       line read is granted on way ``w`` while a snoop drains a line in that
-       way.
+       write, other merge-buffer read. A merge-buffer operation on the load's
+       set is granted together with the load. No refill beat, clean-copy or
+       eviction line read is granted on way ``w`` while a snoop drains a line
+       in that way.
 
 ``rbh_arrays`` is built from one ``rbh_arrays_tag`` and eight
 ``rbh_arrays_bank`` instances. The tag module holds the tag RAMs, the line
@@ -223,13 +224,22 @@ its banks. The merge buffer offers up to one read and one write per bank in a
 cycle, each on its own way, and they are granted per macro, so a partial
 store can read one way while an earlier one writes another way of the same
 bank. Only two operations that need one macro exclude each other, and a load
-is refused while any way of its bank is taken.
+is refused while a line read or refill beat takes any way of its bank.
+
+A merge-buffer read or write on the load's set shares the cycle with the
+load, because each macro of the bank then sees one address. A shared read
+returns the same word to both. A shared write replaces the read of its way,
+so the bank registers the written doubleword and returns it as that way's
+load data in the next cycle. ``rbh_arrays_tag`` compares the two
+merge-buffer sets of each bank with the load's set (``ld_bank_set``) for the
+grant. With this rule, loads and stores of one hart to one doubleword never
+take the bank from each other, in either order and at any distance.
 
 A merge-buffer operation is aged when its entry, as the oldest ready entry of
 its kind (read or write) in its bank, was refused 14 times since its last
 grant. An aged operation, or an entry whose line is being drained, marks the
-whole bank aged for that cycle. Only then does the merge buffer outrank a
-load, so a store stream that leaves banks free never delays a load.
+whole bank aged for that cycle. Only then does an operation on another set
+outrank a load, so a store stream that leaves banks free never delays a load.
 
 A line read occupies all eight banks of one way for one cycle, and its 512
 bits appear on ``line_rdata`` in the next cycle. Only one line read is granted

@@ -97,8 +97,37 @@ module rbh_arrays_bank #(
     end
   end
 
+  // Keep a merge-buffer write that shares its bank with the load
+  // The grant gives both one set, and the written macro returns no read data,
+  // so the load takes that way's doubleword from this register instead.
+  reg              byp_valid_reg;
+  reg [ WAY_W-1:0] byp_way_reg;
+  reg [DATA_W-1:0] byp_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      byp_valid_reg <= 1'b0;
+    end else begin
+      byp_valid_reg <= smb_wr_gnt & ld_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (smb_wr_gnt & ld_read) begin
+      byp_way_reg  <= smb_wr_way;
+      byp_data_reg <= smb_wdata;
+    end
+  end
+
   // Select the read data by way
-  assign ld_rdata   = way_rdata;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_ld_data
+      wire take_byp = byp_valid_reg && (byp_way_reg == way);
+
+      assign ld_rdata[way*DATA_W+:DATA_W] = take_byp ? byp_data_reg : way_rdata[way*DATA_W+:DATA_W];
+    end
+  endgenerate
+
   assign smb_rdata  = way_rdata[smb_way_reg*DATA_W+:DATA_W];
   assign line_rdata = way_rdata[lr_way_reg*DATA_W+:DATA_W];
 

@@ -45,6 +45,7 @@ module rbh_arrays_tag #(
 
     // load bank read, all ways of one bank
     input  wire                        ld_bank_req,
+    input  wire [           SET_W-1:0] ld_bank_set,
     input  wire [   `RBH_DW_IDX_W-1:0] ld_bank_idx,
     output wire                        ld_bank_gnt,
     output wire [WAYS*`RBH_DATA_W-1:0] ld_bank_rdata,
@@ -52,9 +53,11 @@ module rbh_arrays_tag #(
     // store merge buffer grants, one read and one write per bank
     input  wire [      `RBH_BANKS-1:0] smb_aged,
     input  wire [      `RBH_BANKS-1:0] smb_rd_req,
+    input  wire [`RBH_BANKS*SET_W-1:0] smb_rd_set,
     input  wire [`RBH_BANKS*WAY_W-1:0] smb_rd_way,
     output wire [      `RBH_BANKS-1:0] smb_rd_gnt,
     input  wire [      `RBH_BANKS-1:0] smb_wr_req,
+    input  wire [`RBH_BANKS*SET_W-1:0] smb_wr_set,
     input  wire [`RBH_BANKS*WAY_W-1:0] smb_wr_way,
     output wire [      `RBH_BANKS-1:0] smb_wr_gnt,
 
@@ -292,18 +295,31 @@ module rbh_arrays_tag #(
   assign rf_banks = rf_gnt ? (rf_beat ? BEAT1_BANKS : BEAT0_BANKS) : {BANKS{1'b0}};
   assign rf_way_dec = WAY_ONE << rf_way;
 
+  // Compare the merge-buffer sets with the load's
+  wire [BANKS-1:0] rd_same;
+  wire [BANKS-1:0] wr_same;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_same
+      assign rd_same[bank] = smb_rd_set[bank*SET_W+:SET_W] == ld_bank_set;
+      assign wr_same[bank] = smb_wr_set[bank*SET_W+:SET_W] == ld_bank_set;
+    end
+  endgenerate
+
   // Grant the load per bank
   // A load reads every way of its bank, so a line read or refill beat on any
-  // way of that bank, or an aged merge-buffer operation there, keeps it out.
+  // way of that bank keeps it out. A merge-buffer read or write on the load's
+  // set shares the cycle, because every macro then has one address. Only an
+  // aged operation on another set keeps the load out.
   wire [BANKS-1:0] upper_busy;
   wire [BANKS-1:0] ld_bank_dec;
   wire [BANKS-1:0] ld_banks;
-  wire [BANKS-1:0] smb_any;
+  wire [BANKS-1:0] smb_apart;
 
   assign upper_busy = {BANKS{lr_gnt}} | rf_banks;
   assign ld_bank_dec = BANK_ONE << ld_bank_idx;
-  assign smb_any = smb_rd_req | smb_wr_req;
-  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_any & smb_aged)));
+  assign smb_apart = (smb_rd_req & ~rd_same) | (smb_wr_req & ~wr_same);
+  assign ld_bank_gnt = ld_bank_req & ~|(ld_bank_dec & (upper_busy | (smb_apart & smb_aged)));
   assign ld_banks = ld_bank_gnt ? ld_bank_dec : {BANKS{1'b0}};
 
   // Grant the merge-buffer read and write per bank
@@ -314,15 +330,19 @@ module rbh_arrays_tag #(
       wire [WAYS-1:0] rd_way_dec;
       wire [WAYS-1:0] wr_way_dec;
       wire [WAYS-1:0] upper_ways;
-      wire            smb_turn;
+      wire            ld_here;
+      wire            rd_turn;
+      wire            wr_turn;
 
       assign rd_way_dec = WAY_ONE << smb_rd_way[bank*WAY_W+:WAY_W];
       assign wr_way_dec = WAY_ONE << smb_wr_way[bank*WAY_W+:WAY_W];
       assign upper_ways = ({WAYS{lr_gnt}} & lr_way_dec) | ({WAYS{rf_banks[bank]}} & rf_way_dec);
 
-      assign smb_turn = smb_aged[bank] | ~(ld_bank_req & ld_bank_dec[bank]);
-      assign smb_wr_gnt[bank] = smb_wr_req[bank] & smb_turn & ~|(wr_way_dec & upper_ways);
-      assign smb_rd_gnt[bank] = smb_rd_req[bank] & smb_turn &
+      assign ld_here = ld_bank_req & ld_bank_dec[bank];
+      assign rd_turn = smb_aged[bank] | ~ld_here | rd_same[bank];
+      assign wr_turn = smb_aged[bank] | ~ld_here | wr_same[bank];
+      assign smb_wr_gnt[bank] = smb_wr_req[bank] & wr_turn & ~|(wr_way_dec & upper_ways);
+      assign smb_rd_gnt[bank] = smb_rd_req[bank] & rd_turn &
           ~|(rd_way_dec & (upper_ways | {WAYS{smb_wr_gnt[bank]}} & wr_way_dec));
     end
   endgenerate

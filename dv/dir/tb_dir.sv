@@ -266,6 +266,7 @@ module tb_dir;
   `include "dir_tests_spec.svh"
   `include "dir_tests_release.svh"
   `include "dir_tests_yield.svh"
+  `include "dir_tests_samedw.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)

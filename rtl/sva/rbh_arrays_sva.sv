@@ -25,12 +25,15 @@ module rbh_arrays_sva #(
     input logic [              WAY_W-1:0] tw_way,
     input logic [                    2:0] tw_gnt,
     input logic                           ld_bank_req,
+    input logic [              SET_W-1:0] ld_bank_set,
     input logic [             BANK_W-1:0] ld_bank_idx,
     input logic                           ld_bank_gnt,
     input logic [              BANKS-1:0] smb_rd_req,
+    input logic [        BANKS*SET_W-1:0] smb_rd_set,
     input logic [        BANKS*WAY_W-1:0] smb_rd_way,
     input logic [              BANKS-1:0] smb_rd_gnt,
     input logic [              BANKS-1:0] smb_wr_req,
+    input logic [        BANKS*SET_W-1:0] smb_wr_set,
     input logic [        BANKS*WAY_W-1:0] smb_wr_way,
     input logic [              BANKS-1:0] smb_wr_gnt,
     input logic [              WAY_W-1:0] lr_way,
@@ -110,6 +113,7 @@ module rbh_arrays_sva #(
   assert property (line_read |-> !rf_gnt && !ld_bank_gnt);
 
   // Give each data macro to one client
+  // A load may share its bank with merge-buffer operations on its own set.
   genvar bank;
   genvar way;
   generate
@@ -120,6 +124,11 @@ module rbh_arrays_sva #(
       assign rf_bank = rf_gnt && (rf_beat == (bank >= BANKS / 2));
       assign ld_here = ld_bank_gnt && (ld_bank_idx == bank);
 
+      a_ld_rd_same_set :
+      assert property (ld_here && smb_rd_gnt[bank] |-> smb_rd_set[bank*SET_W+:SET_W] == ld_bank_set);
+      a_ld_wr_same_set :
+      assert property (ld_here && smb_wr_gnt[bank] |-> smb_wr_set[bank*SET_W+:SET_W] == ld_bank_set);
+
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
         wire lr_here = line_read && (lr_way == way);
         wire rf_here = rf_bank && (rf_way == way);
@@ -127,7 +136,9 @@ module rbh_arrays_sva #(
         wire wr_here = smb_wr_gnt[bank] && (smb_wr_way[bank*WAY_W+:WAY_W] == way);
 
         a_macro_one :
-        assert property ($onehot0({lr_here, rf_here, rd_here, wr_here, ld_here}));
+        assert property ($onehot0({lr_here, rf_here, rd_here, wr_here}));
+        a_macro_load :
+        assert property (ld_here |-> !lr_here && !rf_here);
       end
     end
   endgenerate
@@ -226,12 +237,15 @@ bind rbh_arrays_tag rbh_arrays_sva #(
     .tw_way            (tw_way),
     .tw_gnt            (tw_gnt),
     .ld_bank_req       (ld_bank_req),
+    .ld_bank_set       (ld_bank_set),
     .ld_bank_idx       (ld_bank_idx),
     .ld_bank_gnt       (ld_bank_gnt),
     .smb_rd_req        (smb_rd_req),
+    .smb_rd_set        (smb_rd_set),
     .smb_rd_way        (smb_rd_way),
     .smb_rd_gnt        (smb_rd_gnt),
     .smb_wr_req        (smb_wr_req),
+    .smb_wr_set        (smb_wr_set),
     .smb_wr_way        (smb_wr_way),
     .smb_wr_gnt        (smb_wr_gnt),
     .lr_way            (lr_way),

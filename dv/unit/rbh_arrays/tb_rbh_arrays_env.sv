@@ -460,32 +460,38 @@ module tb_rbh_arrays_env #(
       for (int b = 0; b < BANKS; b++) owner[b][lr_way] = LINE;
     end
 
-    // A load needs every way of its bank, so an aged merge op on that bank or
-    // a line read or refill on any of its ways keeps it out
-    if (ld_bank_req && !((smb_rd_req[ld_bank_idx] || smb_wr_req[ld_bank_idx]) &&
-                         smb_aged[ld_bank_idx])) begin
-      bit free = 1;
-      for (int w = 0; w < WAYS; w++) if (owner[ld_bank_idx][w] != FREE) free = 0;
+    // A load needs every way of its bank, so a line read or refill on any of
+    // its ways keeps it out, and so does an aged merge op of another set on
+    // that bank. A merge op of the load's own set shares the cycle with it.
+    if (ld_bank_req) begin
+      int b = ld_bank_idx;
+      bit rd_apart = smb_rd_req[b] && smb_rd_set[b*SET_W+:SET_W] != ld_bank_set;
+      bit wr_apart = smb_wr_req[b] && smb_wr_set[b*SET_W+:SET_W] != ld_bank_set;
+      bit free = !((rd_apart || wr_apart) && smb_aged[b]);
+      for (int w = 0; w < WAYS; w++) if (owner[b][w] != FREE) free = 0;
       if (free) begin
-        for (int w = 0; w < WAYS; w++) owner[ld_bank_idx][w] = LOAD;
+        for (int w = 0; w < WAYS; w++) owner[b][w] = LOAD;
         g_ld_bank = 1;
       end
     end
 
-    // Merge ops go per macro, the write first, and wait for a requesting load
-    // unless aged
+    // Merge ops go per macro, the write first. Each waits for a requesting
+    // load of another set unless aged.
     for (int b = 0; b < BANKS; b++) begin
-      if (smb_aged[b] || !(ld_bank_req && ld_bank_idx == b)) begin
-        int wr_way = smb_wr_way[b*WAY_W+:WAY_W];
-        int rd_way = smb_rd_way[b*WAY_W+:WAY_W];
-        if (smb_wr_req[b] && owner[b][wr_way] == FREE) begin
-          owner[b][wr_way] = MERGE;
-          g_smb_wr[b] = 1;
-        end
-        if (smb_rd_req[b] && owner[b][rd_way] == FREE) begin
-          owner[b][rd_way] = MERGE;
-          g_smb_rd[b] = 1;
-        end
+      bit ld_here = ld_bank_req && ld_bank_idx == b;
+      int wr_way = smb_wr_way[b*WAY_W+:WAY_W];
+      int rd_way = smb_rd_way[b*WAY_W+:WAY_W];
+      bit wr_same = smb_wr_set[b*SET_W+:SET_W] == ld_bank_set;
+      bit rd_same = smb_rd_set[b*SET_W+:SET_W] == ld_bank_set;
+      if (smb_wr_req[b] && (smb_aged[b] || !ld_here || wr_same) &&
+          (owner[b][wr_way] == FREE || (owner[b][wr_way] == LOAD && wr_same))) begin
+        owner[b][wr_way] = MERGE;
+        g_smb_wr[b] = 1;
+      end
+      if (smb_rd_req[b] && (smb_aged[b] || !ld_here || rd_same) &&
+          (owner[b][rd_way] == FREE || (owner[b][rd_way] == LOAD && rd_same))) begin
+        owner[b][rd_way] = MERGE;
+        g_smb_rd[b] = 1;
       end
     end
   endtask
@@ -530,6 +536,13 @@ module tb_rbh_arrays_env #(
     for (int w = 0; w < WAYS; w++) begin
       e_ld_data[w]  = m_data[ld_bank_idx][w][ld_bank_set];
       e_ld_known[w] = m_data_known[ld_bank_idx][w][ld_bank_set];
+    end
+
+    // A load that shares its macro with a merge write reads the written word
+    if (g_ld_bank && g_smb_wr[ld_bank_idx]) begin
+      way = smb_wr_way[ld_bank_idx*WAY_W+:WAY_W];
+      e_ld_data[way]  = smb_wdata[ld_bank_idx*DATA_W+:DATA_W];
+      e_ld_known[way] = 1;
     end
 
     for (int b = 0; b < BANKS; b++) begin
@@ -828,6 +841,10 @@ module tb_rbh_arrays_env #(
       smb_wr_set[b*SET_W+:SET_W] = pick_set();
       smb_wr_way[b*WAY_W+:WAY_W] = pick_way();
       smb_wdata[b*DATA_W+:DATA_W] = random64();
+
+      // Put some merge ops on the load's set, where they share its bank
+      if (chance(25)) smb_rd_set[b*SET_W+:SET_W] = ld_bank_set;
+      if (chance(25)) smb_wr_set[b*SET_W+:SET_W] = ld_bank_set;
     end
     snp_lr_req = chance(density / 6);
     snp_lr_set = pick_set();

@@ -1,0 +1,78 @@
+// Loads and stores of one doubleword
+
+// Byte enables of the stream accesses by pattern
+// Pattern 0 uses full doublewords, 1 rotates byte stores with byte loads three
+// bytes ahead, and 2 stores bytes 0 to 3 while it loads bytes 4 to 7.
+function automatic logic [7:0] samedw_store_be(int pattern, int k);
+  case (pattern)
+    0: return 8'hff;
+    1: return 8'h01 << (k % 8);
+    default: return 8'h01 << (k % 4);
+  endcase
+endfunction
+
+function automatic logic [7:0] samedw_load_be(int pattern, int k);
+  case (pattern)
+    0: return 8'hff;
+    1: return 8'h01 << ((k + 3) % 8);
+    default: return 8'h10 << (k % 4);
+  endcase
+endfunction
+
+// Present a load and a store of one doubleword in every cycle
+// The snoop, when asked for, takes a dirty line of another set in mid-stream,
+// so its line read refuses one load of the stream.
+task automatic samedw_run(int pattern, bit with_snoop, int slack);
+  localparam int N = 600;
+  logic [37:0] lines[$];
+  logic [43:0] addr;
+  int ld_tickets[$];
+  int st_tickets[$];
+  longint start;
+  longint ld_last;
+  longint st_last;
+  string name;
+  string kinds[3] = '{"full", "rotate", "split"};
+  snoop_rec_t r;
+  int seq = -1;
+  begin_test();
+  lines.push_back(ln(1400 + pattern, 21));
+  lines.push_back(ln(1410 + pattern, 86));
+  fill_lines(lines, 1);
+  addr = ad(lines[0], 5);
+  start = cyc + 4;
+
+  // Queue the stream, store and load in each cycle
+  for (int k = 0; k < N; k++) begin
+    st_tickets.push_back(store(0, addr, rnd64(), samedw_store_be(pattern, k), 0, 0, start + k));
+    ld_tickets.push_back(load(0, addr, samedw_load_be(pattern, k), 0, 0, start + k));
+  end
+  if (with_snoop) seq = snoop_send(`RBH_SNP_SHARED, lines[1], start + N / 3);
+  $display("[%0d] pattern %0d, %0d loads and %0d stores from cycle %0d%s", cyc, pattern, N, N, start,
+           with_snoop ? ", snoop in mid-stream" : "");
+  wait_core(N * 8);
+  if (with_snoop) begin
+    wait_snoop(seq);
+    r = snoops[seq];
+    check(r.has_data, "snoop of the dirty line returned no data");
+  end
+
+  // Compare the last acceptance of each port with the stream length
+  ld_last = last_accepted(ld_tickets);
+  st_last = last_accepted(st_tickets);
+  $display("[%0d] last load accepted in cycle %0d, last store in cycle %0d", cyc, ld_last, st_last);
+  name = {"same_dw_", kinds[pattern]};
+  if (with_snoop) name = {name, "_snoop"};
+  measure({name, "_load_cycles"}, $sformatf("%0d", ld_last - start + 1), $sformatf("%0d", N + slack),
+          ld_last - start + 1 <= N + slack);
+  measure({name, "_store_cycles"}, $sformatf("%0d", st_last - start + 1), $sformatf("%0d", N + slack),
+          st_last - start + 1 <= N + slack);
+  flush_check();
+  end_checks();
+endtask
+
+task automatic test_same_dw_stream();
+  for (int pattern = 0; pattern < 3; pattern++) samedw_run(pattern, 0, 0);
+endtask
+
+`DIR_TEST(same_dw_stream)
