@@ -75,4 +75,12 @@ task automatic test_same_dw_stream();
   for (int pattern = 0; pattern < 3; pattern++) samedw_run(pattern, 0, 0);
 endtask
 
+// Let a snoop line read refuse one load of the stream
+// The held stores and replayed loads that follow must drain, so the stream
+// may take at most 8 cycles more than its length.
+task automatic test_same_dw_replay_drain();
+  for (int pattern = 0; pattern < 2; pattern++) samedw_run(pattern, 1, 8);
+endtask
+
 `DIR_TEST(same_dw_stream)
+`DIR_TEST(same_dw_replay_drain)

@@ -337,6 +337,17 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   `store_byte_burst`), and at 500 per 1,000 cycles on both tops (`make tb-st`
   and `make tb-smt2`, `store_byte_burst`), in the `.ci/run` of 844a317. The
   four runs are listed in `dv/known_failures.lst`.
+- A load and a store of one hart to one doubleword in every cycle run at
+  full rate until a load of the stream is replayed for another reason, such
+  as a snoop line read. The next store to its bytes is then held for it, the
+  later loads replay on the held stores, and the later stores are held behind
+  those of their line, so the stream never returns to full rate. With one
+  SnpShared of another dirty line in mid-stream, 600 loads took 1,218 cycles
+  on rbh_top_st and 1,662 on rbh_top_smt2, against at most 608
+  (`make dir-st` and `make dir-smt2`, `same_dw_replay_drain`). The port
+  rules of the interface specification keep both ports open while the held
+  stores and replayed loads wait, so new accesses join them. Both runs are
+  listed in `dv/known_failures.lst`.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
