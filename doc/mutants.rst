@@ -229,7 +229,7 @@ shipped tree.
      - rbh_txctl
      - killed
    * - m10
-     - ``rtl/rbh_arrays_tag.v:428``
+     - ``rtl/rbh_arrays_tag.v:448``
      - control
      - bit-and-or
      - rbh_arrays
@@ -307,7 +307,7 @@ shipped tree.
      - rbh_ldpipe
      - killed
    * - m26
-     - ``rtl/rbh_arrays_tag.v:260``
+     - ``rtl/rbh_arrays_tag.v:263``
      - data
      - negate-rhs
      - rbh_arrays
@@ -337,7 +337,7 @@ shipped tree.
      - rbh_stpipe
      - killed
    * - m31
-     - ``rtl/rbh_arrays_tag.v:262``
+     - ``rtl/rbh_arrays_tag.v:265``
      - data
      - negate-rhs
      - rbh_arrays
@@ -622,21 +622,21 @@ killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
      - ``tb-st/random_mixed``
    * - t10
      - rbh_arrays_tag
-     - ``rtl/rbh_arrays_tag.v:610``
+     - ``rtl/rbh_arrays_tag.v:630``
      - ``assign snp_st_r      = snp_r_or;``
      - ``assign snp_st_r      = ~(snp_r_or);``
      - killed
      - ``tb-st/random_mixed``
    * - t11
      - rbh_arrays_tag
-     - ``rtl/rbh_arrays_tag.v:398``
+     - ``rtl/rbh_arrays_tag.v:418``
      - ``if (st_upd_wset[hart]) begin``
      - ``if (!(st_upd_wset[hart])) begin``
      - killed
      - ``tb-st/random_mixed``
    * - t12
      - rbh_arrays_tag
-     - ``rtl/rbh_arrays_tag.v:439``
+     - ``rtl/rbh_arrays_tag.v:459``
      - ``dirty_next = dirty_next & ~dropped;``
      - ``dirty_next = dirty_next | ~dropped;``
      - killed

@@ -345,8 +345,8 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   SnpShared of another dirty line in mid-stream, 600 loads took 1,218 cycles
   on rbh_top_st and 1,662 on rbh_top_smt2, against at most 608
   (`make dir-st` and `make dir-smt2`, `same_dw_replay_drain`). The port
-  rules of the interface specification keep both ports open while the held
-  stores and replayed loads wait, so new accesses join them. Both runs are
+  rules of the interface specification let new accesses enter while the held
+  stores and replayed loads wait, and each new one joins them. Both runs are
   listed in `dv/known_failures.lst`.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
