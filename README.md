@@ -352,6 +352,17 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   except with full byte enables, where the load port was closed in 1,627
   cycles and the store port in 1,277 (`make dir-smt2`, the same tests).
   Every load value is correct.
+- A load and a store of one hart to one doubleword in every cycle run at
+  full rate until a load of the stream is replayed for another reason, such
+  as a snoop line read. The next store to its bytes is then held for it, the
+  later loads replay on the held stores, and the later stores are held behind
+  those of their line, so the stream never returns to full rate. With one
+  SnpShared of another dirty line in mid-stream, 600 loads took 1,218 cycles
+  on rbh_top_st and 1,662 on rbh_top_smt2, against at most 608
+  (`make dir-st` and `make dir-smt2`, `same_dw_replay_drain`). The port
+  rules of the interface specification let new accesses enter while the held
+  stores and replayed loads wait, and each new one joins them. Both runs are
+  listed in `dv/known_failures.lst`.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
