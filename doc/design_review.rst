@@ -511,7 +511,12 @@ of the shipped tree given in the README.
        of the line on the doubleword of an older plain partial store, the
        derivation gives the second data beat at 15 cycles.
      - major, snoop bound
-     - None yet. The held entry would have to read before the copy read on
-       that macro. Listed in the README, Known issues.
-     - ``snoop_commit_queued_copy`` fails on rbh_top_st and is listed in
-       ``dv/known_failures.lst``.
+     - The commit point releases the held entries of its hart, and stores
+       after it are not held behind a committed copy, so the slot drains
+       every entry and reads the line once as copy and data. An entry folds
+       into, or copies, the older entry of its doubleword, so a second entry
+       adds at most one cycle.
+     - ``snoop_commit_queued_copy`` passes in ``make dir-st``, last beat 11
+       cycles after acceptance. The formal task ``snoop_data`` passes at
+       depth 20, where it had found the same case, snooped in the commit
+       cycle and beside the line read of the other slot, at 15 cycles.

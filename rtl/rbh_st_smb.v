@@ -347,18 +347,86 @@ module rbh_st_smb #(
     end
   endgenerate
 
+  // Fold an older entry of the doubleword into a younger one
+  // An entry whose only older entry of its doubleword is of the same class
+  // (transactional, write-set, hold and hart flags) takes that entry's bytes
+  // below its own and retires it, unless the older entry uses its bank in
+  // this cycle. Otherwise a partial entry whose only older entry is full
+  // takes the missing bytes from it instead of reading the macro after the
+  // older write. That copy is allowed only where every hart that sees the
+  // younger entry sees the older one, and an abort that drops the older one
+  // drops the younger one too. A line with several entries on one
+  // doubleword then drains about as fast as with one.
+  wire [ENTRIES-1:0] take;
+  wire [ENTRIES-1:0] absorb;
+  wire [ENTRIES-1:0] absorbed;
+  wire [ENTRIES-1:0] older_dw[0:ENTRIES-1];
+
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_take
+      wire [ENTRIES-1:0] allowed;
+      wire [ENTRIES-1:0] same;
+      wire single;
+
+      for (k = 0; k < ENTRIES; k = k + 1) begin : g_src
+        assign allowed[k] = (!tx_reg[k] && !wset_reg[k]) ||
+            ((hart_reg[i] == hart_reg[k]) && (tx_reg[i] || !tx_reg[k]) &&
+             (tx_reg[i] || wset_reg[i]));
+        assign same[k] = (tx_reg[i] == tx_reg[k]) && (wset_reg[i] == wset_reg[k]) &&
+            (hold_reg[i] == hold_reg[k]) &&
+            ((hart_reg[i] == hart_reg[k]) || !(tx_reg[k] || wset_reg[k])) &&
+            !rdp_reg[k] && !rd_start[k] && !wr_done[k];
+      end
+
+      assign older_dw[i] = dep_reg[i] & valid_reg;
+      assign single = (older_dw[i] & (older_dw[i] - {{(ENTRIES - 1) {1'b0}}, 1'b1})) ==
+          {ENTRIES{1'b0}};
+      assign absorb[i] = valid_reg[i] && !rdp_reg[i] && single && |(older_dw[i] & same);
+      assign take[i] = valid_reg[i] && !full[i] && !rdp_reg[i] && single &&
+          |(older_dw[i] & full & allowed) && !absorb[i];
+    end
+
+    for (k = 0; k < ENTRIES; k = k + 1) begin : g_absorbed
+      wire [ENTRIES-1:0] by;
+      for (i = 0; i < ENTRIES; i = i + 1) begin : g_by
+        assign by[i] = absorb[i] && older_dw[i][k];
+      end
+      assign absorbed[k] = |by;
+    end
+  endgenerate
+
   // Entry updates
   generate
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
       wire [DATA_W-1:0] rd_word = smb_rdata[dw_reg[i]*DATA_W+:DATA_W];
+      reg [DATA_W-1:0] take_word;
+      reg [BE_W-1:0] take_mask;
       reg [DATA_W-1:0] data_next;
       reg [BE_W-1:0] mask_next;
       integer m;
+      integer n;
 
-      // Merge captured read data, then the filling store
+      always @(*) begin
+        take_word = {DATA_W{1'b0}};
+        take_mask = {BE_W{1'b0}};
+        for (n = 0; n < ENTRIES; n = n + 1) begin
+          if (older_dw[i][n]) begin
+            take_word = take_word | data_reg[n];
+            take_mask = take_mask | mask_reg[n];
+          end
+        end
+      end
+
+      // Merge captured read data or the older entry, then the filling store
       always @(*) begin
         data_next = data_reg[i];
         mask_next = mask_reg[i];
+        if (take[i] || absorb[i]) begin
+          for (m = 0; m < BE_W; m = m + 1) begin
+            if (!mask_reg[i][m]) data_next[m*8+:8] = take_word[m*8+:8];
+          end
+          mask_next = take[i] ? FULL_MASK : (mask_reg[i] | take_mask);
+        end
         if (rdp_reg[i]) begin
           for (m = 0; m < BE_W; m = m + 1) begin
             if (!mask_reg[i][m]) data_next[m*8+:8] = rd_word[m*8+:8];
@@ -390,22 +458,24 @@ module rbh_st_smb #(
           valid_reg[i] <= 1'b1;
           tx_reg[i] <= fill_tx && !commit_point[fill_hart];
           wset_reg[i] <= fill_wset && !fill_tx && !commit_point[fill_hart];
-          hold_reg[i]  <= fill_hold && !(hold_clr_valid && (hold_clr_set == fill_set) &&
-                                         (hold_clr_way == fill_way));
+          hold_reg[i]  <= fill_hold && !commit_point[fill_hart] &&
+              !(hold_clr_valid && (hold_clr_set == fill_set) && (hold_clr_way == fill_way));
           tail_reg[i] <= 1'b1;
           rdp_reg[i] <= 1'b0;
           age_reg[i] <= {AGE_W{1'b0}};
           older_reg[i] <= valid_reg & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << i);
           dep_reg[i] <= fill_same_dw;
         end else begin
-          if (discard[i] || (wr_done[i] && !fill_into[i])) valid_reg[i] <= 1'b0;
+          if (discard[i] || absorbed[i] || (wr_done[i] && !fill_into[i])) valid_reg[i] <= 1'b0;
           if (make_plain[i]) begin
             tx_reg[i]   <= 1'b0;
             wset_reg[i] <= 1'b0;
           end else if (fill_into[i] && fill_wset) begin
             wset_reg[i] <= 1'b1;
           end
-          if (clr_hit[i]) hold_reg[i] <= 1'b0;
+          // Release the held entries at the commit point of their hart,
+          // because only that hart's own copy can hold them.
+          if (clr_hit[i] || make_plain[i]) hold_reg[i] <= 1'b0;
           if (|fill_new && fill_same_dw[i]) tail_reg[i] <= 1'b0;
           rdp_reg[i] <= rd_start[i];
 
@@ -428,7 +498,7 @@ module rbh_st_smb #(
           dw_reg[i]   <= fill_dw;
           hart_reg[i] <= fill_hart;
         end
-        if (fill_into[i] || rdp_reg[i]) begin
+        if (fill_into[i] || rdp_reg[i] || take[i] || absorb[i]) begin
           data_reg[i] <= data_next;
           mask_reg[i] <= mask_next;
         end

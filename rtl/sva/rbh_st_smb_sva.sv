@@ -17,6 +17,9 @@ module rbh_st_smb_sva #(
     input wire [ENTRIES-1:0] fill_new,
     input wire [ENTRIES-1:0] wr_done,
     input wire [ENTRIES-1:0] rd_start,
+    input wire [ENTRIES-1:0] absorb,
+    input wire [ENTRIES-1:0] absorbed,
+    input wire [ENTRIES-1:0] take,
     input wire [ENTRIES-1:0] blocked,
     input wire [ENTRIES-1:0] aged,
     input wire [ENTRIES-1:0] denied,
@@ -53,6 +56,14 @@ module rbh_st_smb_sva #(
           (wr_done[i] || rd_start[i]) |-> (valid_reg[i] && !blocked[i]));
       a_hold_no_write :
       assert property (@(posedge clk) disable iff (!rst_n) wr_done[i] |-> !hold_reg[i]);
+
+      // An entry folded into a younger one uses no bank, and a fold is one link
+      a_absorb_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          absorbed[i] |-> (valid_reg[i] && !wr_done[i] && !rd_start[i] && !fill_into[i]));
+      a_absorb_link :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (absorb[i] || take[i]) |-> (blocked[i] && !absorbed[i] && !rd_start[i] && !wr_done[i]));
 
       // Age rises only after a refused bank request and restarts on a grant
       a_age_denied :
@@ -129,6 +140,9 @@ bind rbh_st_smb rbh_st_smb_sva #(
     .fill_new  (fill_new),
     .wr_done   (wr_done),
     .rd_start  (rd_start),
+    .absorb    (absorb),
+    .absorbed  (absorbed),
+    .take      (take),
     .blocked   (blocked),
     .aged      (aged),
     .denied    (denied),

@@ -147,7 +147,7 @@ excluded). The whole test command has not been run again after that fix.
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
-| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb (`random_clean_copy_snoops` included). A line committed with its copy queued is derived at 15 and fails (Known issues) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 11 for a line committed with its copy queued, 7 in tb (`random_clean_copy_snoops` included) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
 | Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 11 behind up to 4 queued copies, 12 with the queue full from both harts, 10 behind a full queue of the other test, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`; `make tb-smt2`, `random_clean_copy_snoops` |
 | Read of a miss to a free way while an eviction waits for a write-back entry | as with an empty write-back buffer (interface specification, Write-back buffer) | both tops | 9 cycles from acceptance with the buffer empty and 9 with an eviction waiting, for each hart | `make dir-st` and `make dir-smt2`, `miss_beside_waiting_eviction` |
 | Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
@@ -439,30 +439,17 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   (Formal proofs, section Clean copy and eviction of one line). The row is
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- A snoop of a line whose transaction committed with the line's clean copy
-  still queued misses the data bound of the interface specification (Snoop
-  timing) when a held store of the line shares a doubleword with an older
-  plain partial store. The slot reads the line twice, and the derivation in
-  Microarchitecture, section Snoop data bound, gives the second data beat at
-  15 cycles after acceptance against 14. The directed test
-  `snoop_commit_queued_copy` reaches the case on rbh_top_st and fails there,
-  stopped by the design's assertion `a_snoop_data_bound` (`make dir-st`,
-  listed in `dv/known_failures.lst`). It is not in the two-hart list. A
-  second partial store of the line on that doubleword adds 3 cycles to any
-  case of the derivation, and each line read of another response slot on the
-  drained way adds 1. The derivation does not bound these below 14, and no
-  run has shown them. This is a break of the specification, so no release is
-  made.
-- The formal task `snoop_data` runs at depth 20, so that it checks the data
-  beats of the snoop behind another line's clean copy, which the cover
-  `reach_snoop_queued_copy` reaches in cycle 7. On the shipped RTL its
-  bounded check (abc `bmc3`) finds a counterexample in cycle 19, a second
-  data beat past the bound of Snoop timing, after 322 s of engine time. The
-  tree before the last change of the snoop pipe gave one in cycle 18. No
-  trace could be written from either, because the witness names a memory
-  that the replay does not find, so the case is not diagnosed. The task is
-  listed in `dv/known_failures.lst`, and it is a second reason why no release
-  is made.
+- The snoop data bound of the interface specification (Snoop timing) is
+  derived in Microarchitecture, section Snoop data bound, for the proof-size
+  build and for most cases of the shipped builds. With four response slots,
+  the derivation does not rule out that the line reads of three other slots
+  meet a snoop whose line was found by its write-back entry or holds two
+  entries on one doubleword, which would give the second data beat at 15
+  cycles after acceptance. A drained doubleword with more than four entries
+  also exceeds the bound, and it needs repeated class changes of the stores
+  to it (plain stores on a write-set line of their own hart, whose outcome is
+  undefined, or repeated clean-copy pushes of the line). No run has shown
+  either case.
 - An eviction's kind and signature bits are taken at victim choice. If its
   hart commits or aborts while the eviction waits for a write-back entry, the
   line is still inserted into the cleared signature when the eviction leaves,
