@@ -108,6 +108,13 @@ endif
 # rbh_coh and rbh_csr and stopped at the resizer's buffer limit.
 export HOLD_SLACK_MARGIN = 5
 
+# Repair hold of the tag unit to 15 ps. Its tag write data runs from the
+# ports straight into the data pins of the tag macros, and with the 5 ps
+# margin it ended 2.4 ps short at BC after detailed routing.
+ifeq ($(UNIT),rbh_arrays_tag)
+export HOLD_SLACK_MARGIN = 15
+endif
+
 # Repair setup of the MSHR unit to 260 ps above zero after clock tree
 # synthesis and global routing. Its park acknowledgments and eviction strobes
 # run from the line inputs straight to outputs, with about 990 ps for their
