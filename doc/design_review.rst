@@ -134,9 +134,9 @@ First review
        reach 1.0000 and 1.0000, since both harts can be accepted in one
        cycle and the request that cannot enter waits one cycle in a skid
        register.
-       Strided 4-byte stores to one bank in ``store_byte_burst`` sit in one
+       Strided 4-byte stores to one bank in ``store_strided_rate`` sit in one
        way, so each needs a read and a write of one macro and they run at
-       0.726 stores per cycle in dir st and one every two cycles in tb st.
+       0.572 stores per cycle in dir st and one every two cycles in tb st.
        These are known failures on the tops where they miss.
 
 Second review

@@ -445,8 +445,9 @@ are placed under ``build/formal``.
 A task fails the target if it runs past its time limit of 3,600 seconds,
 stops with an error, finds a counterexample, leaves a proof undecided, keeps
 no assertion or cover point, leaves a cover point unreached, or misses one of
-its events. A task listed in ``dv/known_failures.lst`` with its reason does
-not fail the target. The runner prints the cycle of every counterexample, the
+its events. A task listed in ``dv/known_failures.lst`` does not fail the
+target when its failure is the one that its line names, a counterexample
+cycle or a set of unreached covers. The runner prints the cycle of every counterexample, the
 reach cycle of every cover point, the depth that each bounded task needs and,
 for a bounded task that stopped without a counterexample, the depth that it
 completed. The time limit of a task runs from the start of sby, also while

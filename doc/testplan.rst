@@ -133,9 +133,13 @@ Reset, port basics and registers
        aborts with cause uncacheable and the access's line. The load in the
        aborted state gets no response.
    * - ``store_byte_burst``
-     - Back-to-back byte stores to one doubleword and 4-byte stores at a
-       64-byte stride, all hits.
-     - One store accepted per cycle. Final memory contents.
+     - Back-to-back byte stores to one doubleword, all hits.
+     - One store accepted per cycle. Every doubleword of the lines read
+       back. Final memory contents.
+   * - ``store_strided_rate``
+     - Back-to-back 4-byte stores at a 64-byte stride, all hits.
+     - One store accepted per cycle. Every doubleword of the lines read
+       back. Final memory contents.
    * - ``apb_register_map``
      - Reads every register after reset, writes every field, writes read-only
        registers, misaligned and unmapped offsets (both builds).

@@ -40,12 +40,36 @@ Each line gives a test and its seed.
      - Builds with coverage instrumentation when not empty
 
 Every test ends with a line ``N passed, N failed``. A test with no such line,
-a nonzero exit or a time-out fails. A test, unit run or formal task listed in
-``dv/known_failures.lst`` with its reason is reported as ``XFAIL`` when it
-fails, which does not fail the run. When it passes it is reported as
-``XPASS`` and the run fails, so that you remove its line from the list. A
-measurement prints a line ``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
+a nonzero exit or a time-out fails. A measurement prints a line
+``MEASURE <name> <measured> <target> <PASS or FAIL>``, which the runner copies
 into its report.
+
+Known failures
+~~~~~~~~~~~~~~
+
+Each line of ``dv/known_failures.lst`` names a suite, a test, unit run or
+formal task, the one check whose failure it waives, and the reason. The run
+of a listed test is reported as ``XFAIL``, which does not fail the suite, only
+in these cases:
+
+- The check is a ``MEASURE`` name, that measurement reads ``FAIL``, and it is
+  the only failed check that the summary counts.
+- The check is an assertion label, and that assertion stopped the run before
+  any check failed.
+
+A listed formal task is ``XFAIL`` only when its counterexample is in the
+cycle that the line names (``cycle=19``), or when its unreached covers are
+exactly those named (``unreached=reach_clean_copy_victim``). Any other
+failure of a listed run fails the suite. This includes another failed check,
+another counterexample cycle, a time-out, a crash, a missing summary and an
+undecided proof. A listed run that passes is reported as ``XPASS`` and also
+fails the suite, so that you remove its line.
+
+The strided store rate is measured in a test of its own
+(``store_strided_rate``), so that ``store_byte_burst`` keeps its data checks
+and its byte-store rate outside the list. With one data byte planted wrong in
+a copy of the testbench, ``store_byte_burst`` and the listed
+``store_strided_rate`` each fail ``make dir-st`` and ``make tb-st``.
 
 The APB slave has zero wait states, so ``s_apb_pready`` is tied high and a
 check of it could never fail. No testbench counts it as a check. The APB

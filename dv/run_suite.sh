@@ -7,6 +7,7 @@ build=$1
 bench=$2
 variant=$3
 known=dv/known_failures.lst
+. dv/known.sh
 obj=$build/$bench-$variant
 parallel=${PARALLEL:-4}
 limit=${TEST_TIMEOUT:-2400}
@@ -31,20 +32,11 @@ if [ "${4:-}" = "--test" ]; then
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   [ $status -eq 124 ] && summary="timed out after ${limit}s"
   [ -n "$summary" ] || { status=1; summary="no summary line"; }
-  if grep -q "^$bench-$variant $name " "$known" 2>/dev/null; then
-    if [ $status -eq 0 ]; then
-      verdict=XPASS; note="(listed as known failure)"
-    else
-      verdict=XFAIL; note="(known failure)"
-    fi
-  elif [ $status -eq 0 ]; then
-    verdict=PASS; note=""
-  else
-    verdict=FAIL; note=""
-  fi
+  known_verdict "$bench-$variant $name" "$log" "$status" "$summary"
   echo "$verdict" > "$run.verdict"
   {
     echo "top: $bench $variant $name $verdict${note:+ $note} $summary"
+    [ $verdict = FAIL ] && grep -E '^(ERROR|%Error|\[[0-9]+\] FAIL)' "$log" | head -5
     [ $verdict = FAIL ] && tail -5 "$log"
     if [ $verdict = XPASS ]; then
       echo "top: $bench $variant $name passes, so remove this line from $known:"

@@ -48,19 +48,21 @@ summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$obj/run.log" | tail -1)
 [ $status -eq 124 ] && summary="timed out after ${limit}s"
 [ -n "$summary" ] || { status=1; summary="no summary line"; }
 grep '^MEASURE ' "$obj/run.log" | sed "s/^/unit: $unit /"
-if grep -q "^unit $unit " dv/known_failures.lst 2>/dev/null; then
-  if [ $status -eq 0 ]; then
-    echo "unit: $unit XPASS (listed as known failure) $summary"
-    echo "unit: $unit FAILED, it passes, so remove this line from dv/known_failures.lst:"
-    grep "^unit $unit " dv/known_failures.lst | sed 's/^/  /'
+known=dv/known_failures.lst
+. dv/known.sh
+known_verdict "unit $unit" "$obj/run.log" "$status" "$summary"
+case $verdict in
+  PASS) echo "unit: $unit PASS $summary" ;;
+  XFAIL) echo "unit: $unit XFAIL $note $summary" ;;
+  XPASS)
+    echo "unit: $unit XPASS $note $summary"
+    echo "unit: $unit FAILED, it passes, so remove this line from $known:"
+    grep "^unit $unit " "$known" | sed 's/^/  /'
     exit 1
-  else
-    echo "unit: $unit XFAIL (known failure) $summary"
-  fi
-elif [ $status -eq 0 ]; then
-  echo "unit: $unit PASS $summary"
-else
-  tail -5 "$obj/run.log"
-  echo "unit: $unit FAIL $summary"
-  exit 1
-fi
+    ;;
+  *)
+    tail -5 "$obj/run.log"
+    echo "unit: $unit FAIL${note:+ $note} $summary"
+    exit 1
+    ;;
+esac

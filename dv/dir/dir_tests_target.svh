@@ -450,9 +450,9 @@ task automatic test_measure_sig_false_conflicts();
   for (int h = 0; h < NH; h++) sig_false_conflict_run(h);
 endtask
 
-// Byte stores to one doubleword and 4-byte stores at a 64-byte stride
+// Byte stores to one doubleword
 task automatic test_store_byte_burst();
-  localparam int N = 2048;
+  localparam int N = 1024;
   logic [37:0] lines[$];
   int tickets[$];
   longint start;
@@ -463,16 +463,37 @@ task automatic test_store_byte_burst();
   fill_lines(lines, 1);
   start = cyc + 4;
   for (int k = 0; k < N; k++) begin
-    if ((k / 256) % 2 == 0) begin
-      logic [40:0] dw = {lines[(k / 8) % 64], 3'((k / 64) % 8)};
-      tickets.push_back(store(0, {dw, 3'b000}, rnd64(), 8'h01 << (k % 8), 0, 0, start + k));
-    end else begin
-      tickets.push_back(store(0, ad(lines[k % 64], (k / 64) % 8), rnd64(), (k % 2) ? 8'hf0 : 8'h0f, 0, 0, start + k));
-    end
+    logic [40:0] dw = {lines[(k / 8) % 64], 3'((k / 64) % 8)};
+    tickets.push_back(store(0, {dw, 3'b000}, rnd64(), 8'h01 << (k % 8), 0, 0, start + k));
   end
   wait_core(N * 4);
   foreach (tickets[i]) if (acc_cycle[tickets[i]] > last) last = acc_cycle[tickets[i]];
   measure("store_byte_burst_throughput", $sformatf("%.3f", real'(N) / real'(last - start + 1)), "1.000",
+          last == start + N - 1);
+  foreach (lines[i]) for (int d = 0; d < 8; d++) t = load(0, ad(lines[i], d));
+  wait_quiet();
+  flush_check();
+  end_checks();
+endtask
+
+// 4-byte stores at a 64-byte stride
+task automatic test_store_strided_rate();
+  localparam int N = 1024;
+  logic [37:0] lines[$];
+  int tickets[$];
+  longint start;
+  longint last = 0;
+  int t;
+  begin_test();
+  for (int i = 0; i < 64; i++) lines.push_back(ln(3, i * 2));
+  fill_lines(lines, 1);
+  start = cyc + 4;
+  for (int k = 0; k < N; k++)
+    tickets.push_back(store(0, ad(lines[k % 64], (k / 64) % 8), rnd64(), (k % 2) ? 8'hf0 : 8'h0f, 0, 0,
+                            start + k));
+  wait_core(N * 4);
+  foreach (tickets[i]) if (acc_cycle[tickets[i]] > last) last = acc_cycle[tickets[i]];
+  measure("store_strided_throughput", $sformatf("%.3f", real'(N) / real'(last - start + 1)), "1.000",
           last == start + N - 1);
   foreach (lines[i]) for (int d = 0; d < 8; d++) t = load(0, ad(lines[i], d));
   wait_quiet();

@@ -225,6 +225,7 @@ module tb_dir;
   `DIR_TEST(load_hit_latency)
   `DIR_TEST(measure_throughput)
   `DIR_TEST(store_byte_burst)
+  `DIR_TEST(store_strided_rate)
   `DIR_TEST(measure_abort_latency)
   `DIR_TEST(measure_commit_latency)
   `DIR_TEST(measure_snoop_bound)

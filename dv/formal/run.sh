@@ -99,26 +99,48 @@ for task in $tasks; do
   [ "${checks:-0}" -gt 0 ] || status="NO_CHECK"
 
   # List the reach cycle of every cover point, and any left unreached
+  unreached=""
   case $task in
     cover_*)
       good="every event reached"
       sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/formal: \2 reached in cycle \1/p' "$log" 2>/dev/null
-      awk '/unreached cover statements:/ { open = 1; next }
-           open && /summary:   / { sub(/.*summary: +[^.]*\./, ""); print "formal: " $1 " NOT reached"; next }
-           { open = 0 }' "$dir/logfile.txt" 2>/dev/null
+      unreached=$(awk '/unreached cover statements:/ { open = 1; next }
+                       open && /summary:   / { sub(/.*summary: +[^.]*\./, ""); print $1; next }
+                       { open = 0 }' "$dir/logfile.txt" 2>/dev/null | sort | paste -sd, -)
+      for point in $(echo "$unreached" | tr , ' '); do
+        echo "formal: $point NOT reached"
+      done
       ;;
     flash | woken_store) good="proved for every depth" ;;
     *) good="no counterexample up to depth $depth" ;;
   esac
-  if grep -q "^formal $task " "$known" 2>/dev/null; then
+
+  # Name the failure, so that a known failure is waived for it alone
+  failure=""
+  if [ "$status" = FAIL ]; then
+    if grep -q "Assert failed" "$log" 2>/dev/null; then
+      failure=assert
+    elif [ -n "$frame" ]; then
+      failure=cycle=$frame
+    elif [ -n "$unreached" ]; then
+      failure=unreached=$unreached
+    fi
+  fi
+
+  entry=$(grep "^formal $task " "$known" 2>/dev/null | head -1)
+  if [ -n "$entry" ]; then
+    waived=$(echo "$entry" | cut -d' ' -f3)
     if [ "$status" = PASS ]; then
       xpass=$((xpass + 1))
-      echo "formal: $task XPASS (listed as known failure, $good, engine ${seconds:-?} s)"
+      echo "formal: $task XPASS (listed as known failure $waived, $good, engine ${seconds:-?} s)"
       echo "formal: $task passes, so remove this line from $known:"
-      grep "^formal $task " "$known" | sed 's/^/  /'
-    else
+      echo "$entry" | sed 's/^/  /'
+    elif [ -n "$failure" ] && [ "$failure" = "$waived" ]; then
       xfail=$((xfail + 1))
-      echo "formal: $task XFAIL (known failure, ${status:-no status}${frame:+ in cycle $frame}$checked)"
+      echo "formal: $task XFAIL (known failure $waived$checked)"
+    else
+      fail=$((fail + 1))
+      echo "formal: $task FAIL (${status:-no status}, ${failure:-no named failure}$checked, where $waived alone is listed)"
     fi
   elif [ "$status" = PASS ]; then
     pass=$((pass + 1))

@@ -1755,7 +1755,14 @@
     final_checks();
   endtask
 
-  // Byte stores to one doubleword and word stores at a line stride
+  // Load every doubleword of the first lines of the footprint
+  task automatic read_footprint(int lines);
+    tb_access a;
+    for (int k = 0; k < lines; k++)
+      for (int dw = 0; dw < 8; dw++) core(0).load(byte_addr(footprint_line(k), dw), 8'hFF, 0, 0, a);
+  endtask
+
+  // Byte stores to one doubleword
   task automatic test_store_byte_burst();
     tb_access stores[$];
     int rate;
@@ -1768,15 +1775,24 @@
     foreach (stores[i]) core(0).wait_access(stores[i]);
     rate = int'(1000 * 700 / (stores[799].accept - stores[100].accept + 1));
     measure("byte_burst_stores_per_1000_cycles", rate, 1000, rate >= 1000);
-    note("byte burst: 4-byte stores at a 64-byte stride");
-    stores.delete();
+    read_footprint(64);
+    final_checks();
+  endtask
+
+  // Word stores at a line stride
+  task automatic test_store_strided_rate();
+    tb_access stores[$];
+    int rate;
+    reset_system();
+    for (int k = 0; k < 64; k++) own_line(core(0), footprint_line(k));
+    note("strided stores: 4-byte stores at a 64-byte stride");
     for (int n = 0; n < 800; n++)
       stores.push_back(core(0).issue(1, byte_addr(footprint_line(n % 64), 2), 8'h0F << (4 * (n / 64 % 2)),
                                      core(0).rng.wide(), 0, 0));
     foreach (stores[i]) core(0).wait_access(stores[i]);
     rate = int'(1000 * 700 / (stores[799].accept - stores[100].accept + 1));
     measure("stride_stores_per_1000_cycles", rate, 1000, rate >= 1000);
-    for (int k = 0; k < 64; k++) read_line(core(0), footprint_line(k));
+    read_footprint(64);
     final_checks();
   endtask
 
@@ -2838,6 +2854,7 @@
       "access_order_same_hart": test_secondary_miss();
       "uncacheable_access": test_uncacheable_access();
       "store_byte_burst": test_store_byte_burst();
+      "store_strided_rate": test_store_strided_rate();
       "apb_register_map": test_apb_registers();
       "apb_abort_registers": test_abort_causes();
       "miss_refill_basic": test_smoke();

@@ -95,9 +95,10 @@ run outside CI.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 and,
 for synthesis and layout, the OpenROAD flow (`FLOW_HOME`) must be on the path.
-Every test ends with a line `N passed, N failed`. Tests and formal tasks
-listed in `dv/known_failures.lst` are reported as known failures and do not
-fail the run. The build options and build times of the testbenches are given
+Every test ends with a line `N passed, N failed`. A line of
+`dv/known_failures.lst` waives one named check of a test or formal task, and
+any other failure of that run still fails it (Verification flow, section Known
+failures). The build options and build times of the testbenches are given
 in Verification flow, section Build time.
 
 ## Measured results
@@ -136,9 +137,9 @@ excluded). The whole test command has not been run again after that fix.
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | both tops | 1.0000 loads, 1.0000 stores | `make dir-st` and `make dir-smt2`, `same_dw_pairs` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps, with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` |
-| Byte stores to one doubleword | 1 per cycle | both tops | 1,000 per 1,000 cycles | `make tb-st` and `make tb-smt2`, `store_byte_burst` |
-| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.726 (dir), 500 per 1,000 cycles (tb), missed | `make dir-st` and `make tb-st`, `store_byte_burst` |
-| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | 0.718 (dir), 500 per 1,000 cycles (tb), missed | `make dir-smt2` and `make tb-smt2`, `store_byte_burst` |
+| Byte stores to one doubleword | 1 per cycle | both tops | 1.000 (dir), 1,000 per 1,000 cycles (tb) | `make dir-st`, `make dir-smt2`, `make tb-st` and `make tb-smt2`, `store_byte_burst` |
+| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_st | 0.572 (dir), 500 per 1,000 cycles (tb), missed | `make dir-st` and `make tb-st`, `store_strided_rate` |
+| Strided 4-byte stores to one bank | 1 per cycle | rbh_top_smt2 | 0.562 (dir), 500 per 1,000 cycles (tb), missed | `make dir-smt2` and `make tb-smt2`, `store_strided_rate` |
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_st | 149 of 150 cycles with one held store and 149 with two. Port closed 6 and 7 cycles after the refill, one per woken and held store | `make dir-st`, `store_hold_retry_throughput` |
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
@@ -335,11 +336,11 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   specification counts the latency from entry. No test measures a hit load
   from acceptance.
 - Strided 4-byte stores to one bank of different lines need a read and a
-  write of one single-port macro each. They run at 0.726 stores per cycle on
-  rbh_top_st and 0.718 on rbh_top_smt2 (`make dir-st` and `make dir-smt2`,
-  `store_byte_burst`), and at 500 per 1,000 cycles on both tops (`make tb-st`
-  and `make tb-smt2`, `store_byte_burst`), in the `.ci/run` of 844a317. The
-  four runs are listed in `dv/known_failures.lst`.
+  write of one single-port macro each. They run at 0.572 stores per cycle on
+  rbh_top_st and 0.562 on rbh_top_smt2 (`make dir-st` and `make dir-smt2`),
+  and at 500 per 1,000 cycles on both tops (`make tb-st` and `make tb-smt2`).
+  The test `store_strided_rate` of each of the four suites is listed in
+  `dv/known_failures.lst` for its rate check alone.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
