@@ -485,7 +485,7 @@ module tb_rbh_mshr;
         p2_line = snp_p1_line;
         ld_plan = ldq.size() > 0 && $urandom_range(99) < p_present;
         ld_l1_valid = ld_plan || $urandom_range(99) < p_hit;
-        ld_l1_fresh = ld_l1_valid && $urandom_range(1);
+        ld_l1_fresh = ld_plan || (ld_l1_valid && $urandom_range(1));
         ld_l1_woken = ld_l1_valid && !ld_l1_fresh && $urandom_range(1);
         snp_p1_valid = $urandom_range(99) < p_hit;
         snp_p1_line = aim_line();
