@@ -201,6 +201,12 @@ module tb_agent
     return `RBH_ST_I;
   endfunction
 
+  // Find a queued snoop of a line
+  function automatic bit snoop_waits(line_t line);
+    foreach (snoop_queue[i]) if (snoop_queue[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Answer the oldest snoop from the current line state
   function automatic void answer_snoop();
     snoop_t s = snoop_queue.pop_front();
@@ -423,8 +429,14 @@ module tb_agent
       evict(line, ep);
       return;
     end
-    acquire(line, kind == JOB_STORE, ep);
-    if (ep != agent_epoch) return;
+    // Wait for the accepted snoops of the line
+    // A snoop is answered after a delay but as of its acceptance, so a store
+    // made in between must not reach its data.
+    do begin
+      while (snoop_waits(line)) `AGENT_STEP(ep)
+      acquire(line, kind == JOB_STORE, ep);
+      if (ep != agent_epoch) return;
+    end while (snoop_waits(line));
     if (kind == JOB_STORE) begin
       for (int i = 0; i < 8; i++) if (be[i]) data[line][dw*64+i*8+:8] = value[i*8+:8];
       state[line] = `RBH_ST_M;
