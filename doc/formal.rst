@@ -628,15 +628,24 @@ events in 98. The depth check of ``snoop_data`` now needs all 20 of its
 cycles. ``snoop_data`` at depth 20 was then run alone with sby on the final
 change, on two cores shared with other builds. It checked cycles 0 to 17
 without a counterexample in 68 seconds of ABC time and was stopped in cycle
-18 after 660 seconds of processor time. On the merged tree of this release
-before the write-back-ID copy read and the drained-way hold (Microarchitecture,
-section Snoop data bound), it found a counterexample in cycle 18 after 805
-seconds. On the shipped tree, in the ``make formal`` of a ``.ci/run``, it
-found one in cycle 19 after 322 seconds. In both the second data beat of a
-snoop left past its bound. The task runs ``bmc3`` without a trace
-(``aigsmt none``), and a rerun with the replay turned on stopped because the
-witness names a memory (``snp_age``) that the replay does not find, so
-neither case is diagnosed. The task is a known failure.
+18 after 660 seconds of processor time. Two later trees gave
+counterexamples in cycles 18 and 19. The one of cycle 19 is a snoop accepted
+in cycle 4, whose P2 fell in the commit-point cycle of the transaction that
+had pushed the line's clean copy. The slot read the copy, dropped it, and
+read the line again after the held entry of the line's doubleword had
+written, behind the line read of the other slot on the same way. The commit
+point now releases the held entries, and the slot reads the line once
+(Microarchitecture, section Snoop data bound). ``make formal`` with
+``FORMAL_JOBS=2`` on that RTL, beside three test suites on a loaded machine,
+passed ``snoop_data`` at depth 20 in 1,167 seconds of engine time and
+``snoop`` at depth 16 in 285 seconds.
+
+The ABC witness of a task can be turned into a trace by setting ``aigsmt
+yices`` for the task, but the replay in ``yosys-smtbmc`` stops with "memory
+not found in design" on the flops that the RAM models and the harness arrays
+become, because their witness names end in a word index. The replay reads
+them correctly once it skips its memory lookup for names that the witness
+index of the model already holds.
 
 The depth check was tried on a copy of this tree with the depth of
 ``abort`` cut from 9 to 6 and ``FORMAL_TASKS=abort``. The task passed to
