@@ -511,12 +511,12 @@ of the shipped tree given in the README.
        of the line on the doubleword of an older plain partial store, the
        derivation gives the second data beat at 15 cycles.
      - major, snoop bound
-     - The commit point releases the held entries of its hart, and stores
-       after it are not held behind a committed copy, so the slot drains
-       every entry and reads the line once as copy and data. An entry folds
-       into, or copies, the older entry of its doubleword, so a second entry
-       adds at most one cycle.
-     - ``snoop_commit_queued_copy`` passes in ``make dir-st``, last beat 11
-       cycles after acceptance. The formal task ``snoop_data`` passes at
-       depth 20, where it had found the same case, snooped in the commit
-       cycle and beside the line read of the other slot, at 15 cycles.
+     - A partial entry copies the missing bytes from the full older entry of
+       its doubleword, or folds in an older entry of its class, so the held
+       entry is full before the copy read and only its write is left. The
+       case is derived at 13 cycles.
+     - ``snoop_commit_queued_copy`` passes in ``make dir-st``, last beat
+       13 cycles after acceptance. The formal task ``snoop_data``
+       passes at depth 20, where it had found the same case, snooped in the
+       commit cycle and beside the line read of the other slot, at 15
+       cycles.

@@ -633,12 +633,14 @@ counterexamples in cycles 18 and 19. The one of cycle 19 is a snoop accepted
 in cycle 4, whose P2 fell in the commit-point cycle of the transaction that
 had pushed the line's clean copy. The slot read the copy, dropped it, and
 read the line again after the held entry of the line's doubleword had
-written, behind the line read of the other slot on the same way. The commit
-point now releases the held entries, and the slot reads the line once
-(Microarchitecture, section Snoop data bound). ``make formal`` with
-``FORMAL_JOBS=2`` on that RTL, beside three test suites on a loaded machine,
-passed ``snoop_data`` at depth 20 in 1,167 seconds of engine time and
-``snoop`` at depth 16 in 285 seconds.
+written, behind the line read of the other slot on the same way. The held
+entry had to read its doubleword after the older plain entry wrote, and
+that read met the copy read on its macro. It now copies the missing bytes
+from the full older entry before the copy read (Microarchitecture, section
+Snoop data bound). On the RTL before this last change, which released the
+held entries at the commit point instead, ``snoop_data`` passed at depth 20
+in 1,167 seconds of engine time. It has not been run to the end on the
+shipped RTL.
 
 The ABC witness of a task can be turned into a trace by setting ``aigsmt
 yices`` for the task, but the replay in ``yosys-smtbmc`` stops with "memory

@@ -301,8 +301,7 @@ forwarded bytes. These are the store pipe's ports to it:
      - the line is in the write set of the store's hart
    * - ``smb_fill_hold``
      - out
-     - the entry waits for a clean-copy read of its line, whose transaction
-       has not committed
+     - the entry waits for a clean-copy read of its line
    * - ``smb_used``
      - in
      - valid entries, for the reservation at S0
@@ -330,13 +329,10 @@ transactional flag, and a plain store never merges into a transactional one.
 Transactional entries of a hart become plain at its commit point and are
 discarded at its abort point. A clean-copy push drains only the entries of its
 line that are older than the push. Entries created after the push carry the
-hold flag until the clean-copy read is done or the commit point of the hart
-that pushed the copy, whichever comes first. Only that hart can leave an
-entry on the line while its transaction is live, so the commit point releases
-every held entry of its hart. A held entry may already read its doubleword,
-but it writes only after the hold clears, so a snoop that waits behind the
-clean copy finds only the write left. Entries for one doubleword write in
-creation order.
+hold flag until the clean-copy read is done. A held entry may already read its
+doubleword, but it writes only after the hold clears, so a snoop that waits
+behind the clean copy finds only the write left. Entries for one doubleword
+write in creation order.
 
 Two entries of one doubleword do not each need a read. When the only older
 entry of an entry's doubleword has the same transactional, write-set, hold
@@ -345,8 +341,9 @@ entry is retired, unless the older entry uses its bank in that cycle. A
 partial entry whose only older entry is full and of another class copies the
 missing bytes from it instead, where every hart that sees the younger entry
 also sees the older one and an abort that drops the older entry also drops
-the younger one. Either way a further entry of a doubleword adds at most one
-cycle to a drain.
+the younger one. A held entry behind a plain partial entry is therefore full
+before the clean-copy read, and a further entry of a doubleword adds at most
+one cycle to a drain.
 
 The bank requests (``smb_rd_*``, ``smb_wr_*`` and ``smb_aged``) are formed
 from registers of the merge buffer alone. Each entry compares its line with
@@ -435,28 +432,16 @@ entry holds the ID, the copy has already been read and the slot waits for
 the buffer. While the queue reports a copy of the slot's line
 (``snp_copy_present``), the slot drains its line with ``snp_drain_copy``,
 which leaves the held merge-buffer entries out of ``snp_drain_busy``, and its
-next line read is the copy read. For a slot that waits for the copy, the read
-waits until the cycle after P3, because a snoop of a live write-set line
-aborts its hart in P3 and the W bits of the line stay set until then. The
-array then holds the line as it was before the transactional store that
-pushed the copy, because every byte written since that push is in a held
-entry. The slot takes this read as its data and clears its wait for the
-buffer.
-
-A slot answered from the array with the copy still queued sees a copy whose
-transaction has committed, at the latest in P2. Its held entries were
-released at the commit point, and later stores of the line are not held, so
-the slot drains every entry of the line (``snp_drain_copy`` low) and its one
-line read is both the copy read and its data. When the queue reads the copy
-first, the slot clears ``copy_wait_reg`` and takes its data from the
-write-back buffer or reads the line as usual.
-
-The queue marks a copy committed at the commit point of its hart
-(``line_hold`` drops for its line). Its head read of a committed copy does
-not drain the line, because the home may take any mix of committed and later
-plain data from a stale copy. A copy turned into a write-back by an abort is
-never marked, because its read must still follow the older entries of its
-line.
+next line read is the copy read. The copy read waits until the cycle after P3,
+because a snoop of a live write-set line aborts its hart in P3 and the W bits
+of the line stay set until then. The array then holds the line as it was
+before the transactional store that pushed the copy, because every byte
+written since that push is in a held entry. A slot that waits for the clean
+copy takes this read as its data and clears its wait for the buffer. A slot
+answered from the array drops the read, and reads the line again once the
+released entries have written. When the queue reads the copy first, the slot
+clears ``copy_wait_reg`` and takes its data from the write-back buffer or
+reads the line as usual.
 
 Snoop data bound
 ----------------
@@ -497,6 +482,10 @@ cycle and the write one cycle later, after which the busy output drops.
    * - Set and way of a copy found by its write-back entry
      - 1
      - line invalid in P2 with its copy queued (after an abort)
+   * - Second read of a line with a queued copy
+     - 2
+     - snoop answered from the array (the copy's transaction has committed),
+       the write of the released entries and the read
    * - Further entry of the line on one doubleword
      - 1 each
      - the entry folds into the older one or copies it when that one is full
@@ -511,14 +500,12 @@ so the drained entries and the line read always find their macros free. The
 merge-buffer entries of other lines and the loads of the bank yield to the
 drained entries, which mark their banks aged. The copies queued ahead of the
 line's own copy are skipped, because the snoop line read is the copy read.
-A line answered from the array with its copy still queued is read once,
-because its copy has committed and none of its entries is held. The copy read
-of a slot that waits for the copy never comes before ``c+4``, which is within
-the drain of a line with a partial entry.
+The copy read never comes before ``c+4``, which is within the drain of a line
+with a partial entry. A held entry never reads its doubleword after the copy
+read, because it has read it early, or copies it from the full older entry,
+or folds the older entry in.
 
-Every slot makes exactly one line read, so the last term counts at most one
-cycle for each other slot. This gives the following bounds with no line read
-of another slot.
+This gives the following bounds, with no line read of another slot.
 
 .. list-table::
    :header-rows: 1
@@ -527,29 +514,28 @@ of another slot.
    * - Case
      - Second beat at the port
      - Margin
-   * - Copy of a live write-set line, a dirty line answered from the array,
-       or a line answered from the array with its copy still queued
+   * - Copy of a live write-set line, or a dirty line answered from the
+       array
      - ``c+11``
      - 3
    * - Copy of a line already invalid in P2, found by its write-back entry
      - ``c+12``
      - 2
-   * - As the first case, two entries of the line on one doubleword
-     - ``c+12``
-     - 2
+   * - Line answered from the array with its copy still queued, also with a
+       held entry on the doubleword of an older entry
+     - ``c+13``
+     - 1
 
-A doubleword holds more than one entry of a drained line only after a change
-of class. The entries older than a clean-copy push are plain, the held
-entries after it belong to the pushing hart, and its commit point makes them
-all plain. A further class change needs a plain store on a write-set line of
-its own hart, whose outcome the interface specification leaves undefined, or
-a second push of the line after the copy read. In the proof-size build, with
-two response slots, every case is within the bound. In the shipped builds,
-with four slots, the bound holds for up to three line reads of other slots
-in the first case, two in the other cases, and for a drained doubleword with
-at most four entries when no other slot reads. The derivation does not rule
-out three other slots meeting one of the later cases, which would give
-``c+15``, and no run has shown it.
+A further entry of the line on one doubleword, which needs a change of class
+between the stores to it (a plain store on a write-set line of its own hart,
+whose outcome the interface specification leaves undefined, or a second
+clean-copy push of the line), adds one cycle to any case. Each line read of
+another slot that meets the drain or the line read adds one, and a slot
+answered from the array with its copy queued makes two line reads. The
+proof-size build has two slots, so the last case with the line read of the
+other slot gives ``c+14``. The derivation does not rule out further terms
+meeting the last case, or up to three other slots with up to six line reads
+in the shipped builds, which exceed the bound. No run has shown them.
 
 ``make dir-st`` and ``make dir-smt2`` measured the second beat at the port
 at most 11 cycles after acceptance in the 44 runs of ``snoop_queued_copies``,
@@ -560,11 +546,12 @@ drained way during the drain). ``snoop_copy_worst`` (``make dir-smt2``)
 measured 12, the first case of the table plus the line read of the older
 slot. The 11 of ``snoop_queued_copies`` is the first case of the table,
 behind four partial entries on the drained way and a load in every cycle.
-``snoop_commit_queued_copy`` (``make dir-st``), a snoop of a committed line
-whose copy is still queued and whose doubleword holds an older plain partial
-entry and a younger one, measured at most 11 cycles in its 10 runs. The system test
-``random_clean_copy_snoops`` measured at most 9 cycles over 330 bounded
-snoops with ``make tb-st`` and at most 11 over 605 with ``make tb-smt2``.
+The system test ``random_clean_copy_snoops`` measured at most 9 cycles over
+330 bounded snoops with ``make tb-st`` and at most 11 over 605 with ``make
+tb-smt2``. The case of a committed line with its copy still queued and a
+held entry on the doubleword of an older entry is driven by
+``snoop_commit_queued_copy`` (``make dir-st``), which measured 13
+cycles over its 10 runs.
 
 Wbuf reservations
 -----------------

@@ -790,7 +790,6 @@ module rbh_cache #(
       .port_hold         (port_hold),
       .commit_pending    (commit_pending),
       .commit_early      (commit_early),
-      .commit_point      (commit_point),
       .abort_point       (abort_point),
       .st_tx_busy        (st_tx_busy),
       .st_late_only      (st_late_only),

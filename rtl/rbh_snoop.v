@@ -343,13 +343,14 @@ module rbh_snoop #(
   // the oldest slot whose line has drained reads it. A second snoop would
   // otherwise start its drain only after the first line read.
   //
-  // A line with a queued clean copy is read as that copy, and the read goes
-  // to the write-back buffer as well. A slot that waits for the copy leaves
-  // the held merge-buffer entries out of its drain. A slot answered from the
-  // array drains every entry, because the copy's transaction has committed
-  // and its entries are no longer held, so the one read is both the copy and
-  // the current line. Neither waits for the copies queued ahead of its own.
+  // A line with a queued clean copy is read first as that copy. Its held
+  // merge-buffer entries are left out of the drain, and the read goes to the
+  // write-back buffer as well. A slot that waits for the copy takes the same
+  // read as its data, and a slot that needs the line as it is now reads it
+  // again once the held entries have written. Neither waits for the copies
+  // queued ahead of its own.
   reg               cap_valid_reg;
+  reg               cap_keep_reg;
   reg  [ SLOTS-1:0] p3_onehot_reg;
   reg  [SLOT_W-1:0] cap_slot_reg;
   wire [ SLOTS-1:0] copy_mode;
@@ -367,8 +368,7 @@ module rbh_snoop #(
     for (drain = 0; drain < SLOTS; drain = drain + 1) begin : g_drain
       assign snp_drain_valid[drain] = lr_wait_reg[drain] ||
           (copy_wait_reg[drain] && !copy_by_id_reg[drain]);
-      assign snp_drain_copy[drain] = copy_wait_reg[drain] && !lr_wait_reg[drain] &&
-          !p3_onehot_reg[drain];
+      assign snp_drain_copy[drain] = copy_wait_reg[drain] && !p3_onehot_reg[drain];
       assign snp_drain_set[drain*SET_W+:SET_W] = slot_set_reg[drain];
       assign snp_drain_way[drain*WAY_W+:WAY_W] = slot_way_reg[drain];
       assign snp_copy_by_id[drain] = copy_by_id_reg[drain];
@@ -382,10 +382,9 @@ module rbh_snoop #(
   // takes the copy's set and way in P3.
   //
   // A live write-set line keeps its W bit until the abort point in P3, so
-  // the copy read of a slot answered from the copy waits one cycle after P2.
-  // In P3 the drain still counts the held entries, so no line read then
-  // passes them.
-  assign copy_mode = copy_wait_reg & snp_copy_present & (~p3_onehot_reg | lr_wait_reg);
+  // the copy read waits one cycle after P2. In P3 the drain still counts the
+  // held entries, so no line read then passes them.
+  assign copy_mode = copy_wait_reg & snp_copy_present & ~p3_onehot_reg;
   assign lr_ready = (lr_wait_reg | copy_mode) & ~snp_drain_busy;
   assign lr_pick = oldest(lr_ready);
 
@@ -410,6 +409,9 @@ module rbh_snoop #(
   assign lr_done    = snp_lr_req & snp_lr_gnt;
   assign snp_copy_read = lr_pick & copy_mode & {SLOTS{lr_done}};
 
+  // Keep the read data unless it was only the copy of a line still needed
+  wire lr_keep = ~|(lr_pick & copy_mode & lr_wait_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cap_valid_reg <= 1'b0;
@@ -420,6 +422,7 @@ module rbh_snoop #(
 
   always @(posedge clk) begin
     cap_slot_reg <= lr_pick_slot;
+    cap_keep_reg <= lr_keep;
   end
 
   // Wbuf data read
@@ -625,20 +628,21 @@ module rbh_snoop #(
           rsp_reg[i] <= 1'b0;
         end
 
-        // Retire the line read and the copy read
+        // Retire the line read, or the copy read ahead of it
         if (!p2_onehot[i] && copy_wait_reg[i] && !snp_copy_present[i]) begin
           copy_wait_reg[i] <= 1'b0;
         end
         if (lr_pick[i] && lr_done) begin
-          lr_wait_reg[i] <= 1'b0;
           if (copy_mode[i]) begin
             copy_wait_reg[i] <= 1'b0;
             wb_wait_reg[i]   <= 1'b0;
+          end else begin
+            lr_wait_reg[i] <= 1'b0;
           end
         end
 
         // Capture line data
-        if (cap_valid_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+        if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
           ready_reg[i] <= 1'b1;
         end
         if (wb_pick[i] && wb_take) begin
@@ -672,7 +676,7 @@ module rbh_snoop #(
         slot_set_reg[i] <= snp_copy_set[i*SET_W+:SET_W];
         slot_way_reg[i] <= snp_copy_way[i*WAY_W+:WAY_W];
       end
-      if (cap_valid_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+      if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
         slot_data_reg[i] <= line_rdata;
       end else if (p2_onehot[i] && p2_wb_ready) begin
         slot_data_reg[i] <= wsr_data;

@@ -2,7 +2,6 @@
 `include "rbh_defs.vh"
 
 module rbh_st_ccq #(
-    parameter NUM_HARTS = 1,
     parameter WAYS      = `RBH_WAYS_DEF,
     parameter SET_W     = 7,
     parameter WAY_W     = 3,
@@ -17,20 +16,13 @@ module rbh_st_ccq #(
 
     // clean copy pushed by the store in S2
     input wire              alloc_valid,
-    input wire [      SET_W-1:0] alloc_set,
-    input wire [      WAY_W-1:0] alloc_way,
-    input wire [     WBUF_W-1:0] alloc_id,
-    input wire [`RBH_HART_W-1:0] alloc_hart,
+    input wire [ SET_W-1:0] alloc_set,
+    input wire [ WAY_W-1:0] alloc_way,
+    input wire [WBUF_W-1:0] alloc_id,
 
-    // transaction ends
-    input wire [NUM_HARTS-1:0] commit_point,
-    input wire [NUM_HARTS-1:0] abort_point,
-
-    // ways of the set in S2 with a clean copy still to read, and those whose
-    // copy is not yet committed
+    // ways of the set in S2 with a clean copy still to read
     input  wire [SET_W-1:0] s2_set,
     output wire [ WAYS-1:0] line_pend,
-    output wire [ WAYS-1:0] line_hold,
     output wire             full,
 
     // snoop slot lines or write-back IDs, copies present and copies read by a
@@ -66,15 +58,10 @@ module rbh_st_ccq #(
     output wire [ WAYS-1:0] cc_lock_mask
 );
 
-  localparam HART_W = `RBH_HART_W;
-
   reg  [ ENTRIES-1:0] valid_reg;
   reg  [   SET_W-1:0] set_reg       [0:ENTRIES-1];
   reg  [   WAY_W-1:0] way_reg       [0:ENTRIES-1];
   reg  [  WBUF_W-1:0] id_reg        [0:ENTRIES-1];
-  reg  [  HART_W-1:0] hart_reg      [0:ENTRIES-1];
-  reg  [ ENTRIES-1:0] open_reg;
-  reg  [ ENTRIES-1:0] done_reg;
   reg  [   PTR_W-1:0] rd_ptr_reg;
   reg  [   PTR_W-1:0] wr_ptr_reg;
   reg  [   CNT_W-1:0] count_reg;
@@ -85,21 +72,6 @@ module rbh_st_ccq #(
 
   genvar c, w, s;
 
-  // Mark the copies whose transaction has committed
-  // From the commit point the copy no longer needs the pre-transaction data,
-  // so the merge buffer stops holding the later entries of its line. A copy
-  // turned into a write-back by an abort stays uncommitted, because its read
-  // must still wait for the older entries of its line.
-  wire [ENTRIES-1:0] committed;
-  wire [ENTRIES-1:0] closed;
-
-  generate
-    for (c = 0; c < ENTRIES; c = c + 1) begin : g_commit
-      assign committed[c] = done_reg[c] || (open_reg[c] && commit_point[hart_reg[c]]);
-      assign closed[c] = commit_point[hart_reg[c]] || abort_point[hart_reg[c]];
-    end
-  endgenerate
-
   // Match the set in S2 for every way
   // The store pipe selects the way with its tag match, which settles late.
   generate
@@ -109,7 +81,6 @@ module rbh_st_ccq #(
         assign line_vec[c] = valid_reg[c] && (set_reg[c] == s2_set) && (way_reg[c] == w);
       end
       assign line_pend[w] = |line_vec;
-      assign line_hold[w] = |(line_vec & ~committed);
     end
   endgenerate
 
@@ -164,18 +135,14 @@ module rbh_st_ccq #(
   endgenerate
 
   // Read the head line
-  // A committed copy is read without draining its line, because any mix of
-  // committed and later plain data may go to the home.
   wire [ENTRIES-1:0] rd_oh = {{(ENTRIES - 1) {1'b0}}, 1'b1} << rd_ptr_reg;
-  wire head_live = valid_reg[rd_ptr_reg];
-  wire head_done = done_reg[rd_ptr_reg];
-  wire head_read = head_live && cc_lr_gnt;
+  wire head_read = head_valid && cc_lr_gnt;
   wire [ENTRIES-1:0] read_oh = (head_read ? rd_oh : {ENTRIES{1'b0}}) | snoop_read_oh;
 
-  assign head_valid = head_live && !head_done;
+  assign head_valid = valid_reg[rd_ptr_reg];
   assign head_set = set_reg[rd_ptr_reg];
   assign head_way = way_reg[rd_ptr_reg];
-  assign cc_lr_req = head_live && (head_done || !head_busy);
+  assign cc_lr_req = head_valid && !head_busy;
   assign cc_lr_set = head_set;
   assign cc_lr_way = head_way;
   assign cc_cap_valid = cap_valid_reg;
@@ -212,8 +179,6 @@ module rbh_st_ccq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg     <= {ENTRIES{1'b0}};
-      open_reg      <= {ENTRIES{1'b0}};
-      done_reg      <= {ENTRIES{1'b0}};
       rd_ptr_reg    <= {PTR_W{1'b0}};
       wr_ptr_reg    <= {PTR_W{1'b0}};
       count_reg     <= {CNT_W{1'b0}};
@@ -221,11 +186,7 @@ module rbh_st_ccq #(
     end else begin
       valid_reg <= (valid_reg & ~read_oh) |
           (alloc_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << wr_ptr_reg) : {ENTRIES{1'b0}});
-      open_reg <= open_reg & ~closed;
-      done_reg <= committed;
       if (alloc_valid) begin
-        open_reg[wr_ptr_reg] <= !commit_point[alloc_hart] && !abort_point[alloc_hart];
-        done_reg[wr_ptr_reg] <= commit_point[alloc_hart];
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
       if (advance) begin
@@ -242,7 +203,6 @@ module rbh_st_ccq #(
       set_reg[wr_ptr_reg] <= alloc_set;
       way_reg[wr_ptr_reg] <= alloc_way;
       id_reg[wr_ptr_reg]  <= alloc_id;
-      hart_reg[wr_ptr_reg] <= alloc_hart;
     end
     if (read_valid) begin
       cap_id_reg  <= read_id_mux;

@@ -458,8 +458,8 @@ module rbh_st_smb #(
           valid_reg[i] <= 1'b1;
           tx_reg[i] <= fill_tx && !commit_point[fill_hart];
           wset_reg[i] <= fill_wset && !fill_tx && !commit_point[fill_hart];
-          hold_reg[i]  <= fill_hold && !commit_point[fill_hart] &&
-              !(hold_clr_valid && (hold_clr_set == fill_set) && (hold_clr_way == fill_way));
+          hold_reg[i]  <= fill_hold && !(hold_clr_valid && (hold_clr_set == fill_set) &&
+                                         (hold_clr_way == fill_way));
           tail_reg[i] <= 1'b1;
           rdp_reg[i] <= 1'b0;
           age_reg[i] <= {AGE_W{1'b0}};
@@ -473,9 +473,7 @@ module rbh_st_smb #(
           end else if (fill_into[i] && fill_wset) begin
             wset_reg[i] <= 1'b1;
           end
-          // Release the held entries at the commit point of their hart,
-          // because only that hart's own copy can hold them.
-          if (clr_hit[i] || make_plain[i]) hold_reg[i] <= 1'b0;
+          if (clr_hit[i]) hold_reg[i] <= 1'b0;
           if (|fill_new && fill_same_dw[i]) tail_reg[i] <= 1'b0;
           rdp_reg[i] <= rd_start[i];
 

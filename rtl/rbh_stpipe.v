@@ -47,7 +47,6 @@ module rbh_stpipe #(
     input  wire [NUM_HARTS-1:0] port_hold,
     input  wire [NUM_HARTS-1:0] commit_pending,
     input  wire [NUM_HARTS-1:0] commit_early,
-    input  wire [NUM_HARTS-1:0] commit_point,
     input  wire [NUM_HARTS-1:0] abort_point,
     output wire [NUM_HARTS-1:0] st_tx_busy,
     output wire [NUM_HARTS-1:0] st_late_only,
@@ -333,7 +332,6 @@ module rbh_stpipe #(
   wire [          BE_W-1:0] s0_be;
   wire [        DATA_W-1:0] s0_data;
   wire [          WAYS-1:0] cc_pend_way;
-  wire [          WAYS-1:0] cc_hold_way;
   wire                      cc_full;
 
   genvar h;
@@ -460,7 +458,7 @@ module rbh_stpipe #(
   wire [WAYS-1:0] cc_need_way = {WAYS{s2_tx_reg}} & st_st_dirty & ~own_way;
   wire [WAYS-1:0] cc_block_way = cc_need_way & ({WAYS{cc_full || rsv_missing}} | cc_pend_way);
   wire cc_need = |(match_oh & cc_need_way);
-  wire cc_line_hold = |(match_oh & cc_hold_way);
+  wire cc_line_pend = |(match_oh & cc_pend_way);
   wire perform_base = s2_eval_early &&
       (s2_wake_reg || (!fifo_order && !order_block && !stm_match));
 
@@ -758,7 +756,6 @@ module rbh_stpipe #(
 
   // Clean-copy queue
   rbh_st_ccq #(
-      .NUM_HARTS(NUM_HARTS),
       .WAYS     (WAYS),
       .SET_W    (SET_W),
       .WAY_W    (WAY_W),
@@ -772,12 +769,8 @@ module rbh_stpipe #(
       .alloc_set       (s2_set),
       .alloc_way       (s2_way),
       .alloc_id        (cc_alloc_id),
-      .alloc_hart      (s2_hart_reg),
-      .commit_point    (commit_point),
-      .abort_point     (abort_point),
       .s2_set          (s2_set),
       .line_pend       (cc_pend_way),
-      .line_hold       (cc_hold_way),
       .full            (cc_full),
       .snp_slot_set    (snp_slot_set),
       .snp_slot_way    (snp_slot_way),
@@ -814,7 +807,7 @@ module rbh_stpipe #(
   assign smb_fill_hart  = s2_hart_reg;
   assign smb_fill_tx    = s2_tx_reg;
   assign smb_fill_wset  = s2_w_own;
-  assign smb_fill_hold  = cc_need || cc_line_hold;
+  assign smb_fill_hold  = cc_need || cc_line_pend;
 
   // Find loads that stopped waiting to replay
   // A load that passes L2 unblocked may still park or replay for another

@@ -377,7 +377,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .match_unique  (match_unique),
     .match_xw      (match_xw),
     .cc_need       (cc_need),
-    .cc_line_pend  (|(match_oh & cc_pend_way)),
+    .cc_line_pend  (cc_line_pend),
     .cc_full       (cc_full),
     .rsv_missing   (rsv_missing),
     .s2_xdet       (s2_xdet),

@@ -149,7 +149,6 @@ module tb_rbh_stpipe;
       .port_hold         (port_hold),
       .commit_pending    (commit_pending),
       .commit_early      (commit_point),
-      .commit_point      (commit_point),
       .abort_point       (abort_point),
       .st_tx_busy        (st_tx_busy),
       .st_late_only      (),

@@ -147,7 +147,7 @@ excluded). The whole test command has not been run again after that fix.
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
-| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 11 for a line committed with its copy queued, 7 in tb (`random_clean_copy_snoops` included) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 13 for a line committed with its copy queued, 7 in tb (`random_clean_copy_snoops` included) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
 | Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 11 behind up to 4 queued copies, 12 with the queue full from both harts, 10 behind a full queue of the other test, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`; `make tb-smt2`, `random_clean_copy_snoops` |
 | Read of a miss to a free way while an eviction waits for a write-back entry | as with an empty write-back buffer (interface specification, Write-back buffer) | both tops | 9 cycles from acceptance with the buffer empty and 9 with an eviction waiting, for each hart | `make dir-st` and `make dir-smt2`, `miss_beside_waiting_eviction` |
 | Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
@@ -195,7 +195,7 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
 | Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
 | Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed (`make formal` with `FORMAL_JOBS=2` on the RTL of the committed-copy fix, on a loaded machine) | 1,167 | snoop answered with data 2, snoop behind another line's clean copy 7 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | not run to the end on the shipped RTL, passed on the RTL before its last snoop change | 1,167 | snoop answered with data 2, snoop behind another line's clean copy 7 |
 | Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
 | Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
 | Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
@@ -440,16 +440,13 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
 - The snoop data bound of the interface specification (Snoop timing) is
-  derived in Microarchitecture, section Snoop data bound, for the proof-size
-  build and for most cases of the shipped builds. With four response slots,
-  the derivation does not rule out that the line reads of three other slots
-  meet a snoop whose line was found by its write-back entry or holds two
-  entries on one doubleword, which would give the second data beat at 15
-  cycles after acceptance. A drained doubleword with more than four entries
-  also exceeds the bound, and it needs repeated class changes of the stores
-  to it (plain stores on a write-set line of their own hart, whose outcome is
-  undefined, or repeated clean-copy pushes of the line). No run has shown
-  either case.
+  derived in Microarchitecture, section Snoop data bound, with a margin of
+  one cycle for a line committed with its clean copy still queued. The
+  derivation does not rule out that line reads of other response slots, or a
+  further entry of the line on one doubleword (which needs stores of changing
+  class, such as plain stores on a write-set line of their own hart, whose
+  outcome is undefined), meet that case and exceed the bound. No run has
+  shown it.
 - An eviction's kind and signature bits are taken at victim choice. If its
   hart commits or aborts while the eviction waits for a write-back entry, the
   line is still inserted into the cleared signature when the eviction leaves,
