@@ -637,10 +637,8 @@ written, behind the line read of the other slot on the same way. The held
 entry had to read its doubleword after the older plain entry wrote, and
 that read met the copy read on its macro. It now copies the missing bytes
 from the full older entry before the copy read (Microarchitecture, section
-Snoop data bound). On the RTL before this last change, which released the
-held entries at the commit point instead, ``snoop_data`` passed at depth 20
-in 1,167 seconds of engine time. It has not been run to the end on the
-shipped RTL.
+Snoop data bound). ``snoop_data`` at depth 20, run alone with sby on that
+RTL on a loaded machine, passed with no counterexample up to cycle 19.
 
 The ABC witness of a task can be turned into a trace by setting ``aigsmt
 yices`` for the task, but the replay in ``yosys-smtbmc`` stops with "memory
