@@ -195,7 +195,7 @@ time and 699 seconds from the start of sby to the end of the last task.
 | Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
 | Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
 | Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed (run alone with sby on the shipped RTL, on a loaded machine) | about 480 | snoop answered with data 2, snoop behind another line's clean copy 7 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed (run alone with sby on the shipped RTL, on a loaded machine) | 764 | snoop answered with data 2, snoop behind another line's clean copy 7 |
 | Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
 | Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
 | Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
