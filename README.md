@@ -341,18 +341,6 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   and at 500 per 1,000 cycles on both tops (`make tb-st` and `make tb-smt2`).
   The test `store_strided_rate` of each of the four suites is listed in
   `dv/known_failures.lst` for its rate check alone.
-- Loads and stores of one hart to one doubleword are not accepted one of
-  each per cycle, as the interface specification requires in section
-  Accesses. With 600 of each presented in every cycle on rbh_top_st, the
-  load port was closed in 898 cycles and the store port in 590 with full
-  byte enables, 574 and 577 with byte stores rotating ahead of byte loads,
-  and the load port in 40 cycles when the stores and loads use different
-  halves of the doubleword (`make dir-st`, `same_dw_stream_full`,
-  `same_dw_stream_rotate` and `same_dw_stream_halves`). On rbh_top_smt2,
-  with either hart streaming and the other idle, the figures are the same
-  except with full byte enables, where the load port was closed in 1,627
-  cycles and the store port in 1,277 (`make dir-smt2`, the same tests).
-  Every load value is correct.
 - A load and a store of one hart to one doubleword in every cycle run at
   full rate until a load of the stream is replayed for another reason, such
   as a snoop line read. The next store to its bytes is then held for it, the
