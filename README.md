@@ -351,7 +351,8 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   (`make dir-st` and `make dir-smt2`, `same_dw_replay_drain`). The port
   rules of the interface specification let new accesses enter while the held
   stores and replayed loads wait, and each new one joins them. Both runs are
-  listed in `dv/known_failures.lst`.
+  listed in `dv/known_failures.lst` for their cycle counts alone. This is a
+  break of the specification, so no release is made.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
