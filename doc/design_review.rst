@@ -520,3 +520,49 @@ of the shipped tree given in the README.
        passes at depth 20, where it had found the same case, snooped in the
        commit cycle and beside the line read of the other slot, at 15
        cycles.
+
+Review of the ordering and allocation fixes
+-------------------------------------------
+
+Two changes were reviewed against the requirements and the interface
+specification (Accesses, Held stores, Transactions, Aborts, Signature hashes,
+Write-back buffer, Requests that meet): the order of a transactional store
+behind older plain stores of its hart in an MSHR entry, the clearing of an
+eviction's signature bits at its hart's commit or abort point, the victim
+tag read that no longer waits for replayed loads, and the bank shared by a
+load and a merge-buffer operation on the load's set. The reviewer read the
+RTL and ran two small unit testbenches, and no top-level simulation. The
+store order held with the older plain store parked, in flight, in the
+held-store buffer, in a skid register, itself waiting on an older load, or
+returned to its slot, with an abort discarding the transactional store, and
+on two harts. It cannot deadlock, because it only holds a younger request
+behind an older one. The signature clear held with the point in the cycle of
+the victim choice, of the move to the waiting register, of the insert and of
+the write-back request, and for the other hart's point. The bank sharing
+held with the load hitting the written way or another way, with the written
+entry still forwarded, with a replay of the load in the same cycle, and
+beside a snoop line read or refill beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RO-1
+     - The MSHRs are full and the home withholds its write-back
+       acknowledgments, so the evictions of further misses bounce and the
+       victim tag read is retried in nearly every cycle. A replayed load
+       no longer holds it off, so a load to a present line loses tag copy A
+       on every replay and its hart's load port stays closed until the
+       acknowledgments come.
+     - medium, progress
+     - None in the shipped RTL. Owing copy A to the next load after a
+       bounced eviction let the hit through, but delayed the back-to-back
+       allocations of the MSHR unit testbench. Listed in the README, Known
+       issues.
+     - ``hit_under_bounce`` fails on both tops and is listed in
+       ``dv/known_failures.lst``.

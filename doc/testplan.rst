@@ -452,6 +452,16 @@ Coherence
        or in the mixed run no further apart than with 16 misses alone, and
        the sixteenth leaves no later after the first acceptance than with
        16 misses alone. Every load value as the reference model predicts.
+   * - ``hit_under_bounce``
+     - 23 sets with every way dirty and a present clean line. The home holds
+       every write-back acknowledgment, eight misses leave seven
+       WriteBackRelease messages open and one eviction waiting, and 15 more
+       misses fill the MSHRs and bounce in the eviction stage. Six loads of
+       the present line follow, on each hart in turn (both builds).
+     - Every load of the present line responds within 30 cycles of
+       acceptance, none of the 15 misses responds before the
+       acknowledgments are released, and every load value and memory match
+       the reference model.
    * - ``snoop_refill_race``
      - A snoop to a line with a read outstanding, before the refill data.
      - Answered as absent, the read completes.

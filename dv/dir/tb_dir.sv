@@ -267,6 +267,7 @@ module tb_dir;
   `include "dir_tests_spec.svh"
   `include "dir_tests_release.svh"
   `include "dir_tests_yield.svh"
+  `include "dir_tests_yield2.svh"
   `include "dir_tests_mshrfix.svh"
   `include "dir_tests_endorder.svh"
   `include "dir_tests_rates.svh"

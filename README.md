@@ -341,6 +341,16 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
   and at 500 per 1,000 cycles on both tops (`make tb-st` and `make tb-smt2`).
   The test `store_strided_rate` of each of the four suites is listed in
   `dv/known_failures.lst` for its rate check alone.
+- A victim tag read takes tag copy A from replayed loads, so that a burst of
+  more load misses than MSHRs sends its first 16 reads on consecutive
+  cycles. When the MSHRs are full and the evictions of new misses bounce,
+  because the home withholds its write-back acknowledgments, the victim read
+  is retried in nearly every cycle, and a load that hits replays until the
+  acknowledgments come. In `hit_under_bounce` (`make dir-st` and `make
+  dir-smt2`) a hit got no response within 2,000 cycles, against the test's
+  bound of 30. The interface specification sets no bound on a hit that loses
+  its tag lookup. Both runs are listed in `dv/known_failures.lst` for that
+  latency alone.
 - A load and a store of one hart to one doubleword in every cycle run at
   full rate until a load of the stream is replayed for another reason, such
   as a snoop line read. The next store to its bytes is then held for it, the
