@@ -235,20 +235,28 @@ with negative hold slack fails the target, as a setup slack below the margin
 does. The method and the worst paths are given in Synthesis and layout,
 section Synthesis.
 
-| Top | Commit | Standard cells | Macros | Area | Worst setup slack | Yosys time |
-|---|---|---|---|---|---|---|
-| rbh_top_st | bdfb003 | 393,739 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 76,874 um2 | +429.2 ps | 15 minutes (7.6 CPU minutes) |
-| rbh_top_smt2 | bdfb003 | 518,211 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 90,841 um2 | +369.1 ps | 10 minutes (10.3 CPU minutes) |
+| Top | Commit | Standard cells | Macros | Area | Worst setup slack at WC | Worst hold slack between units at BC | Result |
+|---|---|---|---|---|---|---|---|
+| rbh_top_st | dd0abcf | 423,048 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 80,003 um2 | +360.2 ps | -16.9 ps, 325 failing paths | fails the hold check |
 
-Both tops keep the 260 ps margin on the RTL of the shipped tree (bdfb003
-differs from it only in a checker of the merge buffer, which synthesis does
-not read). The two syntheses ran one after the other with two cores beside
-layout runs and a `.ci/run`. The worst path of both tops runs from the snoop
-select of the arrays into the spent slots of an MSHR entry. `make gatesim`
-passes on both netlists of bdfb003 (23 checks each, every control output
-known after reset and through the test). The earlier synthesis of d19c63a,
-before the store pipe and merge buffer changes, gave 387,390 and 505,395
-cells with +375.4 ps and +364.3 ps.
+dd0abcf has the RTL of the shipped tree. Its synthesis of rbh_top_st took 31
+minutes of Yosys time beside layout runs and a `.ci/run`. The setup margin
+holds, and the worst setup path runs from `rst_n` into the merge buffer. The
+hold check fails, because with an ideal clock a flop of one unit reaches a
+flop or macro pin of another unit through too little delay at BC. The worst
+path runs from the victim way of the MSHR allocation into the write enable
+of a tag macro, and the others run between the snoop pipe, the MSHRs, the
+coherence engine and the tag arrays. The unit layouts repair hold only
+against the 50 ps minimum input delay that each unit assumes, while an
+output is held only to -50 ps, so nothing in the flow repairs these paths
+(see Known issues). rbh_top_smt2 has not been synthesized on the RTL of the
+shipped tree.
+
+The earlier syntheses of bdfb003, before the fixes of the shipped tree and
+before the hold check, gave 393,739 cells and +429.2 ps for rbh_top_st and
+518,211 cells and +369.1 ps for rbh_top_smt2, and `make gatesim` passed on
+both netlists (23 checks each, every control output known after reset and
+through the test).
 
 The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
 cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
@@ -279,21 +287,18 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-Fourteen unit runs pass `make pnr` on the RTL of the shipped tree (every net
+These unit runs pass `make pnr` on the RTL of the shipped tree (every net
 routed, no router DRC violation, no negative setup or hold slack at WC and
-BC): rbh_ldpipe, rbh_sig, rbh_coh, rbh_csr, rbh_txctl, rbh_victim and rbh_wbuf
-of both tops, and the data bank of the arrays, `rbh_arrays_bank`, whose one
-netlist serves both tops. The RTL of each of these units is unchanged in the
-shipped tree since its run. rbh_txctl, rbh_coh and the data bank have one
-netlist for both tops and were run once. The runs of rbh_stpipe, rbh_st_smb,
-rbh_snoop and rbh_mshr in the table were made on earlier RTL and no longer
-count. The units
-that do not pass are listed under Known issues with their best figures.
+BC): rbh_sig, rbh_csr, rbh_victim and rbh_wbuf of both tops, rbh_coh and
+rbh_txctl, whose one netlist serves both tops, and rbh_mshr of rbh_top_smt2.
+The RTL of each of these units is unchanged in the shipped tree since its
+run (b1c92c8 has the MSHR RTL of the shipped tree). rbh_ldpipe, rbh_stpipe,
+rbh_st_smb, rbh_snoop, the tag and state unit and the data bank of the
+arrays, and rbh_mshr of rbh_top_st have no passing run on the RTL of the
+shipped tree. They are listed under Known issues with their best figures.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_snoop | rbh_top_st | b42c6e9 | 20,541 | 2,586 um2 | 38.8 % | +290.1 ps | +681.6 ps | +15.6 ps | +3.8 ps | 21,666 | 0 | 30 min |
-| rbh_snoop | rbh_top_smt2 | b42c6e9 | 20,197 | 2,622 um2 | 39.0 % | +253.2 ps | +648.4 ps | +22.0 ps | +4.0 ps | 21,342 | 0 | 29 min |
 | rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
 | rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
 | rbh_coh | both tops | 8f26b64 | 4,769 | 580 um2 | 33.0 % | +686.0 ps | +852.2 ps | +15.6 ps | +4.4 ps | 5,701 | 0 | 10 min |
@@ -301,32 +306,22 @@ that do not pass are listed under Known issues with their best figures.
 | rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
-| rbh_stpipe | rbh_top_st | 9d928a2 | 13,934 | 1,797 um2 | 39.0 % | +351.1 ps | +697.1 ps | +20.4 ps | +2.6 ps | 14,474 | 0 | 38 min |
-| rbh_stpipe | rbh_top_smt2 | 9d928a2 | 15,635 | 2,005 um2 | 39.0 % | +230.1 ps | +651.3 ps | +18.4 ps | +2.3 ps | 16,330 | 0 | 45 min |
-| rbh_mshr | rbh_top_st | 4a757da | 20,407 | 2,749 um2 | 37.7 % | +391.6 ps | +723.0 ps | +20.4 ps | +3.9 ps | 20,986 | 0 | 112 min |
-| rbh_mshr | rbh_top_smt2 | 4a757da | 20,743 | 2,752 um2 | 38.0 % | +339.8 ps | +701.6 ps | +13.3 ps | +3.2 ps | 21,341 | 0 | 63 min |
-| rbh_ldpipe | rbh_top_st | 9d928a2 | 6,100 | 714 um2 | 41.6 % | +479.9 ps | +759.7 ps | +12.5 ps | +2.4 ps | 7,122 | 0 | 18 min |
-| rbh_ldpipe | rbh_top_smt2 | 9d928a2 | 6,924 | 818 um2 | 41.5 % | +405.6 ps | +716.3 ps | +21.0 ps | +3.5 ps | 8,003 | 0 | 13 min |
+| rbh_mshr | rbh_top_smt2 | b1c92c8 | 20,467 | 2,775 um2 | 37.8 % | +317.8 ps | +689.5 ps | +14.4 ps | +3.6 ps | 21,092 | 0 | 79 min |
 | rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
 | rbh_wbuf | rbh_top_smt2 | a8a20ba | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 55 min |
-| rbh_arrays_bank | both tops | 2d45fa4 | 4,915 and 8 macros | 430 um2 | 32.9 % | +980.5 ps | +1,374.6 ps | +55.7 ps | +5.5 ps | 5,600 | 0 | 27 min |
-| rbh_st_smb | rbh_top_st | 0c0668b | 33,457 | 4,291 um2 | 34.6 % | +211.3 ps | +626.7 ps | +52.6 ps | +4.0 ps | 33,993 | 0 | 62 min |
-| rbh_st_smb | rbh_top_smt2 | 0c0668b | 34,530 | 4,406 um2 | 34.7 % | +26.2 ps | +561.4 ps | +55.5 ps | +4.3 ps | 35,056 | 0 | 126 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
 | rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 
-The runs of rbh_coh, rbh_csr, rbh_snoop, rbh_txctl and rbh_sig of
-rbh_top_smt2, of rbh_wbuf of rbh_top_st, of rbh_st_smb and of rbh_stpipe,
-rbh_mshr and rbh_ldpipe of both tops used the hold-repair margin of the final
-`syn/config.mk`. The others ran before its hold-repair margin of 5 ps was
+The runs of rbh_coh, rbh_csr, rbh_txctl and rbh_sig of rbh_top_smt2, of
+rbh_wbuf of both tops and of rbh_mshr of rbh_top_smt2 used the hold-repair
+margin of 5 ps of `syn/config.mk`. The others ran before that margin was
 added, and they pass without it. The reason for the margin, for the larger
-die of rbh_coh and for the hand-placed macros of rbh_arrays is given in
-Synthesis and layout, section Layout results. The six runs of rbh_stpipe,
-rbh_mshr and rbh_ldpipe ran up to four at a time with two cores each, beside
-test builds, on a machine that swapped for part of the time.
-The runs of rbh_wbuf of rbh_top_smt2 (6 threads), rbh_coh (4 threads) and
-the data bank (2 threads) used the final `syn/config.mk` and ran beside test
-builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
+die of rbh_coh and for the hand-placed macros of the arrays is given in
+Synthesis and layout, section Layout results. The run of rbh_mshr of
+rbh_top_smt2 used 2 threads beside a second layout and test builds. The runs
+of rbh_wbuf of rbh_top_smt2 (6 threads) and rbh_coh (4 threads) ran beside
+test builds on the other cores, with the router of rbh_wbuf at 13.4 GB at
+most.
 
 ## Known issues
 
@@ -490,19 +485,33 @@ builds on the other cores, with the router of rbh_wbuf at 13.4 GB at most.
 - `make pnr` does not pass for every unit on the shipped RTL, so no release
   is tagged. All runs below are at the 2,600 ps clock with the 780 ps and
   50 ps port budgets (`make pnr TOPS=<top> UNITS=<unit>`).
-  - The arrays are now laid out as two units (Synthesis and layout, section
-    Layout of the arrays). The data bank `rbh_arrays_bank` passes at full
-    size on 2d45fa4, whose bank RTL is that of the shipped tree. The tag and
-    state unit `rbh_arrays_tag` at 128 sets and 2 ways has no finished run.
-    Its one run, on 2d45fa4 with 2 threads, finished global routing with no
-    overflow (9.5 % of the routing resources) and +111.2 ps of estimated
-    setup slack at WC, and stood at 2,738 violations at 70 % of its first
-    detailed-routing pass, with the router at 9.3 GB, when it was ended with
-    the session that ran it. Its grant logic changed after that run.
-  - The RTL of rbh_stpipe, rbh_st_smb, rbh_snoop and rbh_mshr changed in the
-    fixes of the snoop data bound, the write-back order and the miss path,
-    so their earlier runs in the table no longer stand for the shipped RTL.
-    They have not been laid out again.
+  - rbh_mshr of rbh_top_st on b1c92c8, whose MSHR RTL is that of the shipped
+    tree, routed with no DRC violation and +343.7 ps of setup slack at WC,
+    and failed hold at BC by -1.4 ps, from the input `ldm_line[15]` into
+    `l3_line_reg[15]` of the allocation pipe (79 minutes, 2 threads). It is
+    the first run on this RTL.
+  - The tag and state unit `rbh_arrays_tag` of rbh_top_st on 2ab95f7, before
+    the bank grant of the shipped tree, routed with no DRC violation in 80
+    minutes with 2 threads, +162.6 ps of setup slack at WC and +26.6 ps of
+    hold slack at WC, and failed hold at BC by -2.4 ps from the input
+    `tw_tag[4]` into the data pin of a tag macro. `syn/config.mk` now repairs
+    the unit's hold to 15 ps. It has not run on the shipped RTL, nor in
+    rbh_top_smt2.
+  - rbh_ldpipe, whose RTL changed, and the data bank `rbh_arrays_bank`, which
+    gained the register that hands a shared merge-buffer write to the load,
+    were started on dd0abcf and had not finished.
+  - rbh_stpipe, rbh_st_smb and rbh_snoop have not been laid out on the
+    shipped RTL. Their last passing runs were made before the fixes of the
+    snoop data bound, the write-back order and the miss path.
+- `make synth` fails on rbh_top_st at dd0abcf (the RTL of the shipped tree),
+  because 325 hold paths between units fail at BC with an ideal clock, worst
+  -16.9 ps (Synthesis). Each unit layout repairs hold on its inputs only to
+  the 50 ps minimum input delay that `syn/constraints.sdc` assumes, and its
+  outputs are held only to -50 ps, so the budgets do not compose and no step
+  repairs these paths. The mend is a minimum output delay that supplies the
+  50 ps, after which every unit has to be laid out again. `make gatesim` of
+  that netlist and `make synth` of rbh_top_smt2 were not finished on the
+  shipped RTL.
 - `.ci/run` of 3cb702d on a clean clone with an empty HOME, pinned to two
   cores (`taskset -c 0,1`) while layout runs used the other six, passed in
   4,035 s (67 minutes) with 7,390 s of user and 461 s of system CPU time,
