@@ -249,8 +249,9 @@ of a tag macro, and the others run between the snoop pipe, the MSHRs, the
 coherence engine and the tag arrays. The unit layouts repair hold only
 against the 50 ps minimum input delay that each unit assumes, while an
 output is held only to -50 ps, so nothing in the flow repairs these paths
-(see Known issues). rbh_top_smt2 has not been synthesized on the RTL of the
-shipped tree.
+(see Known issues). `make gatesim` passes on this netlist (23 checks, every
+control output known after reset and through the test). rbh_top_smt2 has not
+been synthesized on the RTL of the shipped tree.
 
 The earlier syntheses of bdfb003, before the fixes of the shipped tree and
 before the hold check, gave 393,739 cells and +429.2 ps for rbh_top_st and
@@ -509,9 +510,9 @@ most.
   the 50 ps minimum input delay that `syn/constraints.sdc` assumes, and its
   outputs are held only to -50 ps, so the budgets do not compose and no step
   repairs these paths. The mend is a minimum output delay that supplies the
-  50 ps, after which every unit has to be laid out again. `make gatesim` of
-  that netlist and `make synth` of rbh_top_smt2 were not finished on the
-  shipped RTL.
+  50 ps, after which every unit has to be laid out again. `make synth` of
+  rbh_top_smt2, and so its `make gatesim`, were not finished on the shipped
+  RTL.
 - `.ci/run` of 3cb702d on a clean clone with an empty HOME, pinned to two
   cores (`taskset -c 0,1`) while layout runs used the other six, passed in
   4,035 s (67 minutes) with 7,390 s of user and 461 s of system CPU time,
