@@ -128,6 +128,15 @@ and run again on the data of the same run it passed with 99.8 % of lines
 (1,996 of 2,000), 99.9 % of branches (801 of 802) and 105 cover points (1
 excluded). The whole test command has not been run again after that fix.
 
+The rows of the same-doubleword streams, of the reads of more misses than
+MSHRs, of the byte and strided stores and of the snoop of a committed line
+with its copy queued come from the `.ci/run` of d7cdd07, whose RTL is that
+of the shipped tree, on a clean clone with an empty HOME. In it tb st passed
+58 tests and tb smt2 55 with 1 known failure each, dir st 126 and dir smt2
+131 with 3 known failures each, and `make formal` 22 checks with 1 known
+failure (`cover_order`), while layout runs and a synthesis shared the
+machine. The other rows were not compared with that run row by row.
+
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
 | Load-to-use on a hit | 3 cycles | rbh_top_st | 3, also streaming and under a plain or transactional miss | `make dir-st`, `load_hit_latency`, `measure_throughput` and `load_hit_under_miss`; `make tb-st`, `load_hit_latency` |
@@ -135,6 +144,7 @@ excluded). The whole test command has not been run again after that fix.
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `measure_throughput` |
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `measure_throughput` |
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | both tops | 1.0000 loads, 1.0000 stores | `make dir-st` and `make dir-smt2`, `same_dw_pairs` |
+| Same-hart load and store streams to one doubleword, 600 of each presented in every cycle with full byte enables, rotating bytes and disjoint halves | 1 load and 1 store per cycle | both tops, each hart of rbh_top_smt2 | no cycle with either port closed, 600 cycles for 600 of each. With a snoop line read in mid-stream, 1,218 cycles for 600 loads on rbh_top_st (Known issues) | `make dir-st` and `make dir-smt2`, `same_dw_stream_full`, `same_dw_stream_rotate`, `same_dw_stream_halves` and `same_dw_stream`; `same_dw_replay_drain` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps, with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` |
 | Byte stores to one doubleword | 1 per cycle | both tops | 1.000 (dir), 1,000 per 1,000 cycles (tb) | `make dir-st`, `make dir-smt2`, `make tb-st` and `make tb-smt2`, `store_byte_burst` |
@@ -143,6 +153,7 @@ excluded). The whole test command has not been run again after that fix.
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_st | 149 of 150 cycles with one held store and 149 with two. Port closed 6 and 7 cycles after the refill, one per woken and held store | `make dir-st`, `store_hold_retry_throughput` |
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
+| Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 5 and sixteenth read at 36, against 6 and 42 with 16 such misses alone | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
 | Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
@@ -336,7 +347,9 @@ most.
   rbh_top_st and 0.562 on rbh_top_smt2 (`make dir-st` and `make dir-smt2`),
   and at 500 per 1,000 cycles on both tops (`make tb-st` and `make tb-smt2`).
   The test `store_strided_rate` of each of the four suites is listed in
-  `dv/known_failures.lst` for its rate check alone.
+  `dv/known_failures.lst` for its rate check alone. The directed figures are
+  of the strided stores alone. The earlier figures of 0.726 and 0.718 were of
+  a stream that mixed them with byte stores to one doubleword.
 - A victim tag read takes tag copy A from replayed loads, so that a burst of
   more load misses than MSHRs sends its first 16 reads on consecutive
   cycles. When the MSHRs are full and the evictions of new misses bounce,
