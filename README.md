@@ -302,10 +302,10 @@ are given in Synthesis and layout, section Layout.
 These unit runs pass `make pnr` on the RTL of the shipped tree (every net
 routed, no router DRC violation, no negative setup or hold slack at WC and
 BC): rbh_sig, rbh_csr, rbh_victim and rbh_wbuf of both tops, rbh_coh and
-rbh_txctl, whose one netlist serves both tops, and rbh_mshr of rbh_top_smt2.
-The RTL of each of these units is unchanged in the shipped tree since its
-run (b1c92c8 has the MSHR RTL of the shipped tree). rbh_ldpipe, rbh_stpipe,
-rbh_st_smb, rbh_snoop, the tag and state unit and the data bank of the
+rbh_txctl, whose one netlist serves both tops, rbh_ldpipe of both tops and
+rbh_mshr of rbh_top_smt2. The RTL of each of these units is unchanged in the
+shipped tree since its run (dd0abcf has the RTL of the shipped tree, and
+b1c92c8 its MSHR RTL). rbh_stpipe, rbh_st_smb, rbh_snoop, the tag and state unit and the data bank of the
 arrays, and rbh_mshr of rbh_top_st have no passing run on the RTL of the
 shipped tree. They are listed under Known issues with their best figures.
 
@@ -319,6 +319,8 @@ shipped tree. They are listed under Known issues with their best figures.
 | rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
 | rbh_mshr | rbh_top_smt2 | b1c92c8 | 20,467 | 2,775 um2 | 37.8 % | +317.8 ps | +689.5 ps | +14.4 ps | +3.6 ps | 21,092 | 0 | 79 min |
+| rbh_ldpipe | rbh_top_st | dd0abcf | 5,978 | 699 um2 | 41.9 % | +484.6 ps | +764.2 ps | +11.6 ps | +3.1 ps | 6,999 | 0 | 44 min |
+| rbh_ldpipe | rbh_top_smt2 | dd0abcf | 6,932 | 819 um2 | 41.1 % | +424.3 ps | +736.8 ps | +23.3 ps | +2.1 ps | 8,012 | 0 | 47 min |
 | rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
 | rbh_wbuf | rbh_top_smt2 | a8a20ba | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 55 min |
 | rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
@@ -326,11 +328,14 @@ shipped tree. They are listed under Known issues with their best figures.
 
 The runs of rbh_coh, rbh_csr, rbh_txctl and rbh_sig of rbh_top_smt2, of
 rbh_wbuf of both tops and of rbh_mshr of rbh_top_smt2 used the hold-repair
-margin of 5 ps of `syn/config.mk`. The others ran before that margin was
+margin of 5 ps of `syn/config.mk`, and so did the runs of rbh_ldpipe of both
+tops. The others ran before that margin was
 added, and they pass without it. The reason for the margin, for the larger
 die of rbh_coh and for the hand-placed macros of the arrays is given in
 Synthesis and layout, section Layout results. The run of rbh_mshr of
-rbh_top_smt2 used 2 threads beside a second layout and test builds. The runs
+rbh_top_smt2 used 2 threads beside a second layout and test builds, and the
+runs of rbh_ldpipe 2 threads each beside other layouts, a synthesis and a
+`.ci/run`. The runs
 of rbh_wbuf of rbh_top_smt2 (6 threads) and rbh_coh (4 threads) ran beside
 test builds on the other cores, with the router of rbh_wbuf at 13.4 GB at
 most.
@@ -511,9 +516,9 @@ most.
     `tw_tag[4]` into the data pin of a tag macro. `syn/config.mk` now repairs
     the unit's hold to 15 ps. It has not run on the shipped RTL, nor in
     rbh_top_smt2.
-  - rbh_ldpipe, whose RTL changed, and the data bank `rbh_arrays_bank`, which
-    gained the register that hands a shared merge-buffer write to the load,
-    were started on dd0abcf and had not finished.
+  - The data bank `rbh_arrays_bank`, which gained the register that hands a
+    shared merge-buffer write to the load, was started on dd0abcf and had
+    not finished.
   - rbh_stpipe, rbh_st_smb and rbh_snoop have not been laid out on the
     shipped RTL. Their last passing runs were made before the fixes of the
     snoop data bound, the write-back order and the miss path.
