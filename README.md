@@ -134,8 +134,12 @@ with its copy queued come from the `.ci/run` of d7cdd07, whose RTL is that
 of the shipped tree, on a clean clone with an empty HOME. In it tb st passed
 58 tests and tb smt2 55 with 1 known failure each, dir st 126 and dir smt2
 131 with 3 known failures each, and `make formal` 22 checks with 1 known
-failure (`cover_order`), while layout runs and a synthesis shared the
-machine. The other rows were not compared with that run row by row.
+failure (`cover_order`), with the 11 unit runs, `make mutants` with 28
+killed and 2 waived, the 11 rows of `MUTANTS_TOP=ci` killed, coverage at
+99.7 % of lines (2,028 of 2,034) and 99.8 % of branches (818 of 820) with 105
+cover points (1 excluded), and lint and elab clean. It passed in 2,121 s on
+the eight cores of the machine, while layout runs and a synthesis shared it.
+The other rows were not compared with that run row by row.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -165,7 +169,7 @@ machine. The other rows were not compared with that run row by row.
 | Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.8 % of lines (1,894 of 1,898), 99.9 % of branches (739 of 740), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Line and branch coverage | 90 % | both tops | 99.7 % of lines (2,028 of 2,034), 99.8 % of branches (818 of 820), 104 of 105 cover points hit and 1 excluded as unreachable (run of d7cdd07) | `make coverage` |
 | Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 | Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`) |
 
