@@ -530,7 +530,7 @@ Write-back buffer, Requests that meet): the order of a transactional store
 behind older plain stores of its hart in an MSHR entry, the clearing of an
 eviction's signature bits at its hart's commit or abort point, the victim
 tag read that no longer waits for replayed loads, and the bank shared by a
-load and a merge-buffer operation on the load's set. The reviewer read the
+load and a merge-buffer operation on the load's set. The review read the
 RTL and ran two small unit testbenches, and no top-level simulation. The
 store order held with the older plain store parked, in flight, in the
 held-store buffer, in a skid register, itself waiting on an older load, or
