@@ -337,10 +337,10 @@ now repairs hold to 5 ps (``HOLD_SLACK_MARGIN``). A margin of 20 ps put a hold
 buffer on nearly every input of rbh_coh and rbh_csr, whose inputs reach flops
 through little logic, and stopped at the resizer's buffer limit. rbh_coh has
 1,659 ports, which do not fit on the perimeter of a die sized for 35 %, so it
-is floorplanned at 25 %. The tag unit of the arrays repairs hold to 15 ps,
-because its tag write data runs from the ports straight into the data pins
-of the tag macros, and a run with the 5 ps margin ended 2.4 ps short there at
-BC after detailed routing.
+is floorplanned at 25 %. The two units of the arrays repair hold to 15 ps,
+because their write data runs from the ports straight into the data pins of
+the macros, and runs with the 5 ps margin ended 2.4 ps (tags) and 5.2 ps
+(data bank) short there at BC after detailed routing.
 
 rbh_sig of rbh_top_smt2 was laid out on the RTL of beabc1c in 65 minutes of
 flow time, 46 of them in detailed routing, whose passes left 4,432, 518, 285

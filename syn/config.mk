@@ -108,10 +108,11 @@ endif
 # rbh_coh and rbh_csr and stopped at the resizer's buffer limit.
 export HOLD_SLACK_MARGIN = 5
 
-# Repair hold of the tag unit to 15 ps. Its tag write data runs from the
-# ports straight into the data pins of the tag macros, and with the 5 ps
-# margin it ended 2.4 ps short at BC after detailed routing.
-ifeq ($(UNIT),rbh_arrays_tag)
+# Repair hold of the array units to 15 ps. Their write data runs from the
+# ports straight into the data pins of the macros, and with the 5 ps margin
+# it ended 2.4 ps (tags) and 5.2 ps (data bank) short at BC after detailed
+# routing.
+ifneq ($(filter $(UNIT),rbh_arrays_bank rbh_arrays_tag),)
 export HOLD_SLACK_MARGIN = 15
 endif
 

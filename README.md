@@ -517,12 +517,14 @@ most.
     the bank grant of the shipped tree, routed with no DRC violation in 80
     minutes with 2 threads, +162.6 ps of setup slack at WC and +26.6 ps of
     hold slack at WC, and failed hold at BC by -2.4 ps from the input
-    `tw_tag[4]` into the data pin of a tag macro. `syn/config.mk` now repairs
-    the unit's hold to 15 ps. It has not run on the shipped RTL, nor in
-    rbh_top_smt2.
-  - The data bank `rbh_arrays_bank`, which gained the register that hands a
-    shared merge-buffer write to the load, was started on dd0abcf and had
-    not finished.
+    `tw_tag[4]` into the data pin of a tag macro. It has not run on the
+    shipped RTL, nor in rbh_top_smt2.
+  - The data bank `rbh_arrays_bank` on dd0abcf, with the register that
+    hands a shared merge-buffer write to the load, routed with no DRC
+    violation in 51 minutes with 2 threads and +968.9 ps of setup slack at
+    WC, and failed hold at BC by -5.2 ps from the input `smb_wdata[26]` into
+    the data pin of a data macro. `syn/config.mk` now repairs the hold of
+    both array units to 15 ps, and neither has run with that margin.
   - rbh_stpipe, rbh_st_smb and rbh_snoop have not been laid out on the
     shipped RTL. Their last passing runs were made before the fixes of the
     snoop data bound, the write-back order and the miss path.
