@@ -99,7 +99,7 @@ elab:
 # The unit builds go first, so that every mutant copy takes the objects of
 # its unchanged files from the compiler cache.
 mutants: unit
-	@MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+	@COVERAGE=$(COVERAGE) MUTANT_BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 # Run the planted test bugs of the top-level table against the tests of their areas
 # MUTANTS_TOP names the rows, all of them by default. MUTANTS_TOP=ci takes
@@ -113,7 +113,7 @@ MUTANTS_TOP_CI := t01 t08 t10 t11 t12 t14 t15 t18 t20 t22 t23
 MUTANTS_TOP_AFTER := $(if $(filter test top,$(MAKECMDGOALS)),$(if $(filter ci,$(MUTANTS_TOP)),tb-st,top))
 
 mutants-top: | $(MUTANTS_TOP_AFTER)
-	@MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
+	@COVERAGE=$(COVERAGE) MUTANT_BUILD=$(BUILD)/mutants-top MUTANT_TABLE=dv/mutants/mutants_top.tsv \
 	  MUTANT_CCACHE=$(CCACHE_DIR) $(if $(filter ci,$(MUTANTS_TOP)),MUTANT_SUITES=tb-st) \
 	  sh dv/mutants/run.sh $(if $(filter ci,$(MUTANTS_TOP)),$(MUTANTS_TOP_CI),$(MUTANTS_TOP))
 

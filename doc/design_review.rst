@@ -12,8 +12,8 @@ that covers it. Test names are those of the test plan. A test is said to pass
 only where it passed in ``make test`` of the current design, in the system
 testbench (tb) or the directed port-level testbench (dir), on the one-hart
 (st) or two-hart (smt2) top. Unless a row names another run, that is the
-``make test`` in the ``.ci/run`` of 844a317, whose RTL and tests are those of
-the shipped tree. The protocol models of ``make model`` ran at the
+``make test`` of the run of the shipped tree given in the README, section
+Measured results. The protocol models of ``make model`` ran at the
 sizes given in the Protocol models section of the interface specification.
 
 First review
@@ -441,8 +441,8 @@ RTL and ran no simulation. It found no fault in the waiting eviction. It
 read in full the three changes and the sections Ordering, Snoop timing,
 Home-node contract, Snoop answers and Clean copies of the interface
 specification, and read the rest of the units only where the cases led.
-Unless a row names another run, a test is said to pass in the ``.ci/run``
-of the shipped tree given in the README.
+Unless a row names another run, a test is said to pass in the run of the
+shipped tree given in the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -560,9 +560,200 @@ beside a snoop line read or refill beat.
        on every replay and its hart's load port stays closed until the
        acknowledgments come.
      - medium, progress
-     - None in the shipped RTL. Owing copy A to the next load after a
-       bounced eviction let the hit through, but delayed the back-to-back
-       allocations of the MSHR unit testbench. Listed in the README, Known
-       issues.
-     - ``hit_under_bounce`` fails on both tops and is listed in
-       ``dv/known_failures.lst``.
+     - A victim tag read that took copy A from a load and whose allocation
+       then fails owes copy A to the next load. A successful allocation owes
+       nothing, so misses still allocate back to back.
+     - ``hit_under_bounce`` on both tops, ``sixteen_misses`` of the MSHR
+       unit testbench, ``a_vt_repays_load`` and ``a_vt_replay_no_hold``.
+
+Review of the snoop fold, replay chains and copy-A debt
+-------------------------------------------------------
+
+The line read of a snoop slot that folds in the merge-buffer writes of its
+drain, the closure of both ports of a hart while a replay chain drains, and
+the copy-A debt of the victim tag read with the late pick of bounced entries
+were reviewed from Microarchitecture and the interface specification alone.
+The reviewers found no fault in the replay chains or in the copy-A debt.
+They worked through one refused load in a same-doubleword stream, an abort
+and a reset during a closure, the early start beside the two-hart skid
+register, a replayed hit under bouncing evictions, a burst of successful
+allocations and the starvation of a bounced entry. For the snoop fold they
+recomputed the single-slot table and the sharing of DAT-out by four slots,
+and checked a fold against writes on the same macro, the held entries
+released by the copy read, and snoops meeting a commit or an abort point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RS-1
+     - Three lines committed with their clean copies queued sit in one way
+       of three sets, each with a partial and a held entry on one
+       doubleword, and are snooped in consecutive cycles. Their drains and
+       copy reads need 12 operations of one single-port data macro from
+       ``c+4``, so the last second beat reaches the port 16 cycles after
+       its acceptance, against 14.
+     - high, bound
+     - A snoop line read no longer waits for the merge buffer. The merge
+       buffer registers the youngest bytes of the line's entries in the
+       read cycle and they are laid over the read data, for the slot and
+       for the clean copy that the write-back buffer captures. Each slot
+       then needs one macro operation, and the drains go on after its
+       data is complete (Microarchitecture, section Snoop forwarding).
+     - ``snoop_bound_commit_burst`` on both tops, with
+       ``a_data_bound``, ``a_snoop_data_bound`` and
+       ``a_fwd_equals_writes``.
+   * - RS-2
+     - Four lines committed with their copies queued sit in four ways,
+       each with a partial and a held entry on one doubleword of one bank.
+       The partial entries were created in the reverse order of the snoops
+       and before every held entry. The merge buffer ranks the bank's
+       urgent entries by creation, so the held writes of the younger lines
+       go first and the oldest snoop's second beat reaches the port at
+       ``c+16``.
+     - high, bound
+     - The order of the bank picks no longer reaches the snoop data,
+       because no slot waits for a drain. The creation order of urgent
+       entries is kept, and it sets only when a slot frees its credit.
+     - ``snoop_bound_four_ways`` on both tops, which snoops four such
+       lines of one set in every order. ``snoop_rank`` on both tops, and
+       ``snoop_rank_hart1`` and ``snoop_rank_both_harts`` on rbh_top_smt2,
+       drive the case above with the first copy kept queued by refill
+       beats into its way.
+   * - RS-3
+     - Microarchitecture gave 14 as the measured second beat of the
+       committed-copy burst and 16 in the text above it, so a testbench
+       writer could not tell which figure a test should expect.
+     - low, documentation
+     - The section gives one derived bound and a table of measured
+       figures, each with its test.
+     - Microarchitecture, section Snoop data bound.
+
+Review of the RTL of the snoop fold, replay chains and copy-A debt
+------------------------------------------------------------------
+
+The RTL of the same three changes (rbh_stpipe, rbh_st_hold, rbh_cache,
+rbh_mshr_alloc, rbh_snoop and their checkers) was then read against the
+interface specification and Microarchitecture. The rows below describe the
+RTL in which a snoop line read takes the merge-buffer bytes of its line
+(Microarchitecture, section Snoop forwarding), so no slot folds the writes
+of its drain into its data or waits for a drain. A row with no test in the
+last column is a reading of the RTL only. Every new control flop is reset,
+both port readies are still driven from flops, and the reading found no
+deadlock in the closure, the debt or the late pick of bounced entries. The
+forwarded bytes are those that the drain leaves in the array, because no
+merge-buffer write is granted on the way of a line read in its cycle and no
+store joins the line after P1. The slot keeps the way locked until the drain
+ends, so no refill meets a late write of the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - The start of a closure on a refused load compared the refused load in
+       L1 on set and doubleword index only, not on its hart or line. In
+       rbh_top_smt2 a refused load of hart 1 to another line of that set and
+       doubleword index closed both ports of hart 0 for two cycles while
+       hart 0 streamed one doubleword.
+     - medium, throughput
+     - Fixed. The load pipe passes the hart and doubleword address of the
+       load in L1 from its flops (``ld_tag_hart_oh``, ``ld_tag_dwa``), and
+       the store pipe starts the closure only when both match the port store
+       in S0.
+     - ``same_dw_chain_other_hart`` on rbh_top_smt2.
+   * - RR-2
+     - The checker ``a_lr_after_drain`` checked that the copy read of a
+       snoop slot waits for its drain. No read waits for a drain now, and
+       the checker is gone, so a fault in the forwarded bytes would corrupt
+       the snoop data or the clean copy.
+     - medium, verification
+     - The checker ``rbh_snoop_fwd_sva`` of the cache body checks the data
+       of a slot that needs the line as it is now. ``a_fwd_equals_writes``
+       lays every merge-buffer write of the slot's set and way over the raw
+       read until the drain ends and compares the result with the slot
+       data, and ``a_fwd_nothing_left`` checks that no byte is laid over a
+       read whose line has no entry left. For a slot that reads the clean
+       copy alone, ``a_copy_equals_writes`` compares the copy that the
+       write-back buffer captures with the same replay, and
+       ``a_copy_equals_line`` checks that a read without held entries
+       forwards the same bytes to the copy and to the line. A copy read
+       beside held entries of its line is checked by the tests alone.
+     - The assertions run in every top-level test. The directed snoop tests of queued clean
+       copies compare each snoop's data with the model, the directed
+       clean-copy tests compare the WriteBackKeep data with the line before
+       TBEGIN, and ``random_clean_copy_snoops`` compares the data of every
+       snoop with the reference model at its acceptance.
+   * - RR-3
+     - New paths cross units in one cycle: the snoop slot registers through
+       the oldest pick (``snp_lr_set``, ``snp_lr_way``, ``snp_lr_held``)
+       into the byte selects of every merge-buffer entry and the forwarding
+       registers of rbh_st_smb, and the data macros through the forwarding
+       byte select of rbh_cache and the first-beat select of rbh_snoop into
+       the data register of rbh_coh. Unit layouts time each side against
+       its own budget only.
+     - medium, timing
+     - None yet. ``make synth`` times these paths across units before
+       placement. Its last run was on the RTL before the forwarding.
+     - ``make synth`` on both tops.
+   * - RR-4
+     - A closure also starts when a load meets a store held for an
+       immediate retry (a lost tag read, a full clean-copy queue), so a
+       store followed by a load of its bytes can close both ports of the
+       hart for up to 16 cycles beside misses, and again on each replay.
+     - low, throughput
+     - None. The interface specification (Replay chains) allows it. The
+       RTL still starts a closure on a load that stops on a store held with
+       no wait or for a load.
+     - No test measures it.
+   * - RR-5
+     - In rbh_top_smt2 the early start matches the load at acceptance and
+       the store at pipe entry, so a pair that waits in the skid registers
+       never matches.
+     - low, throughput
+     - None. The early start still compares the port load accepted in the
+       cycle with the port store in S0.
+     - No test.
+   * - RR-6
+     - The copy-A debt is not set when a waiting eviction is cancelled, it
+       is cleared by a load that is then refused its bank, and it has no
+       hart, so in rbh_top_smt2 the other hart's load can take it.
+     - low, throughput
+     - None. All three still apply. The debt is one flop for both harts.
+       It is set only when a victim read that refused a load fails at
+       victim choice or is cancelled or bounced in the E stage, and any
+       load in L1 that meets no victim read and no copy-A tag write clears
+       it.
+     - No test (``hit_under_bounce`` times one hart at a time).
+   * - RR-7
+     - The closure, the forwarding and the copy-A debt have no cover points
+       among those that ``make coverage`` requires, and no assertion checks
+       the start, keep and reopen rules of Replay chains.
+     - low, verification
+     - None yet. ``a_drain_bound`` checks only the 16-cycle limit of a
+       closure.
+     - None.
+   * - RR-8
+     - The interface specification (Accesses) says that a load never waits
+       at the port for a store of its hart, which a closure contradicts, and
+       its list of replay causes omits an aged merge-buffer operation of the
+       bank.
+     - low, documentation
+     - The interface specification now excepts a closure and lists the aged
+       merge-buffer operation among the replay causes.
+     - None needed.
+   * - RR-9
+     - A test log was committed at the top of the tree.
+     - low, hygiene
+     - Removed, and logs are ignored.
+     - None needed.

@@ -136,7 +136,7 @@ check from reset would find:
   first transaction after the start, and refills never carry it before a
   commit point, so no line holds it at the start. The assertion of this rule
   (no valid line without a W bit holds the marker before the first commit
-  point) was dropped to keep ``isolation_data`` within its time limit. In
+  point) was dropped to keep the DAT-out data tasks within their time limit. In
   ``isolation_wbuf`` the same assertion made cycles 0 to 6 take 62 seconds of
   ``bmc3`` against 2.5 seconds without it, so it is not asserted there either.
 - A start state with valid lines is reached from reset by loads and stores
@@ -187,9 +187,20 @@ never fills or sends its data register.
    * - ``isolation_read``
      - No snoop response carries a line whose W bit is set.
      - A snoop or eviction line read never reads a line with a W bit.
-   * - ``isolation_data``
-     - No data written by a live transaction leaves the cache.
-     - No DAT-out beat carries the marker before a commit point.
+   * - ``isolation_data_wb``
+     - No data written by a live transaction leaves the cache in a clean
+       copy or an eviction.
+     - No DAT-out beat taken from the write-back buffer carries the marker
+       before a commit point.
+   * - ``isolation_data_snoop``
+     - No data written by a live transaction leaves the cache in a snoop
+       response.
+     - No DAT-out beat taken from a snoop slot carries the marker before a
+       commit point.
+   * - ``isolation_data_path``
+     - DAT-out sends the beat that its source gave.
+     - Every DAT-out beat equals the beat that the port engine took from the
+       source named by ``src``.
    * - ``isolation_wbuf``
      - The same, seen in the write-back buffer.
      - No write-back-buffer entry that carries data holds the marker before
@@ -225,11 +236,24 @@ never fills or sends its data register.
 
 A snoop accepted in cycle c is late if it has no SnpResp by cycle c+12 or no
 second data beat by cycle c+14, and the assertion fails in the cycle after.
-Strong isolation is split in three tasks, because the line-read checks need
+Strong isolation is split in five tasks, because the line-read checks need
 only the control logic while the marker checks keep the whole data path
 (about 12,000 latches against 3,000), and because the buffer check costs ten
 times as much as the DAT-out check (80 against 11 seconds of ``bmc3`` up to
 cycle 8).
+
+The DAT-out check is split by source. The harness copies each beat that the
+port engine takes from a snoop slot or from the write-back buffer, the two
+marker checks look at one copy each, and ``isolation_data_path`` checks that
+DAT-out carries the copy of the source it names. A single check on DAT-out
+keeps both data paths in one problem, and it did not reach cycle 11 within
+an hour. ``isolation_data_snoop`` still costs the most per cycle (about 200
+seconds of ``bmc3`` for cycle 9 and over 10 minutes for cycle 10), so it
+runs to a depth of 10, where its event needs 8 and the data task before the
+split ran to 12. No cover point shows whether a snoop whose line read takes
+forwarded merge-buffer bytes can send a beat by cycle 9, so treat the
+forwarding as checked for isolation in simulation only (the isolation checks
+of the testbench and the assertions of the snoop forwarding checker).
 
 Events and their reach
 ----------------------
@@ -336,7 +360,13 @@ its second beat is checked up to 12 cycles after that event.
    * - ``isolation_read``
      - Snoop line read, eviction line read (0)
      - 8
-   * - ``isolation_data``
+   * - ``isolation_data_wb``
+     - DAT-out beats of a clean copy and an eviction (0)
+     - 12
+   * - ``isolation_data_snoop``
+     - DAT-out beat of a snoop (0)
+     - 8
+   * - ``isolation_data_path``
      - DAT-out beats of a clean copy, a snoop and an eviction (0)
      - 12
    * - ``isolation_wbuf``
@@ -398,8 +428,8 @@ line of its own MSHR entry, whose way victim choice excludes while the entry
 is held. This reading is not a proof. A separate ``bmc3`` run with the cover
 point turned into an assertion found no such cycle up to a depth of 23, and
 PDR on the same assertion reached frame 9 in 80 minutes on one core with
-neither a proof nor a counterexample. Both were run by hand, outside
-``make formal``.
+neither a proof nor a counterexample. Neither run is part of ``make
+formal``.
 
 The task ``woken_store`` proves the first steps of that reading for every
 depth, by k-induction at the proof size of the harness. Its assertions carry
@@ -442,8 +472,10 @@ in ``dv/formal/rbh_cache.sby``. Three tasks run at once unless
 (for example ``make formal FORMAL_TASKS=swmr``). The work folders and logs
 are placed under ``build/formal``.
 
-A task fails the target if it runs past its time limit of 3,600 seconds,
-stops with an error, finds a counterexample, leaves a proof undecided, keeps
+A task fails the target if it runs past its time limit of 5,400 seconds,
+counted from the start of sby, because under ``make -j`` sby takes its job
+slots from make and can run the engines one at a time on a two-core machine.
+It also fails if it stops with an error, finds a counterexample, leaves a proof undecided, keeps
 no assertion or cover point, leaves a cover point unreached, or misses one of
 its events. A task listed in ``dv/known_failures.lst`` does not fail the
 target when its failure is the one that its line names, a counterexample
@@ -462,7 +494,8 @@ so under load the last engine can end close to the limit.
      - Engine
    * - ``isolation_read``, ``commit``, ``swmr``, ``snoop``, ``snoop_data``
      - ``abc scorr; dc2; bmc3 -c``
-   * - ``isolation_data``, ``isolation_wbuf``, ``abort``
+   * - ``isolation_data_wb``, ``isolation_data_snoop``,
+       ``isolation_data_path``, ``isolation_wbuf``, ``abort``
      - ``abc dc2; bmc3 -c``
    * - ``flash``
      - ``abc scorr; dc2; pdr``
@@ -497,8 +530,8 @@ run in the task folder, replays the witness with every net of the body::
 Results
 -------
 
-Every task below ran in one ``make formal`` of 844a317, the RTL of the
-shipped tree, inside the ``.ci/run`` of that commit on a clean clone with an
+Every task below ran in one ``make formal`` of 844a317, on the RTL before
+the snoop, write-back order and miss-path changes of the shipped tree, inside the ``.ci/run`` of that commit on a clean clone with an
 empty HOME, on the eight cores of an otherwise idle machine. The runner took
 three tasks at a time beside the test builds of the same ``.ci/run``. The
 run ended with 20 passed (11 tasks and the depth checks of 9), 0 failed and
@@ -664,8 +697,7 @@ hit the entry while its line read was still waiting for the merge buffer. The
 clean copy's line read was requested only in cycle 13, and the snoop beats
 left in cycles 17 and 18. The snoop drains, the bank priority of snoop drains
 over the clean copy over evictions, and the urgent drain of the clean copy
-at the head of its queue are now in place, and with them the task passes at
-its CI depth of 19.
+at the head of its queue are now in place, and with them the task passes.
 
 A snoop can also meet its line's clean copy behind the copies of other
 lines in the clean-copy queue. At proof size the queue holds four copies and

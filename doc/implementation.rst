@@ -17,30 +17,17 @@ ABC area script, and times the netlist at the slow corner against the
 clock pin of one of the block's own flops, which is ideal at 0 ps before a
 clock tree exists. No placement is made, so the slack has no wire delay.
 
-Paths between units are timed only here, because ``make pnr`` lays out each
-unit on its own with port budgets that do not add up across units. Each full
-top must therefore keep at least 10 % of the period (260 ps) of setup slack
-before placement, as room for wire delay. ``syn/report.tcl`` exits with an
+Setup between units is timed only here, because ``make pnr`` lays out each
+unit on its own with setup budgets that do not add up across units (780 ps
+on each side of a port). Each full top must therefore keep at least 10 % of
+the period (260 ps) of setup slack before placement, as room for wire delay. ``syn/report.tcl`` exits with an
 error when the worst setup slack at WC is below that margin, and ``make
 synth`` then fails.
 
-The minimum port budgets do not compose either. Every unit input assumes
-50 ps after the edge, while every unit output is held only to -50 ps, so a
-path from a flop of one unit into a flop of another has neither margin.
-``make synth`` therefore also times the full-top netlist for hold at the BC
-corner, after the setup report, and prints the worst hold path of each pair
-of units. It fails when a path between two unit instances has negative hold
-slack. Each hart's copy of a unit and each data bank count as instances of
-their own, and the tag and bank units of the arrays are told apart. Hold
-within a unit and at the block's ports is not failed here, because the
-unit's own layout repairs and times it at BC with its clock tree. A missing
-BC corner (``CORNERS`` in ``syn/config.mk``) or a missing report fails the
-step.
-
-Note that the clock is ideal in this check. Every flop sees the edge at
-0 ps, so the hold slack says nothing about the skew between the clock trees
-of two units once they are built. The netlist has no wire delay and none of
-the hold buffers of layout, and both only add delay to a path.
+Hold is not timed in ``make synth``. The netlist has an ideal clock and none
+of the hold buffers of layout, and the minimum port budgets compose from one
+unit to the next (section Port budgets), so every path between two units is
+held by the two unit layouts.
 
 In ``make synth`` the Yosys time of rbh_top_st was 7.1 CPU minutes at 79942f6.
 When the ABC area script was adopted at 008dbeb, it took 14 CPU minutes against
@@ -234,15 +221,26 @@ Port budgets
 ~~~~~~~~~~~~
 
 A unit is timed with the port budgets of the top. Each input and output has
-780 ps of the 2,600 ps period outside it, and 50 ps of minimum delay. The
-budgets are taken from the clock pin of one of the unit's own flops
-(``-reference_pin``), because the core, the home node and the APB master
-launch and capture behind a clock tree like ours. Once the unit's tree is
-built, that pin's arrival is the tree's delay at the corner being timed, so
-both sides of every port see the same tree at WC and at BC. A fixed source
-latency on a virtual clock cannot do this, because OpenSTA takes one value
-for both corners (its ``-min`` and ``-max`` latencies are the early and late
-values within one analysis, not per corner).
+780 ps of the 2,600 ps period outside it. The budgets are taken from the
+clock pin of one of the unit's own flops (``-reference_pin``), because the
+core, the home node and the APB master launch and capture behind a clock
+tree like ours. Once the unit's tree is built, that pin's arrival is the
+tree's delay at the corner being timed, so both sides of every port see the
+same tree at WC and at BC. A fixed source latency on a virtual clock cannot
+do this, because OpenSTA takes one value for both corners (its ``-min`` and
+``-max`` latencies are the early and late values within one analysis, not
+per corner).
+
+The minimum budgets are chosen so that they compose. Every input assumes
+that its data changes no sooner than 50 ps after the edge. Every output has
+a minimum delay of 0 ps, so with the 50 ps clock uncertainty its data must
+not change sooner than 50 ps after the edge, which is what the next unit's
+input assumes. A path from a flop of one unit into a flop or macro of
+another therefore meets hold when both unit layouts do, with the clock
+trees of the two units taken as equal. Logic of ``rbh_cache`` between units
+only adds delay. An output driven straight from a flop meets its budget with
+the flop's clock-to-output delay and the output buffer that the flow
+inserts.
 
 With the earlier virtual clock of 350 ps, every output of a unit needed about
 200 ps of hold buffers at BC (about 2,600 in rbh_snoop at 191f9d4). With the
@@ -266,7 +264,7 @@ Floorplan of the arrays
 Every pin of the ``fakeram7`` macros lies on one vertical edge, on M4, and
 the macro blocks M1 to M4. Where the macro placer put the 22 RAMs of the
 arrays as one unit, detailed routing did not converge, so
-``syn/arrays_floorplan.tcl`` places the RAMs of both array units by hand as
+``syn/arrays_floorplan.tcl`` places the RAMs of both array units at fixed positions as
 ``MACRO_PLACEMENT_TCL``, with every pin edge turned to an open channel. The
 rows keep 4.32 um clear of each RAM on its left and right and 2.16 um above
 and below.

@@ -291,13 +291,13 @@ plain one.
      - Driven from
    * - ``s_ld_ready``
      - The load pipe's port-open register, its load skid register (two-hart
-       build), the hart's port-hold register and ``rst_n``. The port is open
-       in a cycle when, at the end of the previous one, the replay queue and
-       the wake-up skid register were left empty.
+       build), the hart's port-hold and drain registers and ``rst_n``. The
+       port is open in a cycle when, at the end of the previous one, the
+       replay queue and the wake-up skid register were left empty.
    * - ``s_st_ready``
      - The store pipe's port-open register, its store skid register
-       (two-hart build), the hart's port-hold register and ``rst_n``. The
-       port is open when the merge buffer and the held-store buffer have
+       (two-hart build), the hart's port-hold and drain registers and
+       ``rst_n``. The port is open when the merge buffer and the held-store buffer have
        room for every store in flight plus the next ones, counted as if no
        store in flight had left, and no wake-up, held store or allocation tag
        write waits for the pipe while the port could take a store (see `Held
@@ -314,7 +314,8 @@ tag lookup also closes the store port for the next cycle, and it is written in
 the cycle that the port leaves free. In the two-hart build both harts can see
 ready high in the same cycle and both can be accepted. A request that cannot
 enter its pipe at once then waits one cycle in the skid register of its
-channel (see `Two-hart build`_).
+channel (see `Two-hart build`_). Both ports of a hart also close while a
+replay chain of the hart drains (see `Replay chains`_).
 The store port also stays closed while fewer than three write-back-buffer
 entries are free of reservations, because every transactional store reserves
 one entry in its acceptance cycle for a possible clean copy.
@@ -346,8 +347,9 @@ entry`_). Every latency of an access is counted from its entry cycle.
 
 A load that hits responds exactly 3 cycles after entry unless it is
 replayed. A load is replayed when it loses its data bank or the tag lookup to
-a snoop line read, a refill write, an eviction or clean-copy line read or an
-allocation, when an older store of its hart to overlapping bytes has not yet
+a snoop line read, a refill write, an eviction or clean-copy line read, an
+allocation or a merge-buffer read or write to another set of the bank that
+was refused 14 times or drains a snooped line, when an older store of its hart to overlapping bytes has not yet
 been performed, when it needs an MSHR or an MSHR slot and none is free, and in
 the two-hart build when it hits the other hart's write-set line. A store that
 hits a line held unique responds 3 cycles after entry unless it is held (see
@@ -373,8 +375,9 @@ store per cycle (in total over both harts in the two-hart build), and every
 load responds 3 cycles after entry. This holds for stores with full and
 partial byte enables to random banks, for back-to-back byte stores to one
 doubleword, and for loads and stores of one hart to one doubleword in either
-order and at any distance. A load never waits at the port for a store of its
-hart, and a store never waits for a load.
+order and at any distance. Outside a closure of `Replay chains`_, a load
+never waits at the port for a store of its hart, and a store never waits for
+a load.
 
 A replayed load still returns the bytes of the stores of its hart that were
 accepted before it and none of a later one. A later store to overlapping bytes
@@ -462,6 +465,38 @@ those cycles. While held stores are ready to retry, the oldest of them
 therefore enters the store pipe within 12 cycles, and a store wake-up that
 could not enter does so within 13 cycles. Only cycles in which the store
 merge buffer has room count toward both bounds.
+
+Replay chains
+~~~~~~~~~~~~~
+
+When a load replays, a later store of its hart to its bytes is held until the
+load has read (see `Accesses`_). When the later loads read the bytes of that
+store as well, they replay on it, the stores after them are held for these
+loads, and the loads and stores of the hart keep waiting on each other for as
+long as new ones enter. To end such a chain, the cache closes both ports of
+the hart (``s_ld_ready`` and ``s_st_ready`` low) while it drains.
+
+A closure starts in the cycle after either of these events:
+
+- a load of the hart is refused its tag lookup or data bank in the cycle
+  after it entered the load pipe, while a store of the hart to that
+  doubleword enters the store pipe and a load of the hart to that
+  doubleword is accepted (in the two-hart build it can still wait in the
+  skid register),
+- a load of the hart replays on an older store of its hart that is held for
+  an older load or for a retry at once, or that is held so in that cycle.
+
+The closure then lasts as long as the hart has a store held for an older
+load, or held for a retry at once and not behind an older held store of its
+line that waits for an MSHR or an MSHR slot. A closure started by a refused
+load lasts at least two cycles. A closure ends after 16 cycles in a row, and
+the ports then stay open until a cycle passes without a new start, because
+the older load can itself wait for a refill.
+
+A stream of one load and one store of one hart to one doubleword in every
+cycle thus takes at most 8 cycles more than its length at each port for every
+load of it that is refused. Note that one miss to another line of the set
+can refuse more than one load of the stream.
 
 Uncacheable accesses
 ~~~~~~~~~~~~~~~~~~~~

@@ -64,7 +64,8 @@ Pipelines and their cycles
    * - 3
      - L3: registered response
      - S3: registered response
-     - P3: abort point of a conflicting hart, line read started
+     - P3: abort point of a conflicting hart, line read started and the
+       merge-buffer bytes of the line registered
    * - 4+
      -
      -
@@ -109,8 +110,8 @@ These rules settle every case where two pipes touch one line in one cycle.
   with ``stm_line``, ``ssq_*`` one cycle late), not hit ways, so the late hit
   and perform decisions never reach the allocation. A victim in an invalid
   way is never cancelled, and woken requests never touch a victim because
-  their way is held. The waiting eviction (see `Misses, wake-ups and MSHR
-  slots`_) is checked in the same way in every cycle it waits. A hit seen in
+  their way is held. The waiting eviction (see `MSHR allocation`_) is
+  checked in the same way in every cycle it waits. A hit seen in
   a cycle in which the other eviction owns the event ports is kept and
   cancels the eviction at its next turn.
 - Commit and abort points. A snoop in P2 in the commit-point cycle of hart
@@ -193,8 +194,8 @@ RAM ports and arbitration
    * - Resource
      - Priority, highest first
    * - Tag copy A
-     - victim tag read (``vt``) after waiting 20 cycles for loads, allocation
-       tag write, load, victim tag read
+     - victim tag read (``vt``) unless a load holds it off, allocation tag
+       write except against the first port load that meets it, load
    * - Tag copy B
      - allocation tag write that has waited four cycles unless
        ``st_tag_commit_prio``, store, allocation tag write. The store pipe
@@ -247,32 +248,37 @@ per cycle (snoop, then clean copy, then eviction). A snoop can wait for the
 data of a clean copy, so the clean-copy read goes ahead of an eviction.
 
 The snoop pipe reports every way in which a response slot drains its line or
-waits for its line read (``snp_drain_ways``, one bit per way for all sets).
-A refill beat for such a way stays in the refill buffer with its credit, and
-a clean-copy or eviction line read of such a way waits, so the drained
-entries and the snoop line read never wait for their macros. The mask comes
-from the slot registers, so it adds only a way select to the grant. The
-unit whose read was
-granted captures ``line_rdata``: the snoop pipe into its response slot, and the
-wbuf for eviction and clean-copy reads on the capture strobe
+waits for its line read (``snp_drain_ways``, one bit per way for all sets). A
+refill beat for such a way stays in the refill buffer with its credit, and a
+clean-copy or eviction line read of such a way waits, so the drained entries
+and the snoop line read never wait for their macros. The mask comes from the
+slot registers, so it adds only a way select to the grant. The unit whose read
+was granted captures ``line_rdata``: the snoop pipe into its response slot,
+and the wbuf for eviction and clean-copy reads on the capture strobe
 (``wbe_cap_*``, ``cc_cap_*``) that the MSHR or the store pipe asserts in that
-cycle.
+cycle. After a snoop line read, ``rbh_cache`` lays the merge-buffer bytes of
+the line over ``line_rdata`` before either unit sees it (see `Snoop
+forwarding`_).
 
 A snoop that invalidates a dirty line reads it after the end of P2. Until that
-read is granted, the snoop pipe reports the way in ``snp_lock_mask`` for the
-victim set, and the MSHRs treat it like a way locked by a clean-copy read, so
-no refill overwrites the data before the snoop has taken it.
+read is granted and the drain of the line has ended, the snoop pipe reports
+the way in ``snp_lock_mask`` for the victim set, and the MSHRs treat it like a
+way locked by a clean-copy read, so no refill overwrites the line before the
+snoop has read it and the merge-buffer entries of the line have written.
 
-A line read is requested only when the store merge buffer holds no entry for
-that set and way that must be written first. The requester drives
-``*_drain_*`` with the line, and ``*_drain_busy`` stays high until those
-entries have written. The snoop pipe drives one drain for each response slot
+An eviction or clean-copy line read is requested only when the store merge
+buffer holds no entry for that set and way that must be written first. The
+requester drives ``*_drain_*`` with the line, and ``*_drain_busy`` stays high
+until those entries have written. The clean-copy queue drains the line at its
+head in this way. The snoop pipe drives one drain for each response slot
 (``snp_drain_*`` carries one set, way, valid and busy bit per slot), so every
-snoop that waits for a line read has its line drained at once, and the oldest
-slot whose line has drained reads it in the next grant. The clean-copy queue
-drains the line at its head in the same way. A snoop line read of a line
-whose clean copy is still queued is also the read of that copy (see `Clean
-copies and snoops`_).
+snoop that takes data has its line drained at once. No slot waits for the
+drain. It reads its line once and takes the bytes of the entries that have
+not written yet from the merge buffer (see `Snoop forwarding`_). After the
+read, of the line or of its clean copy, the slot keeps the drain, and with it
+the way lock, until ``snp_drain_busy`` drops, and only then frees its credit.
+A snoop line read of a line whose clean copy is still queued is also the read
+of that copy (see `Clean copies and snoops`_).
 
 The entries of a drained line are urgent. On a bank that holds an urgent
 entry, the merge buffer picks its read and its write among the urgent entries
@@ -329,8 +335,10 @@ forwarded bytes. These are the store pipe's ports to it:
      - in
      - bytes forwarded to the load in L2, below the bytes of S2
 
-The bank requests, the line drains and the forwarding address go between the
-merge buffer and the arrays, the snoop, the MSHRs and the load pipe directly.
+The bank requests, the line drains, the load forwarding address and the
+snoop line read with its forwarded bytes (see `Snoop forwarding`_) go between
+the merge buffer and the arrays, the snoop, the MSHRs and the load pipe
+directly.
 
 Entries are reserved at S0 and filled at S2, so S2 never waits for one. An
 entry holds set, way, doubleword, byte mask, data, hart, a transactional flag
@@ -340,8 +348,7 @@ Transactional entries of a hart become plain at its commit point and are
 discarded at its abort point. A clean-copy push drains only the entries of its
 line that are older than the push. Entries created after the push carry the
 hold flag until the clean-copy read is done. A held entry may already read its
-doubleword, but it writes only after the hold clears, so a snoop that waits
-behind the clean copy finds only the write left. Entries for one doubleword
+doubleword, but it writes only after the hold clears. Entries for one doubleword
 write in creation order.
 
 Two entries of one doubleword do not each need a read. When the only older
@@ -361,10 +368,10 @@ every drain (``snp_drain_*``, ``ev_drain_*`` and the clean-copy line) and
 registers the result as its urgent flags, so an entry turns urgent in the
 second cycle of a drain. The busy outputs (``snp_drain_busy``,
 ``ev_drain_busy`` and ``smb_cc_busy``) still compare in the cycle itself,
-because the line read must never pass an entry of its line. No drain input
-reaches a bank request in its own cycle. In the first cycle of a drain the
-bank picks stay as they were, which can delay the line read by one cycle.
-The snoop data bound of the interface specification leaves room for it.
+because an eviction or clean-copy line read must never pass an entry of its
+line. No drain input reaches a bank request in its own cycle. In the first
+cycle of a drain the bank picks stay as they were, which can delay such a
+read by one cycle.
 
 For every pair of entries, a rank bit per kind (read or write) tells whether
 the other entry goes first, either by a higher drain class or by the same
@@ -379,25 +386,30 @@ an entry created in that cycle, so only the way match of the tag compare is
 left for L2.
 
 A merge-buffer entry may point at a way whose line has become invalid only
-while a line read of that way is still pending, and no way is refilled while
-an entry still points at it. The merge-buffer line checker of the cache body
-asserts both whenever a store in S2 reads the state of an entry's set. Each exit point meets this
-rule as follows:
+while a snoop slot or a queued clean copy keeps that way locked. No way is
+refilled, and no invalid way is chosen as a victim, while an entry still
+points at it. The merge-buffer line checker of the cache body asserts the
+first rule whenever a store in S2 reads the state of an entry's set, and the
+second in every cycle. Each exit point meets these rules as follows:
 
-- An eviction and a snoop that takes data drain the entries of the line
-  before the line read, and the way stays locked until the read is granted.
+- An eviction drains the entries of the line before its line read, and the
+  way stays locked until the read is granted. A snoop that takes data reads
+  the line, or its clean copy, at once and keeps the way locked until the
+  entries of the line have written.
 - An abort point discards every transactional entry of the hart in the same
   cycle in which its write-set lines become invalid. The plain entries of such
   a line that are older than the line's first transactional store are older
-  than its clean-copy push, which drains them before its line read and keeps
-  the way locked until then.
+  than its clean-copy push. The queued copy keeps the way locked. The queue
+  drains these entries before its own copy read, and a snoop that reads the
+  copy first keeps the way locked until they have written.
 - A plain store that performs on a write-set line of its own hart has an
   undefined outcome. Its entry is marked and is discarded at the hart's abort
   point like a transactional one, and such a store does not perform in the
   abort-point cycle itself but is held.
 - A line with a merge-buffer entry is dirty, so a snoop that invalidates it
-  takes data and drains first, unless the line is in a write set. Then the
-  snoop aborts the hart and the abort point applies.
+  takes data and keeps the way locked until the line has drained, unless the
+  line is in a write set. Then the snoop aborts the hart and the abort point
+  applies.
 
 The held-store buffer keeps addresses, not ways, and a store in S2 takes its
 way from the lookup of that cycle, with the snoop of the same cycle applied
@@ -415,8 +427,8 @@ Clean copies and snoops
 The clean-copy queue (``rbh_st_ccq``) holds up to four copies still to be
 read, in push order, and at most one per line. Its head drains its line and
 reads it at clean-copy priority, below refill beats and never in a way that a
-snoop drains. The read is captured by
-the write-back buffer in the next cycle (``cc_cap_*``).
+snoop drains. The read is captured by the write-back buffer in the next cycle
+(``cc_cap_*``).
 
 A snoop line read of a line whose copy is queued reads that copy as well,
 wherever the copy stands in the queue. The snoop pipe names the slot on
@@ -433,25 +445,73 @@ any entry of an invalid line.
 
 An abort turns its hart's queued copies into write-backs, and its write-set
 lines become invalid, while the copies stay queued until they are read. A
-snoop that finds its line invalid in P2 therefore names the copy by the ID
-of its write-back entry (``snp_copy_by_id``, ``snp_copy_id``). In P3 the
-queue matches that ID and returns the copy's set and way
-(``snp_copy_set``, ``snp_copy_way``), which the slot keeps, and from then on
-the slot works as below. The way stays locked by the queue entry. When no
-entry holds the ID, the copy has already been read and the slot waits for
-the buffer. While the queue reports a copy of the slot's line
-(``snp_copy_present``), the slot drains its line with ``snp_drain_copy``,
-which leaves the held merge-buffer entries out of ``snp_drain_busy``, and its
+snoop that finds its line invalid in P2 therefore names the copy by the ID of
+its write-back entry (``snp_copy_by_id``, ``snp_copy_id``). In P3 the queue
+matches that ID and returns the copy's set and way (``snp_copy_set``,
+``snp_copy_way``), which the slot keeps, and from then on the slot works as
+below. The way stays locked by the queue entry. When no entry holds the ID,
+the copy has already been read and the slot waits for the buffer. While the
+queue reports a copy of the slot's line (``snp_copy_present``), the slot's
 next line read is the copy read. The copy read waits until the cycle after P3,
 because a snoop of a live write-set line aborts its hart in P3 and the W bits
-of the line stay set until then. The array then holds the line as it was
-before the transactional store that pushed the copy, because every byte
-written since that push is in a held entry. A slot that waits for the clean
-copy takes this read as its data and clears its wait for the buffer. A slot
-answered from the array drops the read, and reads the line again once the
-released entries have written. When the queue reads the copy first, the slot
-clears ``copy_wait_reg`` and takes its data from the write-back buffer or
-reads the line as usual.
+of the line stay set until then. It does not wait for the entries older than
+the copy, but it keeps the drain and the way lock until they have written,
+because the line is already invalid and a refill of the way would otherwise
+take their bytes. The write-back buffer captures the read with the bytes of
+the entries that are not held, which is the line as it was before the
+transactional store that pushed the copy. A slot that waits for the clean
+copy takes the same bytes as its data and clears its wait for the buffer. A
+slot answered from the array takes the bytes of the held entries as well, so
+it never reads the line a second time. When the queue reads the copy first,
+the slot clears ``copy_wait_reg`` and takes its data from the write-back
+buffer or reads the line as usual.
+
+Snoop forwarding
+----------------
+
+A snoop line read never waits for the merge buffer. In the cycle of the read
+the merge buffer selects the entries of the read's set and way, leaving out
+transactional and write-set entries, and for each byte keeps the youngest
+selected entry of its doubleword (by ``dep_reg``). It registers two results,
+each a byte mask and the data of the eight doublewords:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Entries taken
+   * - ``copy_fwd_*``
+     - Every entry without the hold flag, which is the line as it stood at
+       the push of a queued clean copy.
+   * - ``line_fwd_*``
+     - The entries above, and the held entries when the slot was answered
+       from the array (``snp_lr_held``), which is the line as it is now.
+
+In the next cycle ``rbh_cache`` lays ``line_fwd_*`` over ``line_rdata`` for
+the snoop pipe and ``copy_fwd_*`` for the write-back buffer. Both masks are
+registered from the read request, so they are clear after eviction and
+clean-copy reads. The merge buffer's forwarding mux ends in a register, so
+the forwarding adds one byte select between the data macros and the units
+that capture the read.
+
+The result is the line that the drain leaves in the array. No entry of the
+line writes in the cycle of the read, because the read holds the macros of
+its way in every bank, and an entry that wrote earlier is in the read data.
+No store joins the line after P1, because a store in S2 beside the snoop's P2
+no longer finds the line unique. The entries of a line on one doubleword
+write in creation order, so the youngest byte is the last one written. A
+held entry writes only after the copy read, so neither the read data nor the
+copy bytes contain it.
+
+The slot data is complete in the capture cycle, and the drain goes on beside
+the data beats. The checker ``rbh_snoop_fwd_sva`` replays every merge-buffer
+write of a slot's set and way onto the raw read until the drain ends, and
+asserts that the result equals the slot data (``a_fwd_equals_writes``). For
+a slot that read only the clean copy, it also asserts that the result equals
+the copy that the write-back buffer captured (``a_copy_equals_writes``). A
+read that leaves the held entries out must forward the same bytes to both
+(``a_copy_equals_line``).
 
 Snoop data bound
 ----------------
@@ -459,109 +519,136 @@ Snoop data bound
 The interface specification (section Snoop timing) bounds the second data
 beat of a snoop at 14 cycles after acceptance. A snoop is accepted in P0
 (cycle ``c``), and ``rbh_coh`` registers every DAT-out beat, so a beat that
-the snoop pipe sends in cycle ``t`` is seen at the port in ``t+1``. With the
-credits available, the second beat is seen no later than the sum of these
-terms. A drain step is a read of a partial entry, the merge in the next
-cycle and the write one cycle later, after which the busy output drops.
+the snoop pipe sends in cycle ``t`` is seen at the port in ``t+1``. Every
+slot must therefore send its second beat by ``c+13``, with the credits that
+the specification names.
+
+One slot alone
+~~~~~~~~~~~~~~
+
+A slot answered from the array reads its line in P3 (``c+3``), and its
+SnpResp leaves in the same cycle. The read is captured with the forwarded
+bytes in ``c+4``, and the first beat leaves from ``line_rdata`` in that cycle.
+A copy read waits one cycle longer, because a live write-set line keeps its
+W bits until the abort point in P3 and a slot found by its write-back entry
+learns its set and way in P3. A slot answered from the write-back buffer
+with its data present reads the buffer in P2. A slot whose copy the
+clean-copy queue reads first takes the data from the buffer's read port
+instead. Any other slot holds the copy's way in ``snp_drain_ways`` from P3
+on, so only a slot found by its write-back entry can have its copy read by
+the queue as late as P3. From P4 on every slot reads the copy itself. The
+buffer then captures the queue's read in ``c+4`` and reports the data in
+``c+5``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 14 36
-
-   * - Term
-     - Cycles
-     - Condition
-   * - P0 to P2, answer recorded in the slot
-     - 3
-     -
-   * - Drain driven in P3, entries of the line urgent from the next cycle
-     - 1
-     -
-   * - Drain of the line
-     - 3
-     - one partial entry per doubleword, the banks in parallel
-   * - Line read granted as the busy output drops
-     - 0
-     -
-   * - Capture, ready flag, first and second beat
-     - 3
-     -
-   * - DAT-out register of ``rbh_coh``
-     - 1
-     -
-   * - Set and way of a copy found by its write-back entry
-     - 1
-     - line invalid in P2 with its copy queued (after an abort)
-   * - Second read of a line with a queued copy
-     - 2
-     - snoop answered from the array (the copy's transaction has committed),
-       the write of the released entries and the read
-   * - Further entry of the line on one doubleword
-     - 1 each
-     - the entry folds into the older one or copies it when that one is full
-   * - Line read of another response slot
-     - 1 each
-     - when it takes the drained line's way during the drain, or the cycle
-       of the line read
-
-The following add nothing. Refill beats, clean-copy head reads and eviction
-line reads are held off every way in which a slot drains (``snp_drain_ways``),
-so the drained entries and the line read always find their macros free. The
-merge-buffer entries of other lines and the loads of the bank yield to the
-drained entries, which mark their banks aged. The copies queued ahead of the
-line's own copy are skipped, because the snoop line read is the copy read.
-The copy read never comes before ``c+4``, which is within the drain of a line
-with a partial entry. A held entry never reads its doubleword after the copy
-read, because it has read it early, or copies it from the full older entry,
-or folds the older entry in.
-
-This gives the following bounds, with no line read of another slot.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 14 26
+   :widths: 55 15 15 15
 
    * - Case
+     - Read
+     - First beat
      - Second beat at the port
-     - Margin
-   * - Copy of a live write-set line, or a dirty line answered from the
-       array
-     - ``c+11``
-     - 3
+   * - Answered from the array, with or without merge-buffer entries
+     - ``c+3``
+     - ``c+4``
+     - ``c+6``
+   * - Copy of a live write-set line
+     - ``c+4``
+     - ``c+5``
+     - ``c+7``
    * - Copy of a line already invalid in P2, found by its write-back entry
-     - ``c+12``
-     - 2
-   * - Line answered from the array with its copy still queued, also with a
-       held entry on the doubleword of an older entry
-     - ``c+13``
-     - 1
+     - ``c+4``
+     - ``c+5``
+     - ``c+7``
+   * - Line answered from the array with its copy still queued
+     - ``c+4``
+     - ``c+5``
+     - ``c+7``
+   * - Copy found by its write-back entry and read first by the queue
+     - ``c+5`` (buffer)
+     - ``c+6``
+     - ``c+8``
 
-A further entry of the line on one doubleword, which needs a change of class
-between the stores to it (a plain store on a write-set line of its own hart,
-whose outcome the interface specification leaves undefined, or a second
-clean-copy push of the line), adds one cycle to any case. Each line read of
-another slot that meets the drain or the line read adds one, and a slot
-answered from the array with its copy queued makes two line reads. The
-proof-size build has two slots, so the last case with the line read of the
-other slot gives ``c+14``. The derivation does not rule out further terms
-meeting the last case, or up to three other slots with up to six line reads
-in the shipped builds, which exceed the bound. No run has shown them.
+The following add nothing. A snoop line read is granted in every cycle in
+which it is requested, ahead of refill beats, clean-copy and eviction reads
+and every merge-buffer operation on its way. The copies queued ahead of the
+line's own copy are skipped, because the snoop read is the copy read. The
+number of merge-buffer entries of the line, their doublewords and their
+order in the bank picks change only the time at which the drain ends, which
+frees the slot's credit but does not hold its data.
 
-``make dir-st`` and ``make dir-smt2`` measured the second beat at the port
-at most 11 cycles after acceptance in the 44 runs of ``snoop_queued_copies``,
-at most 12 in the 24 runs of ``snoop_after_abort_copy`` (copy found by its
-write-back entry, half of the runs with six refills into its way), and at
-most 10 in the 12 runs of ``snoop_drain_refill_way`` (refill beats into the
-drained way during the drain). ``snoop_copy_worst`` (``make dir-smt2``)
-measured 12, the first case of the table plus the line read of the older
-slot. The 11 of ``snoop_queued_copies`` is the first case of the table,
-behind four partial entries on the drained way and a load in every cycle.
-The system test ``random_clean_copy_snoops`` measured at most 9 cycles over
-330 bounded snoops with ``make tb-st`` and at most 11 over 605 with ``make
-tb-smt2``. The case of a committed line with its copy still queued and a
-held entry on the doubleword of an older entry is driven by
-``snoop_commit_queued_copy`` (``make dir-st``), which measured 13
-cycles over its 10 runs.
+Slots together
+~~~~~~~~~~~~~~
+
+The four response slots share the line-read port at one read per cycle, the
+RSP channel at one response per cycle and DAT-out at one beat per cycle. Each
+goes to the oldest slot that is ready, and each slot uses the line-read port
+once and RSP once. An older slot therefore delays a younger one by at most
+one cycle. A younger slot delays an older one only through the read port of
+the write-back buffer, which goes to the snoop in P2 first, so only a slot
+that waits for the buffer, and by one cycle for each younger snoop. Let
+``E`` be the cycles from acceptance to the first cycle in which a slot alone
+can send its first beat. From the table, ``E`` is at most 5 for a slot that
+reads its line and 6 for one that waits for the buffer.
+
+Take a slot ``j`` and the last cycle ``t0`` before its second beat in which
+DAT-out was idle or carried a beat of a younger slot. Every beat from ``t0``
+to the second beat of ``j`` belongs to one of ``n`` slots that are ``j`` or
+older and whose data was complete in ``t0`` or later. Let ``s`` be the oldest
+of them, accepted in cycle ``a``. The ``n`` slots were accepted in different
+cycles, so ``j`` was accepted in ``a+n-1`` or later, and its second beat
+leaves by ``t0+2n-1``. Slot ``s`` is ready by ``a+E`` alone and later by one
+cycle for each older slot in flight, of which there are at most ``4-n``, so
+``t0`` is at most ``a+E+4-n``. The second beat of ``j`` then leaves by
+``a+E+3+n``, which is at most ``E+4 = 9`` cycles after the acceptance of
+``j``, and is seen at the port 10 cycles after it. When ``s`` waits for the
+write-back buffer, the younger slots of the ``n`` can delay it as well, so
+``s`` is ready by ``a+6+3`` and the second beat of ``j`` leaves by
+``a+8+2n``, which is at most 13 cycles after the acceptance of ``j``. It is
+seen at the port 14 cycles after it, which meets the bound with no margin.
+A slot that frees and takes a new snoop inside this window must first return
+its credit, which moves the new acceptance later by more than its two beats.
+
+Measured bound
+~~~~~~~~~~~~~~
+
+The second data beat at the port, in cycles after acceptance, is the
+largest over the seeds of each test of ``make dir-st``, run on the RTL of
+this section. Every figure is within the 10 cycles derived above for slots
+that read their lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Test
+     - Largest
+   * - ``snoop_queued_copies``
+     - 7
+   * - ``snoop_queued_copies_full``
+     - 9
+   * - ``snoop_after_abort_copy``
+     - 8
+   * - ``snoop_drain_refill_way``
+     - 7
+   * - ``snoop_commit_queued_copy``
+     - 7
+   * - ``snoop_commit_copy_burst``
+     - 9
+   * - ``snoop_bound_commit_burst``
+     - 10
+   * - ``snoop_bound_four_ways``
+     - 10
+   * - ``snoop_bound_mixed_slots``
+     - 10
+   * - ``snoop_bound_class_change``
+     - 10
+   * - ``snoop_bound_refill_traffic``
+     - 9
+   * - ``snoop_rank``
+     - 10
+   * - ``snoop_bound_random``
+     - 10
 
 Wbuf reservations
 -----------------
@@ -674,6 +761,206 @@ held-store buffer needs more entries than an exact count would. With 8
 entries the port stays open with up to four held stores (three in the
 two-hart build).
 
+MSHR allocation
+---------------
+
+A new entry is visible to the CAM from the cycle after allocation. Its victim
+is found later in a three-stage pipeline shared by the whole MSHR file (tag
+read, victim choice, eviction), which can start a new allocation every cycle.
+Beside the eviction stage sits one waiting-eviction register. Victim choice
+excludes the ways held by entries of its set and the ways in the eviction
+stage and the waiting register, so no way is chosen twice. A victim that finds
+the eviction stage still busy is dropped, and its entry tries again after
+three cycles. A copy-A tag write lets a victim tag read go first, because it
+only has to land before the fill. For the same reason it lets one port load
+(``ld_tag_fresh``) go first (``tw_a_waited_reg``), so the tag writes that
+trail a burst of misses do not make sparse hits behind the burst replay.
+Replayed and woken loads never hold it off, so a write still lands while a
+replay chain keeps the ports closed. The victim tag read in turn waits while a
+load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
+MSHRs on consecutive cycles and is then allocated one per cycle, instead of
+making its own loads replay. Only loads that can still make progress hold the
+read off:
+
+- a woken load (``ld_tag_woken``) always, because its entry has to finish,
+- a fresh load from the port (``ld_tag_fresh``) while an MSHR is free after
+  the load in L2 and the store in S2 have taken theirs.
+
+A replayed load does not hold the read off on its own. When a burst has more
+misses than there are MSHRs, the loads that found no entry replay in nearly
+every cycle and wait for these very allocations, so a wait for them would let
+the reads leave only once every 21 cycles. A hit that loses copy A to a victim
+tag read replays.
+
+A victim tag read that takes copy A from a load of any kind and whose
+allocation then fails owes copy A to the next load (``load_owed_reg``). The
+allocation fails when it is dropped at victim choice, cancelled, or bounced
+off a full waiting register. The next victim tag read waits while a load asks
+and the debt is open, and the debt is cleared when a load asks for copy A
+while neither a victim tag read nor a copy-A tag write does.
+This keeps a hit moving while the MSHRs are full and their evictions bounce
+because the home withholds its write-back acknowledgments. The victim tag read
+is then retried in nearly every cycle, and without the debt a replayed hit
+would wait for the acknowledgments. An allocation that succeeds owes nothing,
+so a burst of misses is still allocated one per cycle. ``rbh_mshr_sva``
+rebuilds the debt from the grants and the allocation events, and asserts that
+the victim tag read yields to a load while it is open
+(``a_vt_repays_load``) and to no replayed load otherwise
+(``a_vt_replay_no_hold``).
+
+An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
+and cannot take it in its cycle moves into the waiting register, with its
+entry, set, way, victim tag, kind and signature bits. It cannot take the entry
+while ``wbe_ready`` is low, while its line drains from the merge buffer, or
+while its line read is not granted. The eviction stage is then free for the
+next victim, so a miss that needs no entry (an invalid way or a silent drop)
+is allocated and sends its request while the older eviction waits for the
+home's acknowledgments. The table lists what the eviction stage does with its
+victim.
+
+The signature bits and a kind that depends on the read set
+(``RBH_VK_WB_KEEP``, ``RBH_VK_SILENT``) are taken at victim choice, from R
+bits that clear at the end of a commit or abort point. The eviction stage and
+the waiting register therefore clear the bit of a hart at its commit or abort
+point, including a victim chosen in the point cycle. An insert presented in
+the point cycle itself is dropped by the signature, whose clear wins, so the
+late commit point stays off the insert port. A victim that is left in no read set becomes an ordinary
+eviction, a WriteBackKeep turning into a WriteBackRelease and a silent drop
+into an Evict. An eviction that leaves in the point cycle itself keeps the
+kind of a read-set line, because the line was still in the read set when it
+left. ``rbh_mshr_alloc_sva`` checks that the bits are clear and no insert of
+the hart is made in the cycle after a point, and that the kind matches the
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Event to the entry
+   * - Go
+     - The victim needs no entry, or the waiting register is empty and the
+       entry, the drain and the line read are all available.
+     - ``alloc_done``
+   * - Cancel
+     - A pipe stage holds the victim line (see `Same-cycle rules`_).
+     - ``alloc_fail``, retry after three cycles
+   * - Wait
+     - The victim needs an entry that it cannot take now, and the waiting
+       register is empty.
+     - none, the eviction moves to the waiting register
+   * - Drop
+     - The victim needs an entry and the waiting register is full, which
+       means ``wbe_ready`` is low.
+     - ``alloc_fail``, retry after three cycles
+   * - Hold
+     - The waiting eviction owns the event ports.
+     - none
+
+An entry whose eviction is dropped this way is marked as bounced until the
+waiting register empties, and the tag read picks it only when no unmarked
+entry is ready. Round robin applies within each group. A miss that can
+proceed, such as one to a free way, then enters the pipe in its first ready
+cycle instead of waiting behind up to 15 retries that must bounce again, so
+its read leaves as soon as with the wbuf empty. ``rbh_mshr_sva`` checks the
+order of the pick (``a_bounced_pick_last``).
+
+While the register is full, misses to its set are not picked for a tag read,
+and a victim of that set in victim choice is dropped, as is one of the set
+of an eviction that moves to the register in that cycle. No miss can then
+pass the older eviction in its own set or take its way. A miss to the
+evicted line itself follows the eviction's write-back as before. The victim
+stays valid until the eviction goes, so an access to it hits and cancels the
+eviction, and afterwards the request of a new miss to the line waits while
+the wbuf holds it. Misses to the line of the waiting entry merge into that
+entry as secondaries. An eviction still never takes the last free entry,
+because ``wbe_ready`` needs two unreserved entries (see `Wbuf
+reservations`_).
+
+The waiting register and the eviction stage share the event ports
+(``alloc_done``, ``alloc_fail`` and their ID and way, ``alloc_upd_*`` and
+``sig_ins_*``). The waiting eviction owns them while ``wbe_ready`` is high or
+the eviction stage is empty, and the stage owns them otherwise. The choice
+reads flops and ``wbe_ready`` only, so the victim's set and way reach the
+line decode of ``rbh_arrays`` before the late grant decision. The drain and
+line-read requests (``ev_drain_*``, ``ev_lr_*``) and the wbuf entry request
+(``wbe_*``) name the waiting eviction whenever the register is full. The
+stage's own eviction can then go only if it needs no entry. ``rbh_mshr_sva``
+checks the register (``a_wait_*``).
+
+MSHR requests and wake-ups
+--------------------------
+
+MSHR requests are staged round robin among the entries that are ready to send,
+starting after the entry staged last. The stage takes the next request in the
+cycle in which its request leaves, so requests can leave on consecutive
+cycles. A staged request that ``wbq_hit``
+cancels is staged again only after the other ready entries, so every entry
+waiting to send is staged within ``MSHRS`` picks.
+
+An entry parks a new request in its lowest free slot and records it in an
+age matrix as younger than every live request, so slots freed by wake-ups or
+an abort are used again. A slot freed while the entry wakes its requests
+stays unused until CompAck, which bounds the requests served by one response.
+
+A parked request is wakeable when no older live request of its hart in the
+entry, parked or in flight, is ordered ahead of it. Two requests of one hart
+are ordered when they overlap in bytes of one doubleword and at least one is a
+store. A transactional store is also ordered behind every older plain store
+of its hart, wherever its bytes are. Without that rule a transactional store
+to another doubleword could be performed first, make the line a write-set
+line and push its clean copy, and the plain store performed after it would
+be lost at an abort. Every store of an entry is to one line, so the rule
+costs nothing beyond the order of the stores of one hart across TBEGIN.
+``rbh_mshr_entry_sva`` checks that no transactional store is woken with an
+older plain store of its hart still live in the entry.
+
+The held-store buffer keeps the same order without a rule of its own. A
+store from the port is held behind every held entry of its line and hart,
+in flight or not, and a held store retries only after every older entry of
+its line is in flight. A store in S2 that finds an MSHR entry for its line
+parks in it or is held, and is never performed past a store parked there.
+The two-hart skid registers hold stores of the other hart only.
+
+Each pipe has a wake-up register, loaded with the oldest wakeable request of
+the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and a
+request is in flight from the cycle it is picked. The age and round-robin
+choices do not read ``abort_point``, because it arrives late in the cycle. In
+the abort-point cycle an entry can therefore offer a transactional request of
+the aborting hart, which the abort discards. Such a pick is cancelled after
+the round robin, and that pipe gets no wake-up in the cycle.
+
+The load pipe takes every wake-up (``wkl_valid``) ahead of the replay queue,
+either in the cycle it is offered or, when a port load was promised that
+cycle, later from its skid register (two entries deep in the two-hart build).
+The store pipe accepts one
+when ``wks_ready`` is high, which guarantees a merge-buffer entry, and the
+register holds it until then. A transactional store waiting in that register
+is dropped at the abort point of its hart, because it could otherwise reach
+the store pipe after the abort is acknowledged. A store that waits there while
+its entry yields to a write-back is parked again in its slot (see `Reads and
+write-backs of one line`_). A woken request is in flight until its pipe reports
+``wkf_valid`` in cycle 3 after it entered the pipe, with the MSHR id and slot.
+``wkf_ok`` means it completed (responded, performed or was discarded).
+Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY`` for a lost port, a
+cross-hart or ordering conflict, or a clean copy that cannot be pushed yet,
+``RBH_WKF_ABSENT`` when the line was not found, ``RBH_WKF_SHARED`` when a store
+found it shared) and the request goes back to its slot and is woken again
+later. A woken request never enters the replay queue or the held-store buffer.
+When a woken request comes back with ``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``,
+its entry wakes nothing more. Once every request in flight has come back, the
+entry sends CompAck and then a new request for the line with the same ID, a
+ReadUnique when a store remains and a ReadShared otherwise. The remaining
+requests keep their order and wake after the new fill. An entry whose line
+has a write-back waiting for its CompAck also stops waking, and wakes the
+rest after the CompAck without a new request (see `Reads and write-backs of
+one line`_).
+
+An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
+its Upgrade and its way. From then on it expects refill data and no
+UpgradeGrant, also when the request has not yet left, for example while it
+waits for a write-back of the same line.
+
 Held-store buffer
 -----------------
 
@@ -764,171 +1051,23 @@ is older in its entry, which wakes requests in age order, or has performed.
 A woken store is never blocked by a replayed load, because it was parked only
 when no older overlapping load of its hart was waiting to replay.
 
-A new entry is visible to the CAM from the cycle after allocation. Its victim
-is found later in a three-stage pipeline shared by the whole MSHR file (tag
-read, victim choice, eviction), which can start a new allocation every cycle.
-Beside the eviction stage sits one waiting-eviction register. Victim choice
-excludes the ways held by entries of its set and the ways in the eviction
-stage and the waiting register, so no way is chosen twice. A victim that finds
-the eviction stage still busy is dropped, and its entry tries again after
-three cycles. A copy-A tag write lets a victim tag read go first, because it
-only has to land before the fill. The victim tag read in turn waits while a
-load asks for copy A, for at most 20 cycles, so a burst of misses reaches the
-MSHRs on consecutive cycles and is then allocated one per cycle, instead of
-making its own loads replay. Only loads that can still make progress hold the
-read off:
-
-- a woken load (``ld_tag_woken``) always, because its entry has to finish,
-- a fresh load from the port (``ld_tag_fresh``) while an MSHR is free after
-  the load in L2 and the store in S2 have taken theirs.
-
-A replayed load never holds the read off. When a burst has more misses than
-there are MSHRs, the loads that found no entry replay in nearly every cycle
-and wait for these very allocations, so a wait for them would let the reads
-leave only once every 21 cycles. A hit that loses copy A to a victim tag read
-replays.
-
-An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
-and cannot take it in its cycle moves into the waiting register, with its
-entry, set, way, victim tag, kind and signature bits. It cannot take the entry
-while ``wbe_ready`` is low, while its line drains from the merge buffer, or
-while its line read is not granted. The eviction stage is then free for the
-next victim, so a miss that needs no entry (an invalid way or a silent drop)
-is allocated and sends its request while the older eviction waits for the
-home's acknowledgments. The table lists what the eviction stage does with its
-victim.
-
-The signature bits and a kind that depends on the read set
-(``RBH_VK_WB_KEEP``, ``RBH_VK_SILENT``) are taken at victim choice, from R
-bits that clear at the end of a commit or abort point. The eviction stage and
-the waiting register therefore clear the bit of a hart at its commit or abort
-point, including a victim chosen in the point cycle. An insert presented in
-the point cycle itself is dropped by the signature, whose clear wins, so the
-late commit point stays off the insert port. A victim that is left in no read set becomes an ordinary
-eviction, a WriteBackKeep turning into a WriteBackRelease and a silent drop
-into an Evict. An eviction that leaves in the point cycle itself keeps the
-kind of a read-set line, because the line was still in the read set when it
-left. ``rbh_mshr_alloc_sva`` checks that the bits are clear and no insert of
-the hart is made in the cycle after a point, and that the kind matches the
-bits.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Outcome
-     - Condition
-     - Event to the entry
-   * - Go
-     - The victim needs no entry, or the waiting register is empty and the
-       entry, the drain and the line read are all available.
-     - ``alloc_done``
-   * - Cancel
-     - A pipe stage holds the victim line (see `Same-cycle rules`_).
-     - ``alloc_fail``, retry after three cycles
-   * - Wait
-     - The victim needs an entry that it cannot take now, and the waiting
-       register is empty.
-     - none, the eviction moves to the waiting register
-   * - Drop
-     - The victim needs an entry and the waiting register is full, which
-       means ``wbe_ready`` is low.
-     - ``alloc_fail``, retry after three cycles
-   * - Hold
-     - The waiting eviction owns the event ports.
-     - none
-
-While the register is full, misses to its set are not picked for a tag read,
-and a victim of that set in victim choice is dropped, as is one of the set
-of an eviction that moves to the register in that cycle. No miss can then
-pass the older eviction in its own set or take its way. A miss to the
-evicted line itself follows the eviction's write-back as before. The victim
-stays valid until the eviction goes, so an access to it hits and cancels the
-eviction, and afterwards the request of a new miss to the line waits while
-the wbuf holds it. Misses to the line of the waiting entry merge into that
-entry as secondaries. An eviction still never takes the last free entry,
-because ``wbe_ready`` needs two unreserved entries (see `Wbuf
-reservations`_).
-
-The waiting register and the eviction stage share the event ports
-(``alloc_done``, ``alloc_fail`` and their ID and way, ``alloc_upd_*`` and
-``sig_ins_*``). The waiting eviction owns them while ``wbe_ready`` is high or
-the eviction stage is empty, and the stage owns them otherwise. The choice
-reads flops and ``wbe_ready`` only, so the victim's set and way reach the
-line decode of ``rbh_arrays`` before the late grant decision. The drain and
-line-read requests (``ev_drain_*``, ``ev_lr_*``) and the wbuf entry request
-(``wbe_*``) name the waiting eviction whenever the register is full. The
-stage's own eviction can then go only if it needs no entry. ``rbh_mshr_sva``
-checks the register (``a_wait_*``).
-
-MSHR requests are staged round robin among the entries that are ready to send,
-starting after the entry staged last. The stage takes the next request in the
-cycle in which its request leaves, so requests can leave on consecutive
-cycles. A staged request that ``wbq_hit``
-cancels is staged again only after the other ready entries, so every entry
-waiting to send is staged within ``MSHRS`` picks.
-
-An entry parks a new request in its lowest free slot and records it in an
-age matrix as younger than every live request, so slots freed by wake-ups or
-an abort are used again. A slot freed while the entry wakes its requests
-stays unused until CompAck, which bounds the requests served by one response.
-
-A parked request is wakeable when no older live request of its hart in the
-entry, parked or in flight, is ordered ahead of it. Two requests of one hart
-are ordered when they overlap in bytes of one doubleword and at least one is a
-store. A transactional store is also ordered behind every older plain store
-of its hart, wherever its bytes are. Without that rule a transactional store
-to another doubleword could be performed first, make the line a write-set
-line and push its clean copy, and the plain store performed after it would
-be lost at an abort. Every store of an entry is to one line, so the rule
-costs nothing beyond the order of the stores of one hart across TBEGIN.
-``rbh_mshr_entry_sva`` checks that no transactional store is woken with an
-older plain store of its hart still live in the entry.
-
-The held-store buffer keeps the same order without a rule of its own. A
-store from the port is held behind every held entry of its line and hart,
-in flight or not, and a held store retries only after every older entry of
-its line is in flight. A store in S2 that finds an MSHR entry for its line
-parks in it or is held, and is never performed past a store parked there.
-The two-hart skid registers hold stores of the other hart only.
-
-Each pipe has a wake-up register, loaded with the oldest wakeable request of
-the entry picked round robin, so ``wkl_*`` and ``wks_*`` come from flops and a
-request is in flight from the cycle it is picked. The age and round-robin
-choices do not read ``abort_point``, because it arrives late in the cycle. In
-the abort-point cycle an entry can therefore offer a transactional request of
-the aborting hart, which the abort discards. Such a pick is cancelled after
-the round robin, and that pipe gets no wake-up in the cycle.
-
-The load pipe takes every wake-up (``wkl_valid``) ahead of the replay queue,
-either in the cycle it is offered or, when a port load was promised that
-cycle, later from its skid register (two entries deep in the two-hart build).
-The store pipe accepts one
-when ``wks_ready`` is high, which guarantees a merge-buffer entry, and the
-register holds it until then. A transactional store waiting in that register
-is dropped at the abort point of its hart, because it could otherwise reach
-the store pipe after the abort is acknowledged. A store that waits there while
-its entry yields to a write-back is parked again in its slot (see `Reads and
-write-backs of one line`_). A woken request is in flight until its pipe reports
-``wkf_valid`` in cycle 3 after it entered the pipe, with the MSHR id and slot.
-``wkf_ok`` means it completed (responded, performed or was discarded).
-Otherwise ``wkf_why`` gives the reason (``RBH_WKF_RETRY`` for a lost port, a
-cross-hart or ordering conflict, or a clean copy that cannot be pushed yet,
-``RBH_WKF_ABSENT`` when the line was not found, ``RBH_WKF_SHARED`` when a store
-found it shared) and the request goes back to its slot and is woken again
-later. A woken request never enters the replay queue or the held-store buffer.
-When a woken request comes back with ``RBH_WKF_ABSENT`` or ``RBH_WKF_SHARED``,
-its entry wakes nothing more. Once every request in flight has come back, the
-entry sends CompAck and then a new request for the line with the same ID, a
-ReadUnique when a store remains and a ReadShared otherwise. The remaining
-requests keep their order and wake after the new fill. An entry whose line
-has a write-back waiting for its CompAck also stops waking, and wakes the
-rest after the CompAck without a new request (see `Reads and write-backs of
-one line`_).
-
-An Upgrade entry whose shared copy a SnpInvalidate takes (``snl_valid``) keeps
-its Upgrade and its way. From then on it expects refill data and no
-UpgradeGrant, also when the request has not yet left, for example while it
-waits for a write-back of the same line.
+The store pipe drives the drain registers that close both ports of a hart
+while a replay chain drains (interface specification, section Replay
+chains). ``rbh_st_hold`` reports, per hart, the entries held for ``LOAD`` or
+``NONE`` that follow no entry of their line waiting for ``SLOT`` or ``MSHR``
+(``drain``), and the same entries per slot (``slot_short``). A load in L2
+that ``ldchk_hit`` stops on such an entry, or on the store in S2 while that
+store is pushed with one of these waits, starts a closure. The early start
+compares the hart and doubleword address of the load that ``rbh_cache``
+reports refused in L1 (``ld_refuse``, with ``ld_tag_hart_oh`` and
+``ld_tag_dwa`` from the L1 flops of the load pipe) with the port store in
+S0, and that store's address with the port load accepted in the same cycle
+(``ld_addr``). Byte enables are not compared, so a refused load of the
+doubleword starts a closure even where it does not overlap the store. Each
+hart has a closing flop (``close_reg``) and a counter of closed cycles
+(``count_reg``). ``drain_hold`` is ORed into ``port_hold`` at both pipes, so
+ready still comes from flops, and ``rbh_stpipe_sva`` checks the bound of 16
+cycles (``a_drain_bound``).
 
 Port skid registers
 -------------------

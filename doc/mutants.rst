@@ -295,7 +295,7 @@ shipped tree.
      - rbh_mshr
      - killed
    * - m24
-     - ``rtl/rbh_snoop.v:521``
+     - ``rtl/rbh_snoop.v:652``
      - data
      - const-flip
      - rbh_snoop
@@ -313,7 +313,7 @@ shipped tree.
      - rbh_arrays
      - killed
    * - m27
-     - ``rtl/rbh_snoop.v:476``
+     - ``rtl/rbh_snoop.v:584``
      - data
      - negate-rhs
      - rbh_snoop
@@ -364,9 +364,10 @@ row names the two-hart directed test ``smt2_skid_order``, which kills it.
 Row m22 had lost its line to the change of the load pipe's store check, so it
 left the table earlier, and m31 took its place.
 
-All 30 rows ran in ``make mutants`` in the ``.ci/run`` of 844a317, whose RTL
-is that of the shipped tree. 28 were killed, and m01 and m17 survived and are
-waived.
+All 30 rows ran in ``make mutants`` in the ``.ci/run`` of 844a317 and in the
+run of the test command on 06cfd2a, both on the RTL before the snoop
+forwarding of the shipped tree. Each time 28 were killed, and m01 and m17
+survived and are waived.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of
 the entry just staged, so a request whose staging is cancelled by a write-back
@@ -650,14 +651,14 @@ killing test is given as ``<suite>/<test>``, and every test ran at seed 1.
      - ``dir-st/snoop_signature_shared``
    * - t14
      - rbh_snoop
-     - ``rtl/rbh_snoop.v:216``
+     - ``rtl/rbh_snoop.v:237``
      - ``way_match[i] = snp_st_valid[i] & (snp_tag_rdata[i*TAG_W+:TAG_W] == p2_tag);``
      - ``way_match[i] = snp_st_valid[i] | (snp_tag_rdata[i*TAG_W+:TAG_W] == p2_tag);``
      - killed
      - ``tb-st/random_mixed``
    * - t15
      - rbh_snoop
-     - ``rtl/rbh_snoop.v:254``
+     - ``rtl/rbh_snoop.v:275``
      - ``assign w_live       = |(w_hit & live);``
      - ``assign w_live       = |(w_hit | live);``
      - killed

@@ -328,6 +328,14 @@ Coherence
        4 cycles after the commit event, each in a run of its own.
      - No abort. The snoop carries the committed line with state S or I, and
        its second data beat comes within 14 cycles of acceptance.
+   * - ``snoop_commit_copy_burst``
+     - As ``snoop_commit_queued_copy``, with SnpShared or SnpInvalidate to
+       all four lines accepted in four consecutive cycles, 0 to 4 cycles
+       after the commit event. The four lines sit in one way with their
+       entries on one doubleword, so they share one data macro, and the four
+       slots share DAT-out (both builds).
+     - No abort. Each snoop carries its committed line with state S or I,
+       and each second data beat comes within 14 cycles of acceptance.
    * - ``snoop_drain_refill_way``
      - Lines A, B, C and X are dirty and alone in their sets, so they sit in
        way 0, and a byte store each leaves four partial merge-buffer entries
@@ -340,6 +348,89 @@ Coherence
        to X as in ``snoop_queued_copies``, the data is the line from before
        TBEGIN, the second data beat comes within 14 cycles of acceptance,
        and memory matches the reference model after the flush.
+   * - ``snoop_bound_commit_burst``
+     - Two to four dirty lines alone in their sets (way 0) each get a byte
+       store on doubleword 3 while loads keep that bank busy. Transactional
+       stores to doubleword 3 push their clean copies, X's last, and the
+       transaction commits. SnpShared or SnpInvalidate to every line is
+       accepted back to back from 0 to 2 cycles after the commit event, in
+       every order of the lines, each case in a run of its own (both
+       builds).
+       From seed 2 on, a random gap of 0 or 1 cycle is left between the
+       snoops.
+     - No abort. Every snoop carries the committed line with state S or I,
+       its SnpResp comes within 12 cycles and its second data beat within 14
+       cycles of acceptance, and memory matches the reference model after
+       the flush.
+   * - ``snoop_bound_four_ways``
+     - As ``snoop_bound_commit_burst`` with four committed lines in one set,
+       so each sits in its own way and their entries share bank 3. The
+       partial entries are created in line order, ahead of every held
+       entry, and the lines are snooped in every order, 0 or 1 cycles after
+       the commit event (both builds).
+     - As ``snoop_bound_commit_burst``.
+   * - ``snoop_bound_mixed_slots``
+     - As ``snoop_bound_commit_burst`` with one or two committed lines, and
+       the other slots taken by dirty lines whose own byte stores leave
+       partial entries on bank 3. X's snoop is placed first to last among
+       the four, 0 to 2 cycles after the commit event (both builds).
+     - As ``snoop_bound_commit_burst``.
+   * - ``snoop_bound_class_change``
+     - As ``snoop_bound_commit_burst`` with one or four lines, except that a
+       first transaction pushes the copy of X alone and commits. A plain byte
+       store to doubleword 3 of X follows, and a second transaction pushes
+       the copies of the other lines and a second copy of X, X's last, and
+       commits. X is snooped first or last, 0 to 3 cycles after the second
+       commit event (both builds). On rbh_top_smt2 the loads come from hart
+       1, so they go on through the port holds of hart 0.
+     - As ``snoop_bound_commit_burst``, with the data of both transactions.
+   * - ``snoop_bound_refill_traffic``
+     - Four committed lines, with and without the second copy of X, are
+       snooped back to back with X last. Six held line reads of lines alone
+       in their sets, so refilled into way 0, are served 0 to 5 cycles after
+       the first snoop, and a plain store to another line with random byte
+       enables is presented in every cycle (both builds).
+     - As ``snoop_bound_commit_burst``.
+   * - ``snoop_rank``
+     - Three or four dirty lines of one set, so in three or four ways, each
+       get a plain byte store on doubleword 3 (a partial entry) and a
+       transactional store to its upper bytes (a held entry behind the
+       pushed clean copy), while loads keep bank 3 busy. The partial stores
+       come in the reverse of the snoop order or in snoop order. The
+       transactional stores follow all of them in either order, or each
+       follows its own line's partial store. The transaction commits right
+       after its last store, and SnpShared or SnpInvalidate to every line is
+       accepted back to back in line order 0 to 2 cycles after the commit
+       event. Runs are repeated with six held reads of lines refilled into
+       way 0, the way of the first copy, served 0 to 5 cycles after the
+       first transactional store (both builds, hart 0).
+     - As ``snoop_bound_commit_burst``. The test prints each snoop's second
+       beat and the cycle of each line's WriteBackKeep, and the worst second
+       beat as a ``MEASURE`` line.
+   * - ``snoop_rank_hart1``
+     - As ``snoop_rank`` with every store and the transaction on hart 1 and
+       the loads on hart 0 (rbh_top_smt2).
+     - As ``snoop_rank``.
+   * - ``snoop_rank_both_harts``
+     - As ``snoop_rank`` at 0 or 1 cycle after the commit event, with the
+       partial stores of one hart under the transaction of the other, each
+       way round, and with the lines shared out between two transactions
+       that both commit, each line's partial store coming from the other
+       hart (rbh_top_smt2).
+     - As ``snoop_rank``, with no abort of either hart.
+   * - ``snoop_bound_random``
+     - Six named profiles with fixed seeds (``one_set_one_bank``,
+       ``one_set_mixed_banks``, ``two_sets_one_bank``,
+       ``copies_beside_dirty``, ``three_sets_spaced`` and
+       ``six_lines_one_set``) of 16 runs each. A run takes four to six dirty
+       lines in one to three sets, gives committed lines a partial and a
+       held entry or a held entry alone and the other lines a partial entry,
+       in a random step order, and snoops every line in a random order and
+       operation, 0 to 2 cycles apart, from 0 to 3 cycles after the last
+       commit event. On rbh_top_smt2 every store and transaction comes from
+       a random hart. A third of the runs add the held refills of
+       ``snoop_rank``.
+     - As ``snoop_rank``, with the worst second beat of each profile.
    * - ``read_wb_order``
      - A plain store or a load misses on an absent line, and a transactional
        store joins the miss. The home grants no RSP-out credit until 0, 3, 12
@@ -462,6 +553,68 @@ Coherence
        acceptance, none of the 15 misses responds before the
        acknowledgments are released, and every load value and memory match
        the reference model.
+   * - ``bounce_hit_kinds``
+     - The state of ``hit_under_bounce``, with 16 misses waiting, made by
+       each hart in turn. Every hart then loads a clean line plainly, begins
+       a transaction, loads a dirty line transactionally and presents a
+       transactional store to it. The acknowledgments are released and
+       every transaction commits (both builds).
+     - Every plain and transactional load hit responds within 30 cycles of
+       acceptance. No store is accepted while seven write-backs are open.
+       The commit points come within 3 cycles of TCOMMIT, and every load
+       value and memory match the reference model.
+   * - ``bounce_hit_nearly_full``
+     - As ``bounce_hit_kinds`` with 15 misses waiting, so one MSHR is free.
+       Every hart sends a load miss to an empty set and then loads a clean
+       line. The read delay of a miss to an empty set with the write-back
+       buffer empty is taken first, on each hart (both builds).
+     - The read of the miss to the empty set leaves no later after
+       acceptance than with the buffer empty (interface specification,
+       section Write-back buffer). Every load hit responds within 30 cycles,
+       and load values and memory match the reference model.
+   * - ``bounce_snoops``
+     - With 16 misses waiting, eight snoops arrive: SnpShared to a dirty
+       line, SnpInvalidate and SnpShared to two lines whose
+       WriteBackRelease is held, SnpShared to the line of a waiting miss,
+       SnpInvalidate to dirty lines of a waiting set and of the set whose
+       eviction waits, SnpShared to another line of that set and
+       SnpInvalidate to a clean line. Every hart loads a clean line
+       meanwhile (both builds, misses from each hart in turn).
+     - Answers as the snoop answer table gives, with the data of the array
+       or of the held write-back. Every SnpResp within 12 cycles of
+       acceptance and every second data beat within 14. Load hits within 30
+       cycles, and memory matches the reference model.
+   * - ``bounce_drain_order``
+     - With 16 misses waiting, every hart presents two load misses to empty
+       sets, two plain stores to one doubleword of an absent line and a
+       store miss to another absent line, and the other hart a load miss to
+       the set whose eviction waits. The acknowledgments are released by
+       rising ID (both builds, misses from each hart in turn).
+     - No store is accepted before the release. The waiting miss reads
+       after the release, and the later miss to its set reads after that
+       set's first eviction. Every line is read once, each full set writes
+       back one victim (two for the set with two misses) with its data, and
+       every access answers with the values of the reference model.
+   * - ``bounce_back_to_back``
+     - Seven WriteBackRelease messages held, and in a second run one more
+       miss waiting for an entry. Then 16, or 15 beside the waiting miss,
+       load misses to empty sets on consecutive cycles with 15 REQ credits
+       and a home latency of 60 cycles, from each hart and from the harts in
+       turn. Each burst first runs with the write-back buffer empty (both
+       builds).
+     - The reads leave on consecutive cycles, and the last leaves no later
+       after the first acceptance than with the buffer empty. Load values
+       and memory match the reference model.
+   * - ``full_mshr_hits``
+     - The home holds the reads of 16 load misses to empty sets, made by
+       each hart in turn, and a store miss of the same hart waits for an
+       MSHR. Every hart then makes plain load and store hits, begins a
+       transaction, makes transactional load and store hits and commits,
+       one access at a time (both builds).
+     - Every load and store hit responds 3 cycles after acceptance, the
+       commit point comes within 3 cycles of TCOMMIT, no miss responds
+       before its read is served, and load values and memory match the
+       reference model.
    * - ``snoop_refill_race``
      - A snoop to a line with a read outstanding, before the refill data.
      - Answered as absent, the read completes.
@@ -715,6 +868,220 @@ Transactions
        answered I without data and aborts nothing, and loads and memory
        match the reference model. At least one run of each refill puts the
        abort point between the two beats.
+   * - ``plain_store_before_tbegin``
+     - Line X is absent and the home answers its read 40 cycles after the
+       request. Plain stores to doubleword 2 of X with byte enables ff and
+       0f are presented in consecutive cycles, TBEGIN in the next cycle,
+       then transactional stores to doubleword 3 (ff) and doubleword 2 (94)
+       two and three cycles later. After every response the transaction is
+       aborted by TABORT, the home sends SnpShared X, and plain loads read
+       every doubleword of X (both builds, each hart).
+     - The plain stores are accepted no later than TBEGIN. The clean copy
+       (WriteBackKeep of X) holds both plain stores. The SnpShared is
+       answered I, with that line if it carries data, memory then holds it,
+       and the loads and the final flush match the reference model, so no
+       transactional byte survives the abort.
+   * - ``plain_store_before_tbegin_other_dw``
+     - As ``plain_store_before_tbegin`` with other scripts: the waiting
+       plain store and the transactional stores on different doublewords,
+       a third plain store to another doubleword, three plain stores to
+       one doubleword, and TBEGIN in the cycle of the last plain store.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_before_tbegin_held``
+     - As ``plain_store_before_tbegin`` with four plain stores, so that the
+       first transactional store takes the last parked-request slot of X's
+       MSHR and the second is held. In a second run 16 load misses to other
+       sets keep every MSHR busy while the script is presented, so every
+       store of X is held until the home releases the reads.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_before_tbegin_slot_full``
+     - As ``plain_store_before_tbegin`` with six plain stores, so that the
+       MSHR of X has no free slot and the last plain store and the
+       transactional stores are held.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_before_tbegin_refill``
+     - As ``plain_store_before_tbegin`` with a home latency of 20. The
+       second plain store, TBEGIN and the transactional stores follow the
+       first plain store by 0 to 32 cycles, each in a run of its own, so
+       that they meet the read, the refill beats and the wake-ups.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_before_tbegin_hit``
+     - As ``plain_store_before_tbegin_refill`` with 40 to 56 cycles, so
+       that the first plain store has brought X in.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_before_tbegin_busy_pipe``
+     - As ``plain_store_before_tbegin``, with 48 partial plain stores to
+       bank 0 of 16 present lines presented from 20 to 44 cycles after the
+       script starts, in steps of 4, so that the woken stores of X meet a
+       busy store pipe.
+     - As ``plain_store_before_tbegin``.
+   * - ``smt2_plain_store_before_tbegin_skid``
+     - Two-hart build. As ``plain_store_before_tbegin`` for one hart, with
+       a store of the other hart to another line presented together with
+       the second plain store, so that one of the two waits in the skid
+       register. TBEGIN comes with that store or one cycle later.
+     - As ``plain_store_before_tbegin``.
+   * - ``plain_store_tbegin_abort_sweep``
+     - Line X is absent. Plain stores to doubleword 2 of X (ff, then 0f) in
+       consecutive cycles, TBEGIN in the next cycle and transactional stores
+       to doublewords 3 (ff) and 2 (94) in the two cycles after it. TABORT
+       follows TBEGIN by 1 cycle to 24 cycles past the home latency, each
+       in a run of its own, with home latencies of 0 to 60 cycles (19
+       values). Then the home sends SnpShared X, and both harts read every
+       doubleword of X with plain loads (both builds, each hart).
+     - The plain stores are accepted no later than TBEGIN. When a
+       transactional store has responded, a WriteBackKeep of X was sent.
+       Every WriteBackKeep of X holds both plain stores and no
+       transactional byte. The snoop data and memory then hold the plain
+       stores and no transactional byte, and the loads and the final flush
+       match the reference model.
+   * - ``plain_store_tbegin_commit_sweep``
+     - As ``plain_store_tbegin_abort_sweep`` with TCOMMIT in place of
+       TABORT, presented 1 cycle to 20 cycles past the home latency after
+       the last transactional store is accepted.
+     - As ``plain_store_tbegin_abort_sweep``, and the transaction commits,
+       so memory and the loads hold the transactional bytes over the plain
+       ones.
+   * - ``plain_store_tbegin_upgrade``
+     - As ``plain_store_tbegin_abort_sweep`` and
+       ``plain_store_tbegin_commit_sweep`` with X read shared first, so
+       that the plain stores wait for their Upgrade. TABORT or TCOMMIT
+       follows in steps of 3 cycles.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``plain_store_tbegin_same_cycle``
+     - One plain store to doubleword 2 of X (ff or 0f) is accepted together
+       with TBEGIN, and transactional stores to doublewords 2 and 3 follow.
+       X is absent, shared or dirty, the home latency is 0 to 60 cycles,
+       and TABORT or TCOMMIT comes 1, 5 or 9 cycles later.
+     - As ``plain_store_tbegin_abort_sweep``, with the plain store ordered
+       before TBEGIN.
+   * - ``plain_store_tbegin_held_other_dw``
+     - Six plain stores to X fill the parked-request slots of its MSHR, so
+       that the last one is held, and TBEGIN and transactional stores to
+       doublewords 6 and 7 follow. In a second run 16 plain load misses to
+       other sets keep every MSHR busy, so that both plain stores to
+       doubleword 2 are held, and the transactional stores go to
+       doublewords 3 and 6. The home latency is 30 cycles, and TABORT or
+       TCOMMIT comes 1 to 40 cycles later in steps of 3.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``plain_store_tbegin_behind_load``
+     - A plain load of doubleword 2 of absent line X, then a plain store to
+       its low four bytes, TBEGIN and transactional stores to doublewords 3
+       and 2. The store waits behind the load in the MSHR, or, with every
+       MSHR busy, behind the load that replays for want of an MSHR. Home
+       latencies of 0 to 60 cycles, TABORT or TCOMMIT in steps of 5.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``plain_store_tbegin_merge``
+     - X is dirty. Byte stores to doublewords 2 and 5 that merge in the
+       store merge buffer, TBEGIN with or after the last of them, then
+       transactional stores to the same doublewords. TABORT or TCOMMIT 1 to
+       12 cycles after.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``plain_store_tbegin_busy_pipe``
+     - As ``plain_store_tbegin_abort_sweep`` and
+       ``plain_store_tbegin_commit_sweep`` with home latencies of 0, 10,
+       20, 40 and 60 cycles, while 48 partial plain stores to doubleword 2
+       of 16 present lines are presented from 0 cycles to 16 cycles past
+       the home latency after the script starts, in steps of 4. In the
+       two-hart build the other hart presents them. TABORT comes 12 cycles
+       past the home latency, TCOMMIT 2 cycles after the last
+       transactional store.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``smt2_plain_store_tbegin_both_harts``
+     - Two-hart build. As ``plain_store_tbegin_abort_sweep`` and
+       ``plain_store_tbegin_commit_sweep`` for one hart, on an absent or
+       shared line, while the other hart stores plain to doublewords 5 and
+       6 or 5 and 7 of X from 3 cycles before to 6 cycles after TBEGIN, or
+       12, 16 or 20 cycles past the home latency, when X is in the write
+       set. Home latencies of 3, 20 and 40 cycles, and TABORT or TCOMMIT
+       30 cycles past the home latency.
+     - As ``plain_store_tbegin_abort_sweep``. The other hart's store may
+       abort the transaction with a conflict, and its doublewords may hold
+       the old or the new data in the clean copy, because stores of
+       different harts are ordered by the cycles in which they are
+       performed.
+   * - ``smt2_plain_store_tbegin_skid_sweep``
+     - Two-hart build. As ``plain_store_tbegin_abort_sweep`` and
+       ``plain_store_tbegin_commit_sweep`` for one hart, with TBEGIN after
+       or with the last plain store, while the other hart presents a store
+       to another line in every cycle from the last plain store to the
+       last transactional store, so that one store of each pair waits in
+       the skid register. Home latencies of 0, 3, 10, 20, 40 and 60
+       cycles, TABORT or TCOMMIT in steps of 3.
+     - As ``plain_store_tbegin_abort_sweep``.
+   * - ``eviction_across_abort``
+     - Line X is loaded clean into an empty set. TBEGIN, a transactional
+       load of X, and seven plain misses fill the other ways, so that
+       tree PLRU names X as the victim of an eighth miss. A first run checks
+       that with TCOMMIT and a plain load of X, which must read X again.
+       In each later run TABORT is presented 0 to 19 cycles after the
+       eighth miss, then TACK. The home sends SnpShared of X and of line Z,
+       an untouched line whose two signature bits are those of X at the
+       reset seeds. TBEGIN and a transactional store to another line
+       follow, then SnpShared of X and Z and SnpInvalidate of X (both
+       builds, each hart).
+     - Every snoop is answered I without data, and the second transaction
+       does not abort, because the signature is clear from the abort point.
+   * - ``eviction_across_abort_dirty``
+     - As ``eviction_across_abort`` with X dirty. Seven WriteBackRelease of
+       another set wait for acknowledgments that the home holds back, so
+       the WriteBackKeep of X waits for a write-back entry across the abort.
+       The home releases the acknowledgments after TACK.
+     - As ``eviction_across_abort``. The first run sees a WriteBackKeep of X.
+   * - ``eviction_across_commit``
+     - As ``eviction_across_abort`` and ``eviction_across_abort_dirty`` with
+       TCOMMIT in place of TABORT.
+     - As ``eviction_across_abort``, with the signature clear from the commit
+       point.
+   * - ``snoop_fwd_sweep``
+     - Line X is present clean. Six plain stores with 1, 2, 4 and 8 byte
+       enables are presented in consecutive cycles, spread over three
+       doublewords of X in one script and all on one doubleword in the
+       other, so that some of them still wait in the store merge buffer.
+       The home sends SnpShared or SnpInvalidate of X 0 to 20 cycles after
+       the last store, each in a run of its own. A second part follows
+       each plain store with the same store to line W of X's set, so that
+       both lines wait in the merge buffer. In a third part TBEGIN and two
+       transactional stores to a dirty line Y follow the plain stores, and
+       TCOMMIT or TABORT is presented 4 cycles before to 4 cycles after the
+       snoop (both builds, each hart).
+     - The answer is S for SnpShared and I for SnpInvalidate, always with
+       data. The data equals X with the stores ordered before the snoop,
+       where a store accepted in or after the snoop's cycle is left out, a
+       store that responded in or before it is included, and a store in
+       between may be either, together with every older store to the same
+       bytes. No abort other than the TABORT. Later plain loads of X and
+       W and their memory after a final SnpInvalidate match the reference
+       model.
+   * - ``snoop_fwd_commit_sweep``
+     - As ``snoop_fwd_sweep`` with the transactional stores on X itself,
+       on the doublewords and bytes of the plain stores and on others, and
+       TCOMMIT presented 4 cycles before to 4 cycles after the snoop. The
+       home holds the write-back acknowledgments until the transaction has
+       ended, so the clean copy of X stays queued. A third script counts
+       the snoop's offset from the last plain store instead, so the snoop
+       also lands between the plain and the transactional stores, with
+       TCOMMIT 2 cycles before to 2 cycles after it but never ahead of the
+       last store.
+     - A snoop accepted after a transactional store of X has responded,
+       and at least 4 cycles before the commit event, aborts the
+       transaction with cause conflict and X exactly 4 cycles after its
+       acceptance, and is answered I with exactly the clean copy (X with
+       every plain store and no transactional byte). A snoop accepted in
+       the commit event's cycle minus 3 or later gets X with every store.
+       A snoop ordered before every transactional store of X is checked as
+       in ``snoop_fwd_sweep`` and causes no abort. Loads and memory at the
+       end hold the transactional stores only after a commit.
+   * - ``snoop_fwd_abort_sweep``
+     - As ``snoop_fwd_commit_sweep`` with TABORT. The one-doubleword script
+       places TABORT 2 cycles before to 2 cycles after the snoop and runs
+       once with the home acknowledging the clean copy at once and once
+       with the snoop counted from the last plain store.
+     - As ``snoop_fwd_commit_sweep``. A snoop that sees the transaction
+       aborted is answered I with the clean copy when it was pushed (no
+       data once the home has acknowledged it), and otherwise as in
+       ``snoop_fwd_sweep``. The explicit abort event follows TABORT by
+       2 cycles.
 
 Two-hart build
 ~~~~~~~~~~~~~~
@@ -1466,6 +1833,36 @@ other hart holds a turn.
        them, or fewer snoops that met two queued copies than a sixteenth.
        In the two-hart build an eighth of the rounds must also give a copy
        right after one of the other hart. Both builds, seed 21.
+   * - ``random_clean_copy_misses``
+     - As ``random_clean_copy_snoops`` with a home latency of up to 20
+       cycles. After the byte stores of a round, about half of the picked
+       lines are taken away by a SnpInvalidate from the home and get two
+       plain stores to one doubleword, the second with partial byte
+       enables, before TBEGIN. The transactional stores then meet the
+       plain stores on the line's miss. Snoop data, memory and loads are
+       checked as in Home-node checks. Both builds, seed 21.
+   * - ``random_snoop_partial``
+     - As ``random_clean_copy_snoops`` with three lines per hart, so the
+       rounds of both caches and the caching agents keep meeting on them.
+       Half of the written lines get a second partial transactional store.
+       The last written line is snooped in 90 % of the rounds and each
+       other one in 70 %, 0 to 30 cycles after its first transactional
+       store is accepted.
+     - As ``random_clean_copy_snoops``. Both builds, seeds 21 and 22.
+   * - ``random_plain_tbegin``
+     - Every hart of both caches runs rounds on the same three lines. A
+       round takes a line away now and then by a SnpInvalidate or
+       SnpShared from the home, sent only where the directory records the
+       cache as a holder. It then stores plain to the lines one to four
+       times back to back, sends TBEGIN in the cycle after the last plain
+       store is accepted, and stores transactionally to the same
+       doublewords or others. TABORT or TCOMMIT follows 0 to 40 cycles
+       later, and plain loads then read every doubleword that the round
+       stored plain. The home latency is up to 30 cycles. Snoop data,
+       memory and loads are checked as in Home-node checks. In an eighth
+       of the rounds a plain store must answer after a transactional store
+       of the round was accepted, and a sixteenth each must commit and
+       abort by TABORT. Both builds, seed 31.
 
 Target measurements
 -------------------
@@ -1562,6 +1959,58 @@ Each measurement prints its result and fails when the target is missed.
      - No cycle in which a request waits and its port is closed, from the
        first cycle of the stream, and every load value as the reference
        model predicts. The rates are printed.
+   * - ``same_dw_replay_drain``
+     - Two lines are made dirty. One hart presents a load and a store of one
+       doubleword of the first line in every cycle, 600 of each, with full
+       byte enables or with byte stores rotating over the doubleword and
+       byte loads three bytes ahead. A SnpShared of the second line, in
+       another set, arrives 200 cycles into the stream, so its line read
+       refuses a load of the stream (in the two-hart build once for each
+       hart).
+     - Each port accepts its 600 requests within 608 cycles, the snoop
+       returns data, and every load value and the memory after the flush
+       are as the reference model predicts
+   * - ``same_dw_chain_snoop``, ``same_dw_chain_refill``,
+       ``same_dw_chain_load_miss``, ``same_dw_chain_store_miss``,
+       ``same_dw_chain_clean_copy``, ``same_dw_chain_victim``,
+       ``same_dw_chain_txn``
+     - One hart presents a load and a store of one doubleword in every
+       cycle, 600 of each, with the other hart idle (in the two-hart build
+       once for each hart). The byte enables are full, or a byte load reads
+       the byte that the store of its cycle writes, or a byte load reads the
+       byte that the store three cycles later writes. In slot 200 the stream
+       is disturbed once by one of these: a SnpShared of a dirty line or a
+       SnpInvalidate of a clean line of the same set, the refill of a load
+       miss that the home held since before the stream, a load or a store
+       of the slot that misses on another line of the set, a transactional
+       store of the slot that pushes the clean copy of another line of the
+       set (the whole stream then runs in one transaction, on a line that
+       was clean at TBEGIN), a load miss into a set whose eight ways are
+       valid, so that a dirty victim is read and evicted, or a TBEGIN
+       followed after 100 transactional slots by TCOMMIT, sent once their
+       loads have responded.
+     - The slots before the disturbance are accepted in their planned
+       cycles. Each port takes at most 608 cycles for its 600 requests and
+       is closed at most 8 cycles, and the port hold of the TCOMMIT may add
+       3 to both. The disturbance can cost a few replayed loads, held-store
+       retries, wake-ups and allocations, each closing a port for one cycle,
+       but never a number of cycles that grows with the stream. Cycles that the core leaves idle before its TCOMMIT are
+       not counted. Every load value as the reference model predicts, and
+       memory as the model after the final flush
+   * - ``same_dw_chain_other_hart`` (two-hart build)
+     - Hart 0 presents a load and a store of one doubleword in every cycle,
+       48 of each, with full byte enables. Hart 1 presents one load of
+       another line with the same set and doubleword index, and a SnpShared
+       of a dirty line in another set arrives in slot 24. The load of hart 1
+       is moved from 4 cycles before to 12 cycles after the snoop, one run
+       each, so that the line read refuses it in one run and a load of hart
+       0 in others. A load of hart 0 is counted as replayed when it responds
+       later than 3 cycles after entry.
+     - At least one run refuses the load of hart 1 and replays no load of
+       hart 0. In such runs hart 0 never sees ready low while hart 1 sees it
+       high, at either port. In the other runs that happens for at most 8
+       cycles per replayed load of hart 0. Every load value and the memory
+       after the flush as the reference model predicts
    * - ``store_wake_throughput``
      - 16 stores parked in four held ReadUnique misses, then 400 store hits
        to modified lines, one presented per cycle (alternating harts in the

@@ -37,7 +37,7 @@ Each line gives a test and its seed.
      - Wall-clock limit of one test in seconds
    * - ``COVERAGE``
      - 1
-     - Builds with coverage instrumentation when not empty
+     - 0 builds and runs the tests without coverage instrumentation
 
 Every test ends with a line ``N passed, N failed``. A test with no such line,
 a nonzero exit or a time-out fails. A measurement prints a line
@@ -275,8 +275,6 @@ run. It builds its two testbenches without coverage, with one compile job per
 generated file like the test suites, and ``JOBS`` sets both the compile jobs
 and the runs at a time.
 
-The soaks below are also given in the README under Soak.
-
 .. list-table::
    :header-rows: 1
 
@@ -302,6 +300,16 @@ The soaks below are also given in the README under Soak.
      - 100
      - 0
      - 4,203 s with 1 job on one core, builds not included
+   * - e1b1183
+     - 20 seeds (5201 to 5220) of the tests' own sizes for the 10 random tests
+       of ``dv/tests/tests_st.lst`` and the 14 of ``dv/tests/tests_smt2.lst``,
+       then seeds 5221 to 5234 (to 5235 for the clean copies) of
+       ``random_clean_copy_snoops``, ``random_clean_copy_misses``,
+       ``random_races`` and ``random_races_reset`` on both tops, on the
+       binaries of ``make tb-st`` and ``make tb-smt2`` with ``COVERAGE=0``
+     - 593
+     - 3
+     - 6,026 s and then 1,103 s with 1 to 2 jobs, builds not included
 
 The soak at the default size ran on 4a796e2 with ``JOBS=7``. Its two builds
 took 518 s of its 2,258 s. A run took 52 to 150 s on rbh_top_st and 31 to
@@ -315,10 +323,18 @@ do. Its two parts took 2,381 s and 1,822 s. A run took 16 to 43 s on
 rbh_top_st and 10 to 112 s on rbh_top_smt2, while layout runs and other test
 builds used the other cores.
 
-Hand runs
-~~~~~~~~~
+The soak of e1b1183 ran on the binaries of ``make tb-st`` and ``make tb-smt2``
+with ``COVERAGE=0``, one test and seed at a time with the arguments of the
+suite runner, on one core and later two. No make target runs it as listed.
+Its first part took 6,026 s and its second 1,103 s. A passing run took
+3 to 39 s on rbh_top_st and 5 to 76 s on rbh_top_smt2, while layout runs and
+other test builds used the other cores. Its failures are given under Faults
+found.
 
-Longer runs were started by hand on the binaries of the soak of 85f2853,
+Longer runs
+~~~~~~~~~~~
+
+Longer runs were made on the binaries of the soak of 85f2853,
 with a larger ``+items`` than ``make soak`` then passed by default, and
 recorded at b7fb841 and af5b07a. No make target ran them as listed. All of
 them passed.
@@ -347,7 +363,7 @@ them passed.
      - 103
      - 1,000
 
-On 0c0668b, ``random_races_reset`` of rbh_top_smt2 ran by hand on the
+On 0c0668b, ``random_races_reset`` of rbh_top_smt2 ran alone on the
 binary of its soak at seeds 1006 and 1007 with 4,000 items per core
 (``+items=4000``). It was chosen because, at the soak's seeds, its four harts
 ended the most transactions, about 11,200 per run of 800 items against 10,400
@@ -379,10 +395,31 @@ passed.
 Faults found
 ~~~~~~~~~~~~
 
-Earlier hand runs of the soak found two faults, and both are fixed. A lost
+Earlier runs of the soak tests found two faults, and both are fixed. A lost
 committed store in ``random_reset`` seed 104 (400 items) came from an MSHR
 entry that kept a shared copy's loss past the Upgrade's data and read the
 line again over its woken stores. ``upgrade_lost_copy_wake`` reaches it. In
 ``random_races_reset`` seed 108 (1,000 items) the race stimulus snooped a
 cache that the home no longer recorded as a holder, which the home-node
 contract does not allow. The stimulus now snoops recorded holders only.
+
+The soak of e1b1183 failed three runs, and none of them is resolved yet.
+
+- ``random_credit_starvation`` of rbh_top_st at seed 5207 (also with
+  ``+items=50``) stops at the home's order check in cycle 2,371. Caching agent
+  1 sent an Evict of a line while the CompAck of its own read of that line
+  still waited for a response credit, which the interface specification,
+  section Ordering, does not allow. The agent waits for its pending CompAck
+  before a read but not before an eviction, so the fault is in the testbench.
+- ``random_clean_copy_snoops`` of rbh_top_smt2 at seeds 5204 (cycle 135, also
+  with ``+items=3``) and 5228 (cycle 4,089) stops at the assertion
+  ``a_smb_line_valid`` of the merge-buffer line checker. Both times a
+  SnpShared of a written line had aborted a hart of that cache a few cycles
+  before, while the clean copies of its written lines were leaving the copy
+  queue. Run on with ``+verilator+error+limit``, the assertion fired once in
+  each run, and every scoreboard check and the final sweep passed. On the
+  shipped RTL, in which a slot that reads only a clean copy keeps its way
+  locked until the older merge-buffer entries have written, seed 5204
+  passes. Seed 5228 still stops at ``a_smb_line_valid`` (cycle 5,465), fires
+  it once when run on, and passes every scoreboard check and the final
+  sweep. It is not yet known whether the design or the checker is at fault.

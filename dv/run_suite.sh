@@ -25,7 +25,7 @@ if [ "${4:-}" = "--test" ]; then
   run=$obj/$name-$seed
   log=$run.log
   coverage=""
-  [ -n "${COVERAGE:-}" ] && coverage="+verilator+coverage+file+$obj/coverage/$name-$seed.dat"
+  [ "${COVERAGE:-0}" != 0 ] && coverage="+verilator+coverage+file+$obj/coverage/$name-$seed.dat"
   timeout "$limit" "$obj/V$top" +verilator+rand+reset+2 +test="$name" +seed="$seed" \
     $coverage > "$log" 2>&1
   status=$?
@@ -55,7 +55,7 @@ fi
 mkdir -p "$obj"
 rm -rf "$obj/coverage"
 instrument=""
-if [ -n "${COVERAGE:-}" ]; then
+if [ "${COVERAGE:-0}" != 0 ]; then
   instrument="--coverage-line --coverage-user"
   mkdir -p "$obj/coverage"
 fi

@@ -11,7 +11,7 @@ mkdir -p "$obj"
 instrument=""
 coverage=""
 rm -rf "$obj/coverage"
-if [ -n "${COVERAGE:-}" ]; then
+if [ "${COVERAGE:-0}" != 0 ]; then
   instrument="--coverage-line --coverage-user"
   mkdir -p "$obj/coverage"
   coverage="+verilator+coverage+file+$obj/coverage/$unit.dat"

@@ -14,6 +14,7 @@ module rbh_arrays #(
 
     // tag copy A, load lookup (grant comb, data next cycle)
     input  wire                  ld_tag_req,
+    input  wire                  ld_tag_fresh,
     input  wire [     SET_W-1:0] ld_tag_set,
     output wire                  ld_tag_gnt,
     output wire [WAYS*TAG_W-1:0] ld_tag_rdata,
@@ -165,6 +166,7 @@ module rbh_arrays #(
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_tag_req        (ld_tag_req),
+      .ld_tag_fresh      (ld_tag_fresh),
       .ld_tag_set        (ld_tag_set),
       .ld_tag_gnt        (ld_tag_gnt),
       .ld_tag_rdata      (ld_tag_rdata),

@@ -14,6 +14,7 @@ module rbh_arrays_tag #(
 
     // tag copy A, load lookup (grant comb, data next cycle)
     input  wire                  ld_tag_req,
+    input  wire                  ld_tag_fresh,
     input  wire [     SET_W-1:0] ld_tag_set,
     output wire                  ld_tag_gnt,
     output wire [WAYS*TAG_W-1:0] ld_tag_rdata,
@@ -189,9 +190,24 @@ module rbh_arrays_tag #(
   endfunction
 
   // Grant tag copy A
-  assign tw_gnt[COPY_A] = tw_req[COPY_A];
+  // An allocation tag write lets one port load go first. The write only has
+  // to land before the fill, and the tag writes that trail a burst of misses
+  // would otherwise make the hits behind the burst replay. Replayed and woken
+  // loads never hold it off.
+  reg tw_a_waited_reg;
+
+  assign tw_gnt[COPY_A] = tw_req[COPY_A] & (~ld_tag_fresh | vt_req | tw_a_waited_reg);
   assign vt_gnt = vt_req & ~tw_req[COPY_A];
-  assign ld_tag_gnt = ld_tag_req & ~tw_req[COPY_A] & ~vt_req;
+  assign ld_tag_gnt = ld_tag_req & ~tw_gnt[COPY_A] & ~vt_req;
+
+  // Remember the turn until the write is granted
+  always @(posedge clk) begin
+    if (!rst_n || tw_gnt[COPY_A]) begin
+      tw_a_waited_reg <= 1'b0;
+    end else if (tw_req[COPY_A]) begin
+      tw_a_waited_reg <= 1'b1;
+    end
+  end
 
   // Grant tag copy B
   reg  [AGE_W-1:0] tw_b_age_reg;

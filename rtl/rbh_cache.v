@@ -155,6 +155,7 @@ module rbh_cache #(
   wire [             NUM_HARTS-1:0] commit_early;
   wire [             NUM_HARTS-1:0] abort_point;
   wire [             NUM_HARTS-1:0] port_hold;
+  wire [             NUM_HARTS-1:0] drain_hold;
   wire [             NUM_HARTS-1:0] tm_en;
   wire [                      31:0] seed0;
   wire [                      31:0] seed1;
@@ -182,6 +183,8 @@ module rbh_cache #(
   wire                              ld_tag_fresh;
   wire                              ld_tag_woken;
   wire [                 SET_W-1:0] ld_tag_set;
+  wire [             NUM_HARTS-1:0] ld_tag_hart_oh;
+  wire [            `RBH_DWA_W-1:0] ld_tag_dwa;
   wire                              ld_tag_gnt;
   wire [            WAYS*TAG_W-1:0] ld_tag_rdata;
   wire                              vt_req;
@@ -250,6 +253,13 @@ module rbh_cache #(
   wire [                 WAY_W-1:0] cc_lr_way;
   wire                              cc_lr_gnt;
   wire [        `RBH_LINE_BITS-1:0] line_rdata;
+  wire                              snp_lr_held;
+  wire [  `RBH_BANKS*`RBH_BE_W-1:0] line_fwd_mask;
+  wire [`RBH_BANKS*`RBH_DATA_W-1:0] line_fwd_data;
+  wire [  `RBH_BANKS*`RBH_BE_W-1:0] copy_fwd_mask;
+  wire [`RBH_BANKS*`RBH_DATA_W-1:0] copy_fwd_data;
+  wire [        `RBH_LINE_BITS-1:0] snp_line_rdata;
+  wire [        `RBH_LINE_BITS-1:0] wb_line_rdata;
   wire                              rf_req;
   wire                              rf_beat;
   wire [                 SET_W-1:0] rf_set;
@@ -538,6 +548,7 @@ module rbh_cache #(
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_tag_req        (ld_tag_req),
+      .ld_tag_fresh      (ld_tag_fresh),
       .ld_tag_set        (ld_tag_set),
       .ld_tag_gnt        (ld_tag_gnt),
       .ld_tag_rdata      (ld_tag_rdata),
@@ -674,94 +685,99 @@ module rbh_cache #(
       .MSHRS    (MSHRS),
       .HOLD_W   (HOLD_ENTRIES)
   ) u_ldpipe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_ld_valid   (s_ld_valid),
-      .s_ld_ready   (s_ld_ready),
-      .s_ld_addr    (s_ld_addr),
-      .s_ld_be      (s_ld_be),
-      .s_ld_tag     (s_ld_tag),
-      .s_ld_tx      (s_ld_tx),
-      .s_ld_uc      (s_ld_uc),
-      .m_ldr_valid  (m_ldr_valid),
-      .m_ldr_tag    (m_ldr_tag),
-      .m_ldr_data   (m_ldr_data),
-      .m_ldr_err    (m_ldr_err),
-      .tx_active    (tx_active),
-      .tx_aborted   (tx_aborted),
-      .port_hold    (port_hold),
-      .abort_point  (abort_point),
-      .uc_det       (ld_uc_det),
-      .uc_line      (ld_uc_line),
-      .xhart_det    (ld_xhart_det),
-      .xhart_line   (ld_xhart_line),
-      .ld_tag_req   (ld_tag_req),
-      .ld_tag_fresh (ld_tag_fresh),
-      .ld_tag_woken (ld_tag_woken),
-      .ld_tag_set   (ld_tag_set),
-      .ld_tag_gnt   (ld_tag_gnt),
-      .ld_tag_rdata (ld_tag_rdata),
-      .ld_bank_req  (ld_bank_req),
-      .ld_bank_set  (ld_bank_set),
-      .ld_bank_idx  (ld_bank_idx),
-      .ld_bank_gnt  (ld_bank_gnt),
-      .ld_bank_rdata(ld_bank_rdata),
-      .ld_st_set    (ld_st_set),
-      .ld_st_valid  (ld_st_valid),
-      .ld_st_w      (ld_st_w),
-      .ld_upd_valid (ld_upd_valid),
-      .ld_upd_set   (ld_upd_set),
-      .ld_upd_way   (ld_upd_way),
-      .ld_upd_rset  (ld_upd_rset),
-      .ldchk_valid  (ldchk_valid),
-      .ldchk_fresh  (ldchk_fresh),
-      .ldchk_late   (ldchk_late),
-      .ldchk_hart   (ldchk_hart),
-      .ldchk_dwa    (ldchk_dwa),
-      .ldchk_be     (ldchk_be),
-      .ldchk_hold   (ldchk_hold),
-      .ldchk_same_dw(ldchk_same_dw),
-      .ldchk_hit    (ldchk_hit),
-      .stchk_dwa    (stchk_dwa),
-      .hold_live    (hold_live),
-      .hold_push    (hold_push_slot),
-      .hold_pop     (hold_pop_slot),
-      .fwd_valid    (fwd_valid),
-      .fwd_set      (fwd_set),
-      .fwd_dw       (fwd_dw),
-      .fwd_way_oh   (fwd_way_oh),
-      .fwd_mask     (fwd_mask),
-      .fwd_data     (fwd_data),
-      .l2_hit_valid (l2_hit_valid),
-      .l2_hit_set   (l2_hit_set),
-      .l2_hit_way   (l2_hit_way),
-      .l2_hit_line  (l2_hit_line),
-      .l2_hit_tx    (l2_hit_tx),
-      .l2_hit_hart  (l2_hit_hart),
-      .ldm_valid    (ldm_valid),
-      .ldm_miss     (ldm_miss),
-      .ldm_line     (ldm_line),
-      .ldm_acc      (ldm_acc),
-      .ldm_match    (ldm_match),
-      .ldm_park     (ldm_park),
-      .wk_valid     (wkl_valid),
-      .wk_line      (wkl_line),
-      .wk_acc       (wkl_acc),
-      .wk_id        (wkl_id),
-      .wk_slot      (wkl_slot),
-      .wkf_valid    (wklf_valid),
-      .wkf_id       (wklf_id),
-      .wkf_slot     (wklf_slot),
-      .wkf_ok       (wklf_ok),
-      .wkf_why      (wklf_why),
-      .stblk_valid  (stblk_valid),
-      .stblk_hart   (stblk_hart),
-      .stblk_dwa    (stblk_dwa),
-      .stblk_be     (stblk_be),
-      .stblk_slot   (stblk_slot),
-      .stblk_direct (stblk_direct),
-      .stblk_hit    (stblk_hit)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_ld_valid    (s_ld_valid),
+      .s_ld_ready    (s_ld_ready),
+      .s_ld_addr     (s_ld_addr),
+      .s_ld_be       (s_ld_be),
+      .s_ld_tag      (s_ld_tag),
+      .s_ld_tx       (s_ld_tx),
+      .s_ld_uc       (s_ld_uc),
+      .m_ldr_valid   (m_ldr_valid),
+      .m_ldr_tag     (m_ldr_tag),
+      .m_ldr_data    (m_ldr_data),
+      .m_ldr_err     (m_ldr_err),
+      .tx_active     (tx_active),
+      .tx_aborted    (tx_aborted),
+      .port_hold     (port_hold | drain_hold),
+      .abort_point   (abort_point),
+      .uc_det        (ld_uc_det),
+      .uc_line       (ld_uc_line),
+      .xhart_det     (ld_xhart_det),
+      .xhart_line    (ld_xhart_line),
+      .ld_tag_req    (ld_tag_req),
+      .ld_tag_fresh  (ld_tag_fresh),
+      .ld_tag_woken  (ld_tag_woken),
+      .ld_tag_set    (ld_tag_set),
+      .ld_tag_hart_oh(ld_tag_hart_oh),
+      .ld_tag_dwa    (ld_tag_dwa),
+      .ld_tag_gnt    (ld_tag_gnt),
+      .ld_tag_rdata  (ld_tag_rdata),
+      .ld_bank_req   (ld_bank_req),
+      .ld_bank_set   (ld_bank_set),
+      .ld_bank_idx   (ld_bank_idx),
+      .ld_bank_gnt   (ld_bank_gnt),
+      .ld_bank_rdata (ld_bank_rdata),
+      .ld_st_set     (ld_st_set),
+      .ld_st_valid   (ld_st_valid),
+      .ld_st_w       (ld_st_w),
+      .ld_upd_valid  (ld_upd_valid),
+      .ld_upd_set    (ld_upd_set),
+      .ld_upd_way    (ld_upd_way),
+      .ld_upd_rset   (ld_upd_rset),
+      .ldchk_valid   (ldchk_valid),
+      .ldchk_fresh   (ldchk_fresh),
+      .ldchk_late    (ldchk_late),
+      .ldchk_hart    (ldchk_hart),
+      .ldchk_dwa     (ldchk_dwa),
+      .ldchk_be      (ldchk_be),
+      .ldchk_hold    (ldchk_hold),
+      .ldchk_same_dw (ldchk_same_dw),
+      .ldchk_hit     (ldchk_hit),
+      .stchk_dwa     (stchk_dwa),
+      .hold_live     (hold_live),
+      .hold_push     (hold_push_slot),
+      .hold_pop      (hold_pop_slot),
+      .fwd_valid     (fwd_valid),
+      .fwd_set       (fwd_set),
+      .fwd_dw        (fwd_dw),
+      .fwd_way_oh    (fwd_way_oh),
+      .fwd_mask      (fwd_mask),
+      .fwd_data      (fwd_data),
+      .l2_hit_valid  (l2_hit_valid),
+      .l2_hit_set    (l2_hit_set),
+      .l2_hit_way    (l2_hit_way),
+      .l2_hit_line   (l2_hit_line),
+      .l2_hit_tx     (l2_hit_tx),
+      .l2_hit_hart   (l2_hit_hart),
+      .ldm_valid     (ldm_valid),
+      .ldm_miss      (ldm_miss),
+      .ldm_line      (ldm_line),
+      .ldm_acc       (ldm_acc),
+      .ldm_match     (ldm_match),
+      .ldm_park      (ldm_park),
+      .wk_valid      (wkl_valid),
+      .wk_line       (wkl_line),
+      .wk_acc        (wkl_acc),
+      .wk_id         (wkl_id),
+      .wk_slot       (wkl_slot),
+      .wkf_valid     (wklf_valid),
+      .wkf_id        (wklf_id),
+      .wkf_slot      (wklf_slot),
+      .wkf_ok        (wklf_ok),
+      .wkf_why       (wklf_why),
+      .stblk_valid   (stblk_valid),
+      .stblk_hart    (stblk_hart),
+      .stblk_dwa     (stblk_dwa),
+      .stblk_be      (stblk_be),
+      .stblk_slot    (stblk_slot),
+      .stblk_direct  (stblk_direct),
+      .stblk_hit     (stblk_hit)
   );
+
+  // Mark a load refused its tag or bank port in L1
+  wire ld_refuse = ld_tag_req && !(ld_tag_gnt && ld_bank_gnt);
 
   // store pipe
   rbh_stpipe #(
@@ -777,6 +793,10 @@ module rbh_cache #(
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_accept         (ld_accept),
+      .ld_addr           (s_ld_addr),
+      .ld_refuse         (ld_refuse),
+      .ld_refuse_hart_oh (ld_tag_hart_oh),
+      .ld_refuse_dwa     (ld_tag_dwa),
       .ld_resp           (m_ldr_valid),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
@@ -792,6 +812,7 @@ module rbh_cache #(
       .tx_active         (tx_active),
       .tx_aborted        (tx_aborted),
       .port_hold         (port_hold),
+      .drain_hold        (drain_hold),
       .commit_pending    (commit_pending),
       .commit_early      (commit_early),
       .abort_point       (abort_point),
@@ -969,6 +990,14 @@ module rbh_cache #(
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
       .ev_drain_busy  (ev_drain_busy),
+      .snp_lr_valid   (snp_lr_req),
+      .snp_lr_set     (snp_lr_set),
+      .snp_lr_way     (snp_lr_way),
+      .snp_lr_held    (snp_lr_held),
+      .line_fwd_mask  (line_fwd_mask),
+      .line_fwd_data  (line_fwd_data),
+      .copy_fwd_mask  (copy_fwd_mask),
+      .copy_fwd_data  (copy_fwd_data),
       .cc_valid       (smb_cc_valid),
       .cc_set         (smb_cc_set),
       .cc_way         (smb_cc_way),
@@ -1154,7 +1183,7 @@ module rbh_cache #(
       .wbe_id        (wbe_id),
       .wbe_cap_valid (wbe_cap_valid),
       .wbe_cap_id    (wbe_cap_id),
-      .line_rdata    (line_rdata),
+      .line_rdata    (wb_line_rdata),
       .wbq_line      (wbq_line),
       .wbq_hit       (wbq_hit),
       .wsq_line      (wsq_line),
@@ -1181,6 +1210,20 @@ module rbh_cache #(
       .exp_ack       (exp_ack),
       .exp_evict_ack (exp_evict_ack)
   );
+
+  // Lay the forwarded merge-buffer bytes over the snoop line read
+  // The masks are registered and clear after any other read, so eviction
+  // and clean-copy reads pass unchanged.
+  genvar fwd_byte;
+
+  generate
+    for (fwd_byte = 0; fwd_byte < `RBH_LINE_BITS / 8; fwd_byte = fwd_byte + 1) begin : g_lr_fwd
+      assign snp_line_rdata[fwd_byte*8+:8] = line_fwd_mask[fwd_byte] ?
+          line_fwd_data[fwd_byte*8+:8] : line_rdata[fwd_byte*8+:8];
+      assign wb_line_rdata[fwd_byte*8+:8] = copy_fwd_mask[fwd_byte] ?
+          copy_fwd_data[fwd_byte*8+:8] : line_rdata[fwd_byte*8+:8];
+    end
+  endgenerate
 
   // snoop pipe
   rbh_snoop #(
@@ -1241,7 +1284,8 @@ module rbh_cache #(
       .snp_lr_set     (snp_lr_set),
       .snp_lr_way     (snp_lr_way),
       .snp_lr_gnt     (snp_lr_gnt),
-      .line_rdata     (line_rdata),
+      .snp_lr_held    (snp_lr_held),
+      .line_rdata     (snp_line_rdata),
       .l2_hit_valid   (l2_hit_valid),
       .l2_hit_set     (l2_hit_set),
       .l2_hit_way     (l2_hit_way),

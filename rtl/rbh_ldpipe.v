@@ -47,6 +47,8 @@ module rbh_ldpipe #(
     output wire                  ld_tag_fresh,
     output wire                  ld_tag_woken,
     output wire [     SET_W-1:0] ld_tag_set,
+    output wire [ NUM_HARTS-1:0] ld_tag_hart_oh,
+    output wire [`RBH_DWA_W-1:0] ld_tag_dwa,
     input  wire                  ld_tag_gnt,
     input  wire [WAYS*TAG_W-1:0] ld_tag_rdata,
 
@@ -554,19 +556,21 @@ module rbh_ldpipe #(
   wire l1_uc_abort = l1_valid_reg & l1_uc_reg & l1_tx_reg & ~l1_discard_reg & ~l1_abort;
   wire l1_retry = ~ld_tag_gnt | ~ld_bank_gnt;
 
-  assign ld_tag_req  = l1_access;
-  assign ld_tag_set  = l1_line[SET_W-1:0];
-  assign ld_bank_req = l1_access;
-  assign ld_bank_set = l1_line[SET_W-1:0];
-  assign ld_bank_idx = l1_dwa_reg[DW_W-1:0];
+  assign ld_tag_req     = l1_access;
+  assign ld_tag_set     = l1_line[SET_W-1:0];
+  assign ld_tag_hart_oh = l1_hart_oh_reg;
+  assign ld_tag_dwa     = l1_dwa_reg;
+  assign ld_bank_req    = l1_access;
+  assign ld_bank_set    = l1_line[SET_W-1:0];
+  assign ld_bank_idx    = l1_dwa_reg[DW_W-1:0];
 
   // Mark the lookups that a victim tag read may wait for
-  assign ld_tag_fresh = l1_access & l1_fresh_reg;
-  assign ld_tag_woken = l1_access & l1_woken_reg;
+  assign ld_tag_fresh   = l1_access & l1_fresh_reg;
+  assign ld_tag_woken   = l1_access & l1_woken_reg;
 
   // Report an uncacheable access inside a transaction
-  assign uc_det      = {NUM_HARTS{l1_uc_abort}} & l1_hart_oh_reg;
-  assign uc_line     = l1_line;
+  assign uc_det         = {NUM_HARTS{l1_uc_abort}} & l1_hart_oh_reg;
+  assign uc_line        = l1_line;
 
   // Register L1 into L2
   always @(posedge clk) begin

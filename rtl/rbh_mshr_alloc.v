@@ -167,12 +167,20 @@ module rbh_mshr_alloc #(
     end
   end
 
+  // Put entries that bounced behind the others
+  // An entry whose eviction bounced cannot take an entry of the wbuf before
+  // the waiting register empties, so a miss that can proceed, such as one to
+  // a free way, goes first instead of waiting for its turn among them.
+  reg  [MSHRS-1:0] bounced_reg;
+  wire [MSHRS-1:0] alloc_fresh = alloc_ready & ~bounced_reg;
+  wire [MSHRS-1:0] alloc_pool = alloc_fresh != {MSHRS{1'b0}} ? alloc_fresh : alloc_ready;
+
   // Pick the next entry for allocation, round robin
   always @* begin
     any_alloc  = 1'b0;
     pick_alloc = {MSHR_W{1'b0}};
     for (i = MSHRS; i >= 1; i = i - 1) begin
-      if (alloc_ready[rr_reg+i[MSHR_W-1:0]]) begin
+      if (alloc_pool[rr_reg+i[MSHR_W-1:0]]) begin
         any_alloc  = 1'b1;
         pick_alloc = rr_reg + i[MSHR_W-1:0];
       end
@@ -342,7 +350,21 @@ module rbh_mshr_alloc #(
   // woken load always may, because its entry has to finish. The wait is
   // bounded so a stream of hits cannot starve an allocation.
   reg [VT_WAIT_W-1:0] vt_wait_reg;
-  wire vt_yield = (ld_l1_woken || (ld_l1_fresh && !mshrs_taken)) && vt_wait_reg != VT_WAIT_MAX;
+  wire vt_hold = (ld_l1_woken || (ld_l1_fresh && !mshrs_taken)) && vt_wait_reg != VT_WAIT_MAX;
+
+  // Repay loads that lost copy A to a failed allocation
+  // A victim read that refused a load and whose allocation then fails (dropped
+  // at victim choice, cancelled or bounced) owes copy A to the next load.
+  // Allocations retried while they cannot proceed, as when evictions bounce
+  // while the home withholds its write-back acknowledgments, would otherwise
+  // keep a replayed hit out. A successful allocation owes nothing, so misses
+  // still allocate back to back.
+  reg v_refused_reg;
+  reg e_refused_reg;
+  reg load_owed_reg;
+  wire v_wasted = v_fail && v_refused_reg;
+  wire e_wasted = (e_cancel || e_bounce) && e_refused_reg;
+  wire vt_yield = vt_hold || (ld_l1_valid && load_owed_reg);
   wire t_move = t_valid_reg && vt_gnt;
   wire t_load = any_alloc && (!t_valid_reg || t_move);
 
@@ -355,6 +377,9 @@ module rbh_mshr_alloc #(
       cap_valid_reg <= 1'b0;
       rr_reg        <= {MSHR_W{1'b0}};
       vt_wait_reg   <= {VT_WAIT_W{1'b0}};
+      v_refused_reg <= 1'b0;
+      e_refused_reg <= 1'b0;
+      load_owed_reg <= 1'b0;
     end else begin
       if (t_load) begin
         t_valid_reg <= 1'b1;
@@ -374,8 +399,35 @@ module rbh_mshr_alloc #(
         e_valid_reg <= 1'b0;
       end
       cap_valid_reg <= (wait_go && wait_dirty) || (e_go && e_dirty);
+
+      // Carry the refused load with the victim read and settle the debt
+      v_refused_reg <= t_move && ld_l1_valid;
+      if (v_ok) begin
+        e_refused_reg <= v_refused_reg;
+      end
+      if (v_wasted || e_wasted) begin
+        load_owed_reg <= 1'b1;
+      end else if (ld_l1_valid && !vt_req && !tw_req[0]) begin
+        load_owed_reg <= 1'b0;
+      end
     end
   end
+
+  // Mark bounced entries until the waiting register empties
+  genvar b;
+  generate
+    for (b = 0; b < MSHRS; b = b + 1) begin : g_bounced
+      localparam [MSHR_W-1:0] ENTRY_ID = b;
+
+      always @(posedge clk) begin
+        if (!rst_n || !wait_valid_reg || !entry_valid[b]) begin
+          bounced_reg[b] <= 1'b0;
+        end else if (e_bounce && e_id_reg == ENTRY_ID) begin
+          bounced_reg[b] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   // Waiting eviction and the hits seen while a side waits for its turn
   always @(posedge clk) begin

@@ -57,7 +57,7 @@ module rbh_snoop #(
     output wire [SET_W-1:0] p2_hit_set,
     output wire [WAY_W-1:0] p2_hit_way,
 
-    // line reads for snoop data, each after the store merge buffer drains its line
+    // line reads for snoop data, and the merge-buffer drain of the line
     output wire [      SNP_CREDITS-1:0] snp_drain_valid,
     output wire [SNP_CREDITS*SET_W-1:0] snp_drain_set,
     output wire [SNP_CREDITS*WAY_W-1:0] snp_drain_way,
@@ -75,6 +75,7 @@ module rbh_snoop #(
     output wire                      snp_lr_req,
     output wire [         SET_W-1:0] snp_lr_set,
     output wire [         WAY_W-1:0] snp_lr_way,
+    output wire                      snp_lr_held,
     input  wire                      snp_lr_gnt,
     input  wire [`RBH_LINE_BITS-1:0] line_rdata,
 
@@ -144,6 +145,7 @@ module rbh_snoop #(
   reg [    SLOTS-1:0] wb_wait_reg;
   reg [    SLOTS-1:0] copy_wait_reg;
   reg [    SLOTS-1:0] copy_by_id_reg;
+  reg [    SLOTS-1:0] fold_reg;
   reg [     ID_W-1:0] slot_id_reg   [0:SLOTS-1];
   reg [     ST_W-1:0] slot_state_reg[0:SLOTS-1];
   reg [    SET_W-1:0] slot_set_reg  [0:SLOTS-1];
@@ -339,22 +341,24 @@ module rbh_snoop #(
   endfunction
 
   // Line reads
-  // Every slot that waits for a line read has its line drained at once, and
-  // the oldest slot whose line has drained reads it. A second snoop would
-  // otherwise start its drain only after the first line read.
+  // A slot reads its line once, oldest first, without waiting for the
+  // merge-buffer entries of the line. The merge buffer lays their bytes over
+  // the read data in the capture cycle, so the data is complete there. The
+  // line still drains, and the slot keeps its way locked until the drain
+  // ends, because a refill must not meet a late write of the line.
   //
-  // A line with a queued clean copy is read first as that copy. Its held
-  // merge-buffer entries are left out of the drain, and the read goes to the
-  // write-back buffer as well. A slot that waits for the copy takes the same
-  // read as its data, and a slot that needs the line as it is now reads it
-  // again once the held entries have written. Neither waits for the copies
-  // queued ahead of its own.
+  // A line with a queued clean copy is read first as that copy, and the read
+  // goes to the write-back buffer as well. A slot that waits for the copy
+  // takes the copy bytes. A slot that needs the line as it is now takes the
+  // held entries too. Neither waits for the copies queued ahead of its own.
   reg               cap_valid_reg;
-  reg               cap_keep_reg;
   reg  [ SLOTS-1:0] p3_onehot_reg;
   reg  [SLOT_W-1:0] cap_slot_reg;
   wire [ SLOTS-1:0] copy_mode;
 
+  wire [ SLOTS-1:0] cap_now;
+  wire [ SLOTS-1:0] fold_done;
+  wire [ SLOTS-1:0] plain_read;
   wire [ SLOTS-1:0] lr_ready;
   wire [ SLOTS-1:0] lr_pick;
   wire              lr_done;
@@ -366,7 +370,7 @@ module rbh_snoop #(
 
   generate
     for (drain = 0; drain < SLOTS; drain = drain + 1) begin : g_drain
-      assign snp_drain_valid[drain] = lr_wait_reg[drain] ||
+      assign snp_drain_valid[drain] = lr_wait_reg[drain] || fold_reg[drain] ||
           (copy_wait_reg[drain] && !copy_by_id_reg[drain]);
       assign snp_drain_copy[drain] = copy_wait_reg[drain] && !p3_onehot_reg[drain];
       assign snp_drain_set[drain*SET_W+:SET_W] = slot_set_reg[drain];
@@ -382,10 +386,10 @@ module rbh_snoop #(
   // takes the copy's set and way in P3.
   //
   // A live write-set line keeps its W bit until the abort point in P3, so
-  // the copy read waits one cycle after P2. In P3 the drain still counts the
-  // held entries, so no line read then passes them.
+  // the copy read waits one cycle after P2.
   assign copy_mode = copy_wait_reg & snp_copy_present & ~p3_onehot_reg;
-  assign lr_ready = (lr_wait_reg | copy_mode) & ~snp_drain_busy;
+  assign plain_read = lr_wait_reg & ~(copy_wait_reg & snp_copy_present);
+  assign lr_ready = plain_read | copy_mode;
   assign lr_pick = oldest(lr_ready);
 
   always @* begin : b_lr_pick
@@ -406,11 +410,9 @@ module rbh_snoop #(
   assign snp_lr_req = |lr_ready;
   assign snp_lr_set = lr_pick_set;
   assign snp_lr_way = lr_pick_way;
+  assign snp_lr_held = |(lr_pick & lr_wait_reg);
   assign lr_done    = snp_lr_req & snp_lr_gnt;
   assign snp_copy_read = lr_pick & copy_mode & {SLOTS{lr_done}};
-
-  // Keep the read data unless it was only the copy of a line still needed
-  wire lr_keep = ~|(lr_pick & copy_mode & lr_wait_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -422,8 +424,19 @@ module rbh_snoop #(
 
   always @(posedge clk) begin
     cap_slot_reg <= lr_pick_slot;
-    cap_keep_reg <= lr_keep;
   end
+
+  // Find the capture cycle and the end of each fold
+  genvar fold;
+
+  generate
+    for (fold = 0; fold < SLOTS; fold = fold + 1) begin : g_fold
+      localparam [SLOT_W-1:0] SLOT_IDX = fold;
+
+      assign cap_now[fold]   = cap_valid_reg && (cap_slot_reg == SLOT_IDX);
+      assign fold_done[fold] = fold_reg[fold] && !snp_drain_busy[fold];
+    end
+  endgenerate
 
   // Wbuf data read
   wire [ SLOTS-1:0] wb_pick;
@@ -490,7 +503,11 @@ module rbh_snoop #(
   reg  [BEAT_W-1:0] dat_pick_data;
   wire              dat_done;
 
-  assign dat_cand = dat_reg & ready_reg & ~rsp_reg;
+  // A read sends its first beat in the capture cycle
+  wire [ SLOTS-1:0] dat_ready;
+
+  assign dat_ready = ready_reg | cap_now;
+  assign dat_cand  = dat_reg & dat_ready & ~rsp_reg;
   assign dat_pick = oldest(dat_cand);
   assign dat_done = sdat_valid & sdat_ready;
 
@@ -505,7 +522,7 @@ module rbh_snoop #(
         dat_pick_id = slot_id_reg[i];
         dat_pick_beat = beat_reg[i];
         dat_pick_data = beat_reg[i] ? slot_data_reg[i][LINE_BITS-1:BEAT_W] :
-            slot_data_reg[i][BEAT_W-1:0];
+            cap_now[i] ? line_rdata[BEAT_W-1:0] : slot_data_reg[i][BEAT_W-1:0];
       end
     end
   end
@@ -515,7 +532,7 @@ module rbh_snoop #(
   assign sdat_beat  = dat_pick_beat;
   assign sdat_data  = dat_pick_data;
 
-  // Lock ways whose snoop line read is pending
+  // Lock ways whose snoop line read or fold is pending
   reg [WAYS-1:0] lock_mask;
 
   always @* begin : b_lock
@@ -523,7 +540,7 @@ module rbh_snoop #(
 
     lock_mask = {WAYS{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (lr_wait_reg[i] && slot_set_reg[i] == vic_set) begin
+      if ((lr_wait_reg[i] || fold_reg[i]) && slot_set_reg[i] == vic_set) begin
         lock_mask[slot_way_reg[i]] = 1'b1;
       end
     end
@@ -569,11 +586,14 @@ module rbh_snoop #(
     end
   end
 
-  // Free a slot once its response and data have left
+  // Free a slot once its response and data have left and its line drained
   wire [SLOTS-1:0] free_now;
+  wire [SLOTS-1:0] fold_left;
 
+  assign fold_left = fold_reg & ~fold_done;
   assign free_now = (rsp_pick & {SLOTS{rsp_done}} & ~dat_reg) |
-      (dat_pick & {SLOTS{dat_done}} & beat_reg) | (p2_onehot & {SLOTS{dropped}});
+      (dat_pick & {SLOTS{dat_done}} & beat_reg & ~fold_left) |
+      (fold_done & busy_reg & ~rsp_reg & ~dat_reg) | (p2_onehot & {SLOTS{dropped}});
 
   // Update the slot records
   always @(posedge clk) begin : b_slots
@@ -589,6 +609,7 @@ module rbh_snoop #(
       wb_wait_reg <= {SLOTS{1'b0}};
       copy_wait_reg <= {SLOTS{1'b0}};
       copy_by_id_reg <= {SLOTS{1'b0}};
+      fold_reg       <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         older_reg[i] <= {SLOTS{1'b0}};
       end
@@ -616,6 +637,7 @@ module rbh_snoop #(
           copy_wait_reg[i] <= (line_hit & answer_array) |
               (answer_wbuf & ~p2_wb_ready & (wsq_clean_copy | ~line_hit));
           copy_by_id_reg[i] <= ~line_hit & answer_wbuf & ~p2_wb_ready;
+          fold_reg[i] <= 1'b0;
         end
 
         // Take the line of a copy found by its write-back entry in P3
@@ -629,6 +651,9 @@ module rbh_snoop #(
         end
 
         // Retire the line read, or the copy read ahead of it
+        // A copy read folds as well. The plain entries laid over the copy
+        // still name the way, and without the lock a refill could take the
+        // way before they write.
         if (!p2_onehot[i] && copy_wait_reg[i] && !snp_copy_present[i]) begin
           copy_wait_reg[i] <= 1'b0;
         end
@@ -636,14 +661,17 @@ module rbh_snoop #(
           if (copy_mode[i]) begin
             copy_wait_reg[i] <= 1'b0;
             wb_wait_reg[i]   <= 1'b0;
-          end else begin
-            lr_wait_reg[i] <= 1'b0;
           end
+          lr_wait_reg[i] <= 1'b0;
+          fold_reg[i]    <= lr_wait_reg[i] | copy_mode[i];
         end
 
-        // Capture line data
-        if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+        // Capture line data, and end the fold once the drain is done
+        if (cap_now[i]) begin
           ready_reg[i] <= 1'b1;
+        end
+        if (fold_done[i]) begin
+          fold_reg[i] <= 1'b0;
         end
         if (wb_pick[i] && wb_take) begin
           ready_reg[i]     <= 1'b1;
@@ -676,7 +704,7 @@ module rbh_snoop #(
         slot_set_reg[i] <= snp_copy_set[i*SET_W+:SET_W];
         slot_way_reg[i] <= snp_copy_way[i*WAY_W+:WAY_W];
       end
-      if (cap_valid_reg && cap_keep_reg && (cap_slot_reg == i[SLOT_W-1:0])) begin
+      if (cap_now[i]) begin
         slot_data_reg[i] <= line_rdata;
       end else if (p2_onehot[i] && p2_wb_ready) begin
         slot_data_reg[i] <= wsr_data;

@@ -68,7 +68,11 @@ module rbh_st_hold #(
     input  wire [  `RBH_BE_W-1:0] chk_be,
     output wire [      DEPTH-1:0] chk_hit,
 
-    output wire [NUM_HARTS-1:0] tx_busy
+    output wire [NUM_HARTS-1:0] tx_busy,
+
+    // stores held for a load or for a retry at once, per hart and per slot
+    output wire [NUM_HARTS-1:0] drain,
+    output wire [    DEPTH-1:0] slot_short
 );
 
   localparam LINE_LSB = `RBH_LINE_OFF_W - `RBH_DW_IDX_W;
@@ -100,6 +104,9 @@ module rbh_st_hold #(
   wire [          DEPTH-1:0] first;
   wire [          DEPTH-1:0] free_now;
   wire [DEPTH*NUM_HARTS-1:0] busy_bits;
+  wire [DEPTH*NUM_HARTS-1:0] drain_bits;
+  wire [          DEPTH-1:0] line_held;
+  wire [          DEPTH-1:0] short_held;
 
   genvar i, j, h;
 
@@ -136,18 +143,26 @@ module rbh_st_hold #(
       assign kill[i] = present[i] && tx_reg[i] && abort_point[hart_reg[i]];
       assign event_seen[i] = waited(wait_reg[i], mshr_reg[i], hart_reg[i]);
       assign slot_behind[i] = |(behind_reg[i] & live_reg);
+      assign line_held[i] = present[i] && !ready_reg[i] &&
+          ((wait_reg[i] == `RBH_HOLD_WAIT_SLOT) || (wait_reg[i] == `RBH_HOLD_WAIT_MSHR));
+      assign short_held[i] = present[i] && !(|(behind_reg[i] & line_held)) &&
+          ((wait_reg[i] == `RBH_HOLD_WAIT_LOAD) || (wait_reg[i] == `RBH_HOLD_WAIT_NONE));
       assign ready_base[i] = present[i] && !flight_reg[i] && ready_reg[i] &&
           !(|(behind_reg[i] & live_reg & ~flight_reg));
       for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_busy
         assign busy_bits[i*NUM_HARTS+h] = present[i] && tx_reg[i] && (hart_reg[i] == h);
+        assign drain_bits[i*NUM_HARTS+h] = short_held[i] && !free_now[i] && (hart_reg[i] == h);
       end
     end
     for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_hart
       wire [DEPTH-1:0] per_entry;
+      wire [DEPTH-1:0] per_drain;
       for (i = 0; i < DEPTH; i = i + 1) begin : g_col
         assign per_entry[i] = busy_bits[i*NUM_HARTS+h];
+        assign per_drain[i] = drain_bits[i*NUM_HARTS+h];
       end
       assign tx_busy[h] = |per_entry;
+      assign drain[h]   = |per_drain;
     end
   endgenerate
 
@@ -336,5 +351,6 @@ module rbh_st_hold #(
   assign slot_live = live_reg;
   assign slot_push = push_oh_reg;
   assign slot_pop = pop_reg;
+  assign slot_short = short_held;
 
 endmodule

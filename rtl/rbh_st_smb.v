@@ -62,6 +62,16 @@ module rbh_st_smb #(
     input  wire [WAY_W-1:0] ev_drain_way,
     output wire             ev_drain_busy,
 
+    // bytes of the snoop line read, for the read data one cycle later
+    input  wire                              snp_lr_valid,
+    input  wire [                 SET_W-1:0] snp_lr_set,
+    input  wire [                 WAY_W-1:0] snp_lr_way,
+    input  wire                              snp_lr_held,
+    output wire [  `RBH_BANKS*`RBH_BE_W-1:0] line_fwd_mask,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] line_fwd_data,
+    output wire [  `RBH_BANKS*`RBH_BE_W-1:0] copy_fwd_mask,
+    output wire [`RBH_BANKS*`RBH_DATA_W-1:0] copy_fwd_data,
+
     // clean-copy drain and hold release
     input  wire             cc_valid,
     input  wire [SET_W-1:0] cc_set,
@@ -538,6 +548,100 @@ module rbh_st_smb #(
       assign fwd_data[k*8+:8] = byte_mux;
     end
   endgenerate
+
+  // Forward the bytes of the snooped line to its line read
+  // A snoop line read does not wait for the entries of its line to write.
+  // The youngest byte of each doubleword among them is registered in the
+  // read cycle and laid over the read data in the next. The copy set leaves
+  // out held entries, which belong after the clean copy, and the line set
+  // keeps them when the slot needs the line as it is now. Transactional and
+  // write-set entries are never forwarded.
+  wire [ENTRIES-1:0] line_sel;
+  wire [ENTRIES-1:0] copy_sel;
+  wire [ENTRIES*BE_W-1:0] line_top;
+  wire [ENTRIES*BE_W-1:0] copy_top;
+
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_lr_sel
+      wire same_line = valid_reg[i] && (set_reg[i] == snp_lr_set) && (way_reg[i] == snp_lr_way) &&
+          !tx_reg[i] && !wset_reg[i];
+      assign line_sel[i] = snp_lr_valid && same_line && (snp_lr_held || !hold_reg[i]);
+      assign copy_sel[i] = snp_lr_valid && same_line && !hold_reg[i];
+    end
+
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_lr_top
+      for (k = 0; k < BE_W; k = k + 1) begin : g_byte
+        wire [ENTRIES-1:0] line_later;
+        wire [ENTRIES-1:0] copy_later;
+        for (b = 0; b < ENTRIES; b = b + 1) begin : g_col
+          assign line_later[b] = dep_reg[b][i] && line_sel[b] && mask_reg[b][k];
+          assign copy_later[b] = dep_reg[b][i] && copy_sel[b] && mask_reg[b][k];
+        end
+        assign line_top[i*BE_W+k] = line_sel[i] && mask_reg[i][k] && !(|line_later);
+        assign copy_top[i*BE_W+k] = copy_sel[i] && mask_reg[i][k] && !(|copy_later);
+      end
+    end
+  endgenerate
+
+  reg [BANKS*BE_W-1:0] line_fwd_mask_reg;
+  reg [BANKS*DATA_W-1:0] line_fwd_data_reg;
+  reg [BANKS*BE_W-1:0] copy_fwd_mask_reg;
+  reg [BANKS*DATA_W-1:0] copy_fwd_data_reg;
+  reg [BANKS*BE_W-1:0] line_mask_next;
+  reg [BANKS*DATA_W-1:0] line_data_next;
+  reg [BANKS*BE_W-1:0] copy_mask_next;
+  reg [BANKS*DATA_W-1:0] copy_data_next;
+
+  always @(*) begin : b_lr_fwd
+    integer n;
+    integer m;
+    integer j;
+
+    line_mask_next = {BANKS * BE_W{1'b0}};
+    line_data_next = {BANKS * DATA_W{1'b0}};
+    copy_mask_next = {BANKS * BE_W{1'b0}};
+    copy_data_next = {BANKS * DATA_W{1'b0}};
+    for (j = 0; j < BANKS; j = j + 1) begin
+      for (n = 0; n < ENTRIES; n = n + 1) begin
+        if (dw_reg[n] == j[DW_W-1:0]) begin
+          for (m = 0; m < BE_W; m = m + 1) begin
+            if (line_top[n*BE_W+m]) begin
+              line_mask_next[j*BE_W+m] = 1'b1;
+              line_data_next[j*DATA_W+m*8+:8] = line_data_next[j*DATA_W+m*8+:8] |
+                  data_reg[n][m*8+:8];
+            end
+            if (copy_top[n*BE_W+m]) begin
+              copy_mask_next[j*BE_W+m] = 1'b1;
+              copy_data_next[j*DATA_W+m*8+:8] = copy_data_next[j*DATA_W+m*8+:8] |
+                  data_reg[n][m*8+:8];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_fwd_mask_reg <= {BANKS * BE_W{1'b0}};
+      copy_fwd_mask_reg <= {BANKS * BE_W{1'b0}};
+    end else begin
+      line_fwd_mask_reg <= line_mask_next;
+      copy_fwd_mask_reg <= copy_mask_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snp_lr_valid) begin
+      line_fwd_data_reg <= line_data_next;
+      copy_fwd_data_reg <= copy_data_next;
+    end
+  end
+
+  assign line_fwd_mask = line_fwd_mask_reg;
+  assign line_fwd_data = line_fwd_data_reg;
+  assign copy_fwd_mask = copy_fwd_mask_reg;
+  assign copy_fwd_data = copy_fwd_data_reg;
 
   // Occupancy and drains
   reg [CNT_W-1:0] count;

@@ -33,6 +33,12 @@ module rbh_stpipe #(
     // loads accepted this cycle, for the order of two stores
     input wire [NUM_HARTS-1:0] ld_accept,
 
+    // load addresses at the port, and a load in L1 refused its tag or bank port
+    input wire [NUM_HARTS*`RBH_PA_W-1:0] ld_addr,
+    input wire                           ld_refuse,
+    input wire [          NUM_HARTS-1:0] ld_refuse_hart_oh,
+    input wire [         `RBH_DWA_W-1:0] ld_refuse_dwa,
+
     // load responses, which end the wait of stores held behind loads
     input wire [NUM_HARTS-1:0] ld_resp,
 
@@ -45,6 +51,7 @@ module rbh_stpipe #(
     input  wire [NUM_HARTS-1:0] tx_active,
     input  wire [NUM_HARTS-1:0] tx_aborted,
     input  wire [NUM_HARTS-1:0] port_hold,
+    output wire [NUM_HARTS-1:0] drain_hold,
     input  wire [NUM_HARTS-1:0] commit_pending,
     input  wire [NUM_HARTS-1:0] commit_early,
     input  wire [NUM_HARTS-1:0] abort_point,
@@ -316,6 +323,8 @@ module rbh_stpipe #(
   wire [  HOLD_ENTRIES-1:0] hold_behind;
   wire [  HOLD_ENTRIES-1:0] hold_chk_hit;
   wire [     NUM_HARTS-1:0] hold_tx_busy;
+  wire [     NUM_HARTS-1:0] hold_drain;
+  wire [  HOLD_ENTRIES-1:0] hold_short;
   wire                      port_skid_valid;
   wire                      retry_go;
   wire [     NUM_HARTS-1:0] accept_tx;
@@ -713,7 +722,7 @@ module rbh_stpipe #(
       .ld_accept      (ld_accept),
       .tx_active      (tx_active),
       .tx_aborted     (tx_aborted),
-      .port_hold      (port_hold),
+      .port_hold      (port_hold | drain_hold),
       .abort_point    (abort_point),
       .tag_wait       (st_tag_wait),
       .wb_rsv_ok      (wb_rsv_ok),
@@ -866,7 +875,88 @@ module rbh_stpipe #(
       .chk_dwa    (ldchk_dwa),
       .chk_be     (ldchk_be),
       .chk_hit    (hold_chk_hit),
-      .tx_busy    (hold_tx_busy)
+      .tx_busy    (hold_tx_busy),
+      .drain      (hold_drain),
+      .slot_short (hold_short)
   );
+
+  // Drain a replay chain of one doubleword
+  // Loads that replay on held stores and stores held for replayed loads keep
+  // waiting on each other while new accesses of the hart join them, so both
+  // ports of the hart close until those held stores have gone.
+  localparam DRAIN_MAX = 16;
+  localparam DRAIN_CNT_W = $clog2(DRAIN_MAX + 1);
+  localparam DWA_LSB = `RBH_PA_W - DWA_W;
+
+  // Find a port load beside the store entering S0
+  wire [NUM_HARTS-1:0] load_beside;
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_beside
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_offset = &{1'b0, ld_addr[h*`RBH_PA_W+:DWA_LSB]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign load_beside[h] = ld_accept[h] && (ld_addr[h*`RBH_PA_W+DWA_LSB+:DWA_W] == s0_dwa);
+    end
+  endgenerate
+
+  // Start on an early refusal or on a load that replays on a held store
+  wire s0_port = s0_valid && !s0_retry && !s0_wake && !s0_kill && !s0_uc;
+  wire refuse_meet = ld_refuse && s0_port && sel_hart(
+      load_beside, s0_hart
+  ) && sel_hart(
+      ld_refuse_hart_oh, s0_hart
+  ) && (s0_dwa == ld_refuse_dwa);
+  wire [NUM_HARTS-1:0] refuse_hart = refuse_meet ? hart_oh(s0_hart) : {NUM_HARTS{1'b0}};
+  wire short_push = hold_push && ((hold_wait == `RBH_HOLD_WAIT_NONE) ||
+      (hold_wait == `RBH_HOLD_WAIT_LOAD));
+  wire check_short = ldchk_valid && (|(hold_chk_hit & ldchk_hold & hold_short) ||
+      (s2_older && short_push));
+  wire [NUM_HARTS-1:0] check_hart = check_short ? hart_oh(ldchk_hart) : {NUM_HARTS{1'b0}};
+
+  // Keep going while the hart has stores held for loads or for a retry
+  wire [NUM_HARTS-1:0] order_hart = (s2_live_early && !s2_wake_reg && order_block) ? hart_oh(
+      s2_hart_reg
+  ) : {NUM_HARTS{1'b0}};
+
+  reg [NUM_HARTS-1:0] refuse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_reg <= {NUM_HARTS{1'b0}};
+    end else begin
+      refuse_reg <= refuse_hart;
+    end
+  end
+
+  wire [NUM_HARTS-1:0] drain_start = refuse_hart | check_hart;
+  wire [NUM_HARTS-1:0] drain_keep = refuse_reg | order_hart | hold_drain;
+
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_drain
+      reg                    close_reg;
+      reg  [DRAIN_CNT_W-1:0] count_reg;
+      wire                   want = drain_start[h] || (close_reg && drain_keep[h]);
+
+      // Count closed cycles and stop at the limit
+      // The older load can itself wait for a refill, so a closure never
+      // outlasts DRAIN_MAX cycles.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          close_reg <= 1'b0;
+          count_reg <= {DRAIN_CNT_W{1'b0}};
+        end else if (!want) begin
+          close_reg <= 1'b0;
+          count_reg <= {DRAIN_CNT_W{1'b0}};
+        end else if (count_reg != DRAIN_MAX[DRAIN_CNT_W-1:0]) begin
+          close_reg <= 1'b1;
+          count_reg <= count_reg + 1'b1;
+        end else begin
+          close_reg <= 1'b0;
+        end
+      end
+
+      assign drain_hold[h] = close_reg;
+    end
+  endgenerate
 
 endmodule

@@ -16,6 +16,14 @@ set_clock_uncertainty 50 [get_clocks clk]
 # for both corners. Before the tree exists the pin is ideal at 0 ps like
 # every other sink. A block without flops takes the budgets from the ideal
 # clock edge.
+#
+# The minimum budgets compose from one block to the next. An input assumes
+# that its data changes no sooner than 50 ps after the edge. An output has a
+# minimum delay of 0 ps, so with the 50 ps uncertainty its data must not
+# change sooner than 50 ps after the edge, which is what the next block's
+# input assumes. A path from a flop of one unit into a flop of another is
+# thus held by the two unit layouts together, with the clock trees of the
+# units taken as equal.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set port_flops [get_cells -quiet -filter "ref_name =~ DFF*" \
   [all_registers -edge_triggered]]
@@ -24,10 +32,10 @@ if {[llength $port_flops] > 0} {
   set_input_delay -max 780 -clock clk -reference_pin $port_ref $data_inputs
   set_input_delay -min 50 -clock clk -reference_pin $port_ref $data_inputs
   set_output_delay -max 780 -clock clk -reference_pin $port_ref [all_outputs]
-  set_output_delay -min 50 -clock clk -reference_pin $port_ref [all_outputs]
+  set_output_delay -min 0 -clock clk -reference_pin $port_ref [all_outputs]
 } else {
   set_input_delay -max 780 -clock clk $data_inputs
   set_input_delay -min 50 -clock clk $data_inputs
   set_output_delay -max 780 -clock clk [all_outputs]
-  set_output_delay -min 50 -clock clk [all_outputs]
+  set_output_delay -min 0 -clock clk [all_outputs]
 }

@@ -3,7 +3,6 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set top $::env(DESIGN_NAME)
 set corner WC
-set hold_corner BC
 set setup_margin 260
 set class_count 24
 set endpoint_count 2000
@@ -134,71 +133,11 @@ puts "timing: [count_failing $paths] failing endpoints among the worst [llength 
 puts "timing: worst setup path of each unit pair, slack in ps"
 print_unit_pairs $paths
 
-# Time hold at the fast corner
-# The clock is still ideal, so every flop sees it at 0 ps and this run says
-# nothing about the skew of a clock tree. Hold within a unit and at the ports
-# is repaired and timed by the unit's own layout, so only paths between two
-# unit instances fail here.
-if { [sta::find_scene $hold_corner] == "NULL" } {
-  fail "no corner $hold_corner loaded, CORNERS must name it"
-}
-set hold_paths [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack \
-  -group_path_count $endpoint_count -endpoint_path_count 1]
-if { [llength $hold_paths] == 0 } {
-  fail "no constrained hold path at corner $hold_corner"
-}
-set worst_hold [get_property [lindex $hold_paths 0] slack]
-if { ![string is double -strict $worst_hold] } {
-  fail "unreadable hold slack $worst_hold"
-}
-puts [format "timing: worst hold slack %.1f ps at corner %s" $worst_hold $hold_corner]
-puts "timing: worst hold path of each unit pair, slack in ps"
-print_unit_pairs $hold_paths
-
-# Collect every failing hold path between unit instances
-# An endpoint keeps at most hold_path_limit failing paths in the search, so
-# one that fills it could hide a path from another unit and fails the check.
-set hold_path_limit 64
-set hold_total_limit 200000
-set violations [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack \
-  -slack_max 0 -group_path_count $hold_total_limit -endpoint_path_count $hold_path_limit]
-if { [llength $violations] >= $hold_total_limit } {
-  fail "$hold_total_limit or more failing hold paths, too many to sort by unit"
-}
-set between {}
-set per_endpoint {}
-foreach path $violations {
-  set start_unit [unit_of [get_property $path startpoint]]
-  set end_unit [unit_of [get_property $path endpoint]]
-  dict incr per_endpoint [get_full_name [get_property $path endpoint]]
-  if { [get_property $path slack] < 0 && $start_unit != $end_unit &&
-       $start_unit != "port" && $end_unit != "port" } {
-    lappend between $path
-  }
-}
-dict for {end count} $per_endpoint {
-  if { $count >= $hold_path_limit } {
-    fail "endpoint $end has $count or more failing hold paths, too many to sort by unit"
-  }
-}
-puts "timing: [llength $violations] failing hold paths, [llength $between] of them between units"
-if { [llength $between] > 0 } {
-  puts "timing: failing hold paths between units, slack in ps"
-  print_unit_pairs $between
-}
-
-# Fail on the setup margin and on hold between units
-set verdict PASS
+# Fail below the setup margin
+# Hold is not timed here. The netlist has no hold buffers and an ideal clock,
+# and each unit layout holds its outputs and inputs to budgets that compose
+# (Synthesis and layout, section Port budgets).
 if { $worst < $setup_margin } {
-  puts [format "timing: FAIL worst setup slack %.1f ps is below the %d ps margin" $worst $setup_margin]
-  set verdict FAIL
-}
-if { [llength $between] > 0 } {
-  set worst_between [get_property [lindex $between 0] slack]
-  puts [format "timing: FAIL hold slack %.1f ps between units at corner %s" $worst_between $hold_corner]
-  set verdict FAIL
-}
-if { $verdict == "FAIL" } {
-  exit 1
+  fail [format "worst setup slack %.1f ps is below the %d ps margin" $worst $setup_margin]
 }
 puts "timing: $top PASS"

@@ -73,8 +73,9 @@ endtask
 // after the last, or with it when `tight` is set, and the transactional
 // stores one cycle after TBEGIN, or two cycles when `tight` is clear.
 task automatic plain_then_tx_run(int h, logic [37:0] x, int plain[$], int txs[$], int latency, int gap = 0,
-                                 bit tight = 0, bit all_busy = 0);
+                                 bit tight = 0, bit all_busy = 0, int pipe_busy = -1);
   logic [37:0] busy_lines[$];
+  logic [37:0] hit_lines[$];
   int plain_tickets[$];
   int tx_tickets[$];
   longint base;
@@ -82,9 +83,10 @@ task automatic plain_then_tx_run(int h, logic [37:0] x, int plain[$], int txs[$]
   int tbegin;
   string tbegin_when = tight ? "with the last" : "after the last";
   string mshrs = all_busy ? ", every MSHR busy" : "";
+  string pipe = pipe_busy >= 0 ? $sformatf(", store pipe busy from %0d", pipe_busy) : "";
   int t;
-  $display("[%0d] hart %0d line %h: %0d plain stores, gap %0d, TBEGIN %s, %0d transactional stores, latency %0d%s",
-           cyc, h, x, plain.size(), gap, tbegin_when, txs.size(), latency, mshrs);
+  $display("[%0d] hart %0d line %h: %0d plain stores, gap %0d, TBEGIN %s, %0d transactional stores, latency %0d%s%s",
+           cyc, h, x, plain.size(), gap, tbegin_when, txs.size(), latency, mshrs, pipe);
   read_lat = latency;
   begin_test();
 
@@ -95,6 +97,12 @@ task automatic plain_then_tx_run(int h, logic [37:0] x, int plain[$], int txs[$]
     foreach (busy_lines[i]) t = load(h, ad(busy_lines[i], 0));
     for (int i = 0; i < 200 && req_log.size() < 16; i++) tick();
     check(req_log.size() == 16, $sformatf("%0d reads sent to make every MSHR busy, expected 16", req_log.size()));
+  end
+
+  // Bring in lines for the stores that keep the store pipe busy
+  if (pipe_busy >= 0) begin
+    for (int i = 0; i < 16; i++) hit_lines.push_back(ln(x[37:7] + 1 + i, (x[6:0] + 40 + i) % 128));
+    fill_lines(hit_lines, 0, h);
   end
 
   // Present the script
@@ -108,6 +116,10 @@ task automatic plain_then_tx_run(int h, logic [37:0] x, int plain[$], int txs[$]
   tbegin = command(h, `RBH_CMD_TBEGIN, 0, at);
   at = at + (tight ? 1 : 2);
   foreach (txs[i]) tx_tickets.push_back(store(h, ad(x, code_dw(txs[i])), rnd64(), code_be(txs[i]), 1, 0, at + i));
+
+  // Keep the store pipe busy with partial stores to one bank from `pipe_busy` cycles after the base
+  if (pipe_busy >= 0)
+    for (int i = 0; i < 48; i++) t = store(h, ad(hit_lines[i % 16], 0), rnd64(), 8'h0f, 0, 0, base + pipe_busy + i);
 
   // Free the MSHRs once the script is in
   if (all_busy) begin
@@ -137,13 +149,21 @@ task automatic test_plain_store_before_tbegin_other_dw();
   end_checks();
 endtask
 
-// Plain stores held for a parked-request slot or for a free MSHR
+// Transactional store in the last parked-request slot, or plain stores held for a free MSHR
 task automatic test_plain_store_before_tbegin_held();
+  for (int h = 0; h < NH; h++) begin
+    plain_then_tx_run(h, ln(5032 + 8 * h, 22), '{'h2ff, 'h20f, 'h0ff, 'h1ff}, '{'h3ff, 'h294}, 40);
+    plain_then_tx_run(h, ln(5033 + 8 * h, 22), '{'h2ff, 'h20f}, '{'h3ff, 'h294}, 40, 0, 0, 1);
+  end
+  flush_check();
+  end_checks();
+endtask
+
+// Plain store held because the MSHR of the line has no free slot
+task automatic test_plain_store_before_tbegin_slot_full();
   for (int h = 0; h < NH; h++) begin
     plain_then_tx_run(h, ln(5030 + 8 * h, 22), '{'h2ff, 'h0ff, 'h1ff, 'h4ff, 'h5ff, 'h20f}, '{'h3ff, 'h294}, 40);
     plain_then_tx_run(h, ln(5031 + 8 * h, 22), '{'h2ff, 'h20f, 'h0ff, 'h1ff, 'h4ff, 'h5ff}, '{'h6ff}, 40);
-    plain_then_tx_run(h, ln(5032 + 8 * h, 22), '{'h2ff, 'h20f, 'h0ff, 'h1ff}, '{'h3ff, 'h294}, 40);
-    plain_then_tx_run(h, ln(5033 + 8 * h, 22), '{'h2ff, 'h20f}, '{'h3ff, 'h294}, 40, 0, 0, 1);
   end
   flush_check();
   end_checks();
@@ -154,6 +174,24 @@ task automatic test_plain_store_before_tbegin_refill();
   for (int h = 0; h < NH; h++)
     for (int gap = 0; gap <= 32; gap++)
       plain_then_tx_run(h, ln(5100 + 40 * h + gap, 23), '{'h2ff, 'h20f}, '{'h3ff, 'h294}, 20, gap);
+  flush_check();
+  end_checks();
+endtask
+
+// Woken stores that meet partial stores to one bank around the refill
+task automatic test_plain_store_before_tbegin_busy_pipe();
+  for (int h = 0; h < NH; h++)
+    for (int start = 20; start <= 44; start += 4)
+      plain_then_tx_run(h, ln(5300 + 40 * h + start, 27), '{'h2ff, 'h20f}, '{'h3ff, 'h294}, 40, 0, 0, 0, start);
+  flush_check();
+  end_checks();
+endtask
+
+// The same script once the first plain store has brought the line in
+task automatic test_plain_store_before_tbegin_hit();
+  for (int h = 0; h < NH; h++)
+    for (int gap = 40; gap <= 56; gap += 2)
+      plain_then_tx_run(h, ln(5200 + 40 * h + gap, 26), '{'h2ff, 'h20f}, '{'h3ff, 'h294}, 20, gap);
   flush_check();
   end_checks();
 endtask
@@ -369,7 +407,10 @@ endtask
 `DIR_TEST(plain_store_before_tbegin)
 `DIR_TEST(plain_store_before_tbegin_other_dw)
 `DIR_TEST(plain_store_before_tbegin_held)
+`DIR_TEST(plain_store_before_tbegin_slot_full)
 `DIR_TEST(plain_store_before_tbegin_refill)
+`DIR_TEST(plain_store_before_tbegin_hit)
+`DIR_TEST(plain_store_before_tbegin_busy_pipe)
 `DIR_TEST(eviction_across_abort)
 `DIR_TEST(eviction_across_abort_dirty)
 `DIR_TEST(eviction_across_commit)

@@ -22,7 +22,7 @@ endfunction
 // Present a load and a store of one doubleword in every cycle
 // The snoop, when asked for, takes a dirty line of another set in mid-stream,
 // so its line read refuses one load of the stream.
-task automatic samedw_run(int pattern, bit with_snoop, int slack);
+task automatic samedw_run(int h, int pattern, bit with_snoop, int slack);
   localparam int N = 600;
   logic [37:0] lines[$];
   logic [43:0] addr;
@@ -36,20 +36,20 @@ task automatic samedw_run(int pattern, bit with_snoop, int slack);
   snoop_rec_t r;
   int seq = -1;
   begin_test();
-  lines.push_back(ln(1400 + pattern, 21));
-  lines.push_back(ln(1410 + pattern, 86));
-  fill_lines(lines, 1);
+  lines.push_back(ln(1400 + pattern + 20 * h, 21));
+  lines.push_back(ln(1410 + pattern + 20 * h, 86));
+  fill_lines(lines, 1, h);
   addr = ad(lines[0], 5);
   start = cyc + 4;
 
   // Queue the stream, store and load in each cycle
   for (int k = 0; k < N; k++) begin
-    st_tickets.push_back(store(0, addr, rnd64(), samedw_store_be(pattern, k), 0, 0, start + k));
-    ld_tickets.push_back(load(0, addr, samedw_load_be(pattern, k), 0, 0, start + k));
+    st_tickets.push_back(store(h, addr, rnd64(), samedw_store_be(pattern, k), 0, 0, start + k));
+    ld_tickets.push_back(load(h, addr, samedw_load_be(pattern, k), 0, 0, start + k));
   end
   if (with_snoop) seq = snoop_send(`RBH_SNP_SHARED, lines[1], start + N / 3);
-  $display("[%0d] pattern %0d, %0d loads and %0d stores from cycle %0d%s", cyc, pattern, N, N, start,
-           with_snoop ? ", snoop in mid-stream" : "");
+  $display("[%0d] hart %0d, pattern %0d, %0d loads and %0d stores from cycle %0d%s", cyc, h, pattern, N, N,
+           start, with_snoop ? ", snoop in mid-stream" : "");
   wait_core(N * 8);
   if (with_snoop) begin
     wait_snoop(seq);
@@ -63,6 +63,7 @@ task automatic samedw_run(int pattern, bit with_snoop, int slack);
   $display("[%0d] last load accepted in cycle %0d, last store in cycle %0d", cyc, ld_last, st_last);
   name = {"same_dw_", kinds[pattern]};
   if (with_snoop) name = {name, "_snoop"};
+  name = {name, hart_suffix(h)};
   measure({name, "_load_cycles"}, $sformatf("%0d", ld_last - start + 1), $sformatf("%0d", N + slack),
           ld_last - start + 1 <= N + slack);
   measure({name, "_store_cycles"}, $sformatf("%0d", st_last - start + 1), $sformatf("%0d", N + slack),
@@ -72,14 +73,14 @@ task automatic samedw_run(int pattern, bit with_snoop, int slack);
 endtask
 
 task automatic test_same_dw_stream();
-  for (int pattern = 0; pattern < 3; pattern++) samedw_run(pattern, 0, 0);
+  for (int pattern = 0; pattern < 3; pattern++) samedw_run(0, pattern, 0, 0);
 endtask
 
 // Let a snoop line read refuse one load of the stream
 // The held stores and replayed loads that follow must drain, so the stream
-// may take at most 8 cycles more than its length.
+// may take at most 8 cycles more than its length. Each hart streams in turn.
 task automatic test_same_dw_replay_drain();
-  for (int pattern = 0; pattern < 2; pattern++) samedw_run(pattern, 1, 8);
+  for (int h = 0; h < NH; h++) for (int pattern = 0; pattern < 2; pattern++) samedw_run(h, pattern, 1, 8);
 endtask
 
 `DIR_TEST(same_dw_stream)

@@ -273,6 +273,67 @@ task automatic test_snoop_commit_queued_copy();
   end_checks();
 endtask
 
+// Snoop four committed lines with queued copies back to back
+// The setup is that of commit_copy_run, with all four lines snooped in four
+// consecutive cycles, so the youngest snoop also waits for six data beats.
+task automatic commit_copy_burst_run(logic op, int delay);
+  logic [37:0] lines[$];
+  logic [37:0] e = ln(5600 + delay, 110);
+  logic [511:0] data;
+  longint start;
+  longint committed;
+  int s[4];
+  int t;
+  $display("[%0d] commit copy burst: op %0d, snoops %0d cycles after the commit event", cyc, op,
+           delay);
+  for (int i = 0; i < 4; i++) lines.push_back(ln(5610 + 4 * delay + i, 111 + i));
+  begin_test();
+  fill_lines('{lines[0], lines[1], lines[2], lines[3], e}, 1);
+
+  // Leave the partial entries on bank 3 and keep loads on it
+  start = cyc + 10;
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'h01 << i, 0, 0, start + i);
+  for (int i = 0; i < 60; i++) t = load(0, ad(e, 3), 8'hff, 0, 0, start + 1);
+
+  // Push the copies on the same doubleword, commit, then snoop every line
+  t = command(0, `RBH_CMD_TBEGIN, 0, start + 5);
+  for (int i = 0; i < 4; i++) t = store(0, ad(lines[i], 3), rnd64(), 8'hf0, 1, 0, start + 8 + i);
+  t = command(0, `RBH_CMD_TCOMMIT, 0, start + 12);
+  wait_commit(0, 0, committed);
+  if (delay > 0) tick(delay);
+  for (int i = 0; i < 4; i++) s[i] = snoop_send(op, lines[i], cyc);
+  for (int i = 0; i < 4; i++) wait_snoop(s[i]);
+  tick(12);
+
+  // Check every answer against the bound
+  for (int i = 0; i < 4; i++) begin
+    $display("[%0d] line %0d accepted %0d, SnpResp +%0d, last beat +%0d", cyc, i, snoops[s[i]].sent,
+             snoops[s[i]].resp - snoops[s[i]].sent, snoops[s[i]].last_beat - snoops[s[i]].sent);
+    data = arch_line(lines[i]);
+    check_snoop(snoops[s[i]], op == `RBH_SNP_SHARED ? `RBH_ST_S : `RBH_ST_I, 1, data,
+                "committed line");
+    note_snoop_beat(s[i], "burst snoop");
+  end
+
+  // Return the lines
+  wait_quiet();
+  flush_check();
+  touched.delete();
+endtask
+
+task automatic test_snoop_commit_copy_burst();
+  snoop_bound_beat_max = 0;
+  snoop_bound_runs_late = 0;
+  for (int op = 0; op < 2; op++)
+    for (int delay = 0; delay <= 4; delay++) commit_copy_burst_run(op[0], delay);
+  $display("[%0d] %0d of 40 snoops past the data bound, last beat at most +%0d", cyc,
+           snoop_bound_runs_late, snoop_bound_beat_max);
+  measure("snoop_commit_copy_burst_last_beat", $sformatf("%0d", snoop_bound_beat_max), "14",
+          snoop_bound_beat_max <= 14);
+  end_checks();
+endtask
+
 `DIR_TEST(snoop_after_abort_copy)
 `DIR_TEST(snoop_commit_queued_copy)
 `DIR_TEST(snoop_drain_refill_way)
+`DIR_TEST(snoop_commit_copy_burst)

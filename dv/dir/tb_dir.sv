@@ -270,8 +270,15 @@ module tb_dir;
   `include "dir_tests_yield2.svh"
   `include "dir_tests_mshrfix.svh"
   `include "dir_tests_endorder.svh"
+  `include "dir_tests_forward.svh"
+  `include "dir_tests_plain.svh"
   `include "dir_tests_rates.svh"
   `include "dir_tests_samedw.svh"
+  `include "dir_tests_chain.svh"
+  `include "dir_tests_bounce.svh"
+  `include "dir_tests_bound.svh"
+  `include "dir_tests_rank.svh"
+  `include "dir_tests_reuse.svh"
   `DIR_TEST(apb_seed_change)
   `DIR_TEST(eviction_cancel_on_hit)
   `DIR_TEST(snoop_store_same_cycle)
@@ -354,7 +361,8 @@ module tb_dir;
                           "smt2_pair_commit_miss_commit", "smt2_access_in_commit_cycle",
                           "smt2_hold_commit_other_store", "smt2_skid_commit_events",
                           "smt2_snoop_both_harts", "smt2_capacity_both_harts", "smt2_hart_registers", "smt2_seed_per_hart",
-                          "smt2_snoop_commit_pair", "smt2_plain_store_before_tbegin_skid"}) begin
+                          "smt2_snoop_commit_pair", "smt2_plain_store_before_tbegin_skid",
+                          "smt2_plain_store_tbegin_both_harts", "smt2_plain_store_tbegin_skid_sweep"}) begin
       known = 1'b1;
       fail_check($sformatf("test %s needs the two-hart build", test_name));
       finish_run();

@@ -1,6 +1,8 @@
 [tasks]
 isolation_read isr ctl
-isolation_data isd wide
+isolation_data_wb idw wide
+isolation_data_snoop ids wide
+isolation_data_path idp wide
 isolation_wbuf isw wide
 commit com ctl
 abort abt wide
@@ -20,7 +22,9 @@ flash: mode prove
 woken_store: mode prove
 cover: mode cover
 isolation_read: depth 14
-isolation_data: depth 12
+isolation_data_wb: depth 12
+isolation_data_snoop: depth 10
+isolation_data_path: depth 12
 isolation_wbuf: depth 9
 commit: depth 12
 abort: depth 9
@@ -31,7 +35,7 @@ cover_control: depth 20
 cover_data: depth 20
 cover_order: depth 18
 woken_store: depth 3
-timeout 3600
+timeout 5400
 ~cover: aigsmt none
 
 [engines]
@@ -46,7 +50,9 @@ cover: smtbmc yices
 # also deletes design nets such as abort_point, which then become free inputs.
 read_rtlil rbh_cache_formal.il
 ~isr: delete t:$check n:isolation_snoop_read n:isolation_evict_read %u %i
-~isd: delete t:$check n:isolation_dat_clean %i
+~idw: delete t:$check n:isolation_dat_wb_clean %i
+~ids: delete t:$check n:isolation_dat_snoop_clean %i
+~idp: delete t:$check n:isolation_dat_path %i
 ~isw: delete t:$check n:*.isolation_wbuf_clean %i
 ~com: delete t:$check n:commit_* %i
 ~abt: delete t:$check n:abort_* n:*.abort_* %u %i

@@ -296,6 +296,10 @@ module rbh_cache_formal (
   wire [`RBH_LINE_W-1:0] clean_copy_line = u_cache.cc_alloc_line;
   wire victim_push = u_cache.wbe_valid && u_cache.wbe_ready;
   wire [`RBH_LINE_W-1:0] victim_line = u_cache.wbe_line;
+  wire beat_take = u_cache.u_coh.dat_fire;
+  wire beat_snoop = u_cache.u_coh.dat_pick_snoop;
+  wire [`RBH_BEAT_W-1:0] snoop_beat = u_cache.sdat_data;
+  wire [`RBH_BEAT_W-1:0] wb_beat = u_cache.wdat_data;
 
   // Tags of copies A, B and C and data of every line, from the RAM models
   wire [TAG_W-1:0] tag_a[0:LINES-1];
@@ -501,11 +505,30 @@ module rbh_cache_formal (
     end
   endgenerate
 
+  // Copy each source's beat as the port engine takes it
+  // The data checks then see one source each, because a check on DAT-out
+  // alone carries both data paths and took over an hour to depth 12.
+  reg [`RBH_BEAT_W-1:0] snoop_beat_reg;
+  reg [`RBH_BEAT_W-1:0] wb_beat_reg;
+
+  always @(posedge clk) begin
+    if (beat_take && beat_snoop) snoop_beat_reg <= snoop_beat;
+    if (beat_take && !beat_snoop) wb_beat_reg <= wb_beat;
+  end
+
   // Strong isolation
   always @* begin
-    if (rst_n && m_dat_valid && !commit_seen) begin
-      isolation_dat_clean :
-      assert (!has_marker({{`RBH_BEAT_W{1'b0}}, m_dat_data}, BEAT_BYTES));
+    if (rst_n && m_dat_valid && !commit_seen && m_dat_src == `RBH_DATO_SRC_SNP) begin
+      isolation_dat_snoop_clean :
+      assert (!has_marker({{`RBH_BEAT_W{1'b0}}, snoop_beat_reg}, BEAT_BYTES));
+    end
+    if (rst_n && m_dat_valid && !commit_seen && m_dat_src == `RBH_DATO_SRC_WB) begin
+      isolation_dat_wb_clean :
+      assert (!has_marker({{`RBH_BEAT_W{1'b0}}, wb_beat_reg}, BEAT_BYTES));
+    end
+    if (rst_n && m_dat_valid) begin
+      isolation_dat_path :
+      assert (m_dat_data == (m_dat_src == `RBH_DATO_SRC_SNP ? snoop_beat_reg : wb_beat_reg));
     end
     if (rst_n && snoop_read) isolation_snoop_read : assert (!line_w[snoop_read_slot]);
     if (rst_n && evict_read) isolation_evict_read : assert (!line_w[evict_read_slot]);

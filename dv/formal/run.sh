@@ -6,7 +6,7 @@ run=${2:-ci}
 # List the longest tasks first, because the time limit of a task also runs
 # while it waits for a job slot
 case $run in
-  ci) tasks="isolation_data swmr snoop snoop_data isolation_wbuf isolation_read cover_order cover_data cover_control abort commit flash woken_store" ;;
+  ci) tasks="isolation_data_snoop swmr snoop snoop_data isolation_wbuf isolation_read cover_order cover_data cover_control isolation_data_wb isolation_data_path abort commit flash woken_store" ;;
   *) echo "formal: unknown run '$run', use ci"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 jobs=${FORMAL_JOBS:-3}
@@ -158,9 +158,12 @@ done
 # for every depth needs only its events reached.
 events="isolation_read reach_snoop_read 0
 isolation_read reach_evict_read 0
-isolation_data reach_clean_copy_data 0
-isolation_data reach_snoop_data 0
-isolation_data reach_eviction_data 0
+isolation_data_wb reach_clean_copy_data 0
+isolation_data_wb reach_eviction_data 0
+isolation_data_snoop reach_snoop_data 0
+isolation_data_path reach_snoop_data 0
+isolation_data_path reach_clean_copy_data 0
+isolation_data_path reach_eviction_data 0
 isolation_wbuf reach_evict_read 1
 commit reach_commit_w 1
 abort reach_abort_w 1

@@ -12,6 +12,9 @@ limit=${MUTANT_TIMEOUT:-1200}
 # like the test build of its testbench and takes its objects from the cache
 cflags=${MUTANT_MAKEFLAGS-}
 
+# Build copies with the coverage setting of the test builds, for the same reason
+coverage=${COVERAGE:-1}
+
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 root=$(pwd)
@@ -99,7 +102,7 @@ run_row() {
     case "$test" in
       */*)
         suite=${test%%/*}
-        (cd "$dir/tree" && env JOBS=1 PARALLEL=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 PARALLEL=1 COVERAGE="$coverage" TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           ONLY="${test#*/}" sh dv/run_suite.sh "$dir/obj" ${suite%-*} ${suite#*-}) > "$dir/run.log" 2>&1
         label="top: ${suite%-*} ${suite#*-} ${test#*/}"
         built="top: ${suite%-*} ${suite#*-} build FAILED"
@@ -108,7 +111,7 @@ run_row() {
         run_area "$id" "$test"
         ;;
       *)
-        (cd "$dir/tree" && env JOBS=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
+        (cd "$dir/tree" && env JOBS=1 COVERAGE="$coverage" TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" \
           sh dv/run_unit.sh "$dir/obj" "$test") > "$dir/run.log" 2>&1
         label="unit: $test"
         built="unit: $test build FAILED"
@@ -151,7 +154,7 @@ run_row() {
 # Every compile of the copy is logged, so that the hits of the compiler
 # cache can be counted for each suite.
 suite_build() {
-  (cd "$1/tree" && env JOBS=1 PARALLEL=1 COVERAGE=1 TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" DFG="$dfg" STOP_ON_FAIL=1 \
+  (cd "$1/tree" && env JOBS=1 PARALLEL=1 COVERAGE="$coverage" TEST_TIMEOUT="$limit" MAKEFLAGS="$cflags" DFG="$dfg" STOP_ON_FAIL=1 \
     CCACHE_STATSLOG="$1/ccache-$2-$3.log" sh dv/run_suite.sh "$1/obj" "$2" "$3")
   if [ -f "$1/ccache-$2-$3.log" ]; then
     hits=$(grep -Ec '^(direct|preprocessed)_cache_hit$' "$1/ccache-$2-$3.log")

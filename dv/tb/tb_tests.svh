@@ -2538,6 +2538,10 @@
   // Clean copies of dirty lines, with snoops while they wait in the write-back buffer
   bit copies_on;
   bit copy_misses;
+  int copy_span = 4;
+  int copy_last_percent = 70;
+  int copy_other_percent = 35;
+  bit copy_extra;
   tb_access copy_store[bit [38:0]];
   int copy_source[bit [38:0]];
   bit copy_open[2][32];
@@ -2654,10 +2658,11 @@
     tb_access plain[$];
     tb_access stores[$];
     tb_access loads[$];
+    tb_access extra[$];
     line_t picked[$];
     tb_command cmd;
     int bank = rng.range(0, 7);
-    int count = rng.range(2, 4);
+    int count = rng.range(2, own.size() < 4 ? own.size() : 4);
     line_t stream;
     bit committed;
 
@@ -2712,6 +2717,12 @@
       copy_store[copy_key(c, picked[i])] = store;
       copy_source[copy_key(c, picked[i])] = k.source;
     end
+
+    // Add a second partial transactional store to some lines
+    if (copy_extra)
+      foreach (picked[i])
+        if (rng.chance(50))
+          extra.push_back(k.issue(1, byte_addr(picked[i], rng.range(0, 7)), partial_enables(rng), rng.wide(), 1, 0));
     for (int n = rng.range(6, 16); n > 0; n--) begin
       line_t line = rng.chance(20) ? picked[rng.range(0, picked.size() - 1)] : stream;
       loads.push_back(k.issue(0, byte_addr(line, rng.chance(85) ? bank : rng.range(0, 7)),
@@ -2720,10 +2731,10 @@
 
     // Snoop some written lines while their copies wait, the last one most often
     foreach (picked[i]) begin
-      if (rng.chance(i == picked.size() - 1 ? 70 : 35)) begin
+      if (rng.chance(i == picked.size() - 1 ? copy_last_percent : copy_other_percent)) begin
         automatic tb_access store = stores[i];
         automatic line_t line = picked[i];
-        automatic int delay = rng.range(0, 4);
+        automatic int delay = rng.range(0, copy_span);
         automatic int how = rng.chance(80) ? rng.range(0, 1) : rng.range(2, 3);
         fork
           copy_snoop(c, store, line, delay, how);
@@ -2732,6 +2743,7 @@
     end
 
     foreach (stores[i]) k.wait_accepted(stores[i]);
+    foreach (extra[i]) k.wait_accepted(extra[i]);
     foreach (loads[i]) k.wait_access(loads[i]);
     foreach (plain[i]) k.wait_access(plain[i]);
     k.step(rng.range(0, 6));
@@ -2760,7 +2772,9 @@
   endtask
 
   // Many first transactional stores to dirty lines, with snoops at the written lines
-  task automatic test_random_clean_copy_snoops(int rounds, bit misses = 0, int latency = 2);
+  // A dense run uses three lines per hart, snoops up to 30 cycles after the
+  // store and adds second transactional stores.
+  task automatic test_random_clean_copy_snoops(int rounds, bit misses = 0, int latency = 2, bit dense = 0);
     line_t own[4][$];
     line_t every[$];
     int harts_total = 2 * HARTS;
@@ -2771,9 +2785,9 @@
     int worst_response = 0;
     int worst_beat = 0;
 
-    // Ten lines of each hart over many sets
+    // Ten lines of each hart over many sets, or three in a dense run
     for (int i = 0; i < 4; i++)
-      for (int j = 0; j < 10; j++) begin
+      for (int j = 0; j < (dense ? 3 : 10); j++) begin
         own[i].push_back(make_line((i * 29 + j * 11 + 5) % 128, 300 + j));
         every.push_back(own[i][j]);
       end
@@ -2789,6 +2803,10 @@
     snoop_bound_check = 1;
     copies_on = 1;
     copy_misses = misses;
+    copy_extra = dense;
+    copy_span = dense ? 30 : 4;
+    copy_last_percent = dense ? 90 : 70;
+    copy_other_percent = dense ? 70 : 35;
     note($sformatf("copies: %0d rounds on each of %0d harts", rounds, harts_total));
 
     fork
@@ -2803,6 +2821,10 @@
     sweep_pool();
     copies_on = 0;
     copy_misses = 0;
+    copy_extra = 0;
+    copy_span = 4;
+    copy_last_percent = 70;
+    copy_other_percent = 35;
     report_core_stats();
 
     // Figures of the run
@@ -2849,6 +2871,129 @@
     expect_true(conflicts >= total_rounds / 8, $sformatf(
                 "copies: %0d conflict aborts, at least %0d expected", conflicts, total_rounds / 8));
     expect_true(snoops_bounded[0] + snoops_bounded[1] > 0, "copies: no snoop had its credits");
+  endtask
+
+  // Dense plain stores, TBEGIN and an early TABORT or TCOMMIT on few lines
+  int plain_rounds_pending;
+  int plain_rounds_missed;
+
+  task automatic plain_tbegin_round(tb_core k, int c, tb_rng rng, line_t lines[$]);
+    tb_access plain[$];
+    tb_access txs[$];
+    tb_access loads[$];
+    tb_command cmd;
+    bit committed;
+    bit overlap;
+    line_t first = lines[rng.range(0, lines.size() - 1)];
+    line_t second = lines[rng.range(0, lines.size() - 1)];
+
+    // Take a line away now and then, so that the plain stores miss or upgrade
+    // The snoop goes only to a recorded holder, as the home-node contract
+    // has it. A cache that has lost the line can still answer from a stale
+    // write-back entry, which the snoop data check would flag.
+    if (rng.chance(40)) begin
+      home_job(2, c, rng.chance(60) ? `RBH_SNP_INVALIDATE : `RBH_SNP_SHARED, first, 0, 0, 0);
+      plain_rounds_missed++;
+    end
+
+    // Plain stores back to back, TBEGIN in the cycle after the last
+    for (int n = rng.range(1, 4); n > 0; n--)
+      plain.push_back(k.issue(1, byte_addr(rng.chance(75) ? first : second, rng.range(0, 7)),
+                              partial_enables(rng), rng.wide(), 0, 0));
+    k.wait_accepted(plain[plain.size() - 1]);
+    tbegin(k);
+
+    // Transactional stores to the same lines, on the plain stores' doublewords or others
+    for (int n = rng.range(1, 3); n > 0; n--) begin
+      longint addr = rng.chance(50) ? plain[rng.range(0, plain.size() - 1)].addr :
+          byte_addr(rng.chance(75) ? first : second, rng.range(0, 7));
+      txs.push_back(k.issue(1, addr, partial_enables(rng), rng.wide(), 1, 0));
+    end
+
+    // End early or late, by hand or with a commit
+    k.step(rng.range(0, 40));
+    if (!k.abort_seen && rng.chance(50)) begin
+      k.command(`RBH_CMD_TABORT, 8'h51, cmd);
+      k.wait_abort();
+    end else begin
+      foreach (txs[i]) k.wait_accepted(txs[i]);
+      if (!k.abort_seen) begin
+        k.command(`RBH_CMD_TCOMMIT, 0, cmd);
+        k.wait_outcome(committed);
+      end
+    end
+    if (k.abort_seen) k.acknowledge();
+    foreach (plain[i]) k.wait_access(plain[i]);
+
+    // Count the rounds in which a plain store answered after a transactional store was accepted
+    foreach (plain[i])
+      foreach (txs[j]) if (txs[j].accept >= 0 && plain[i].response > txs[j].accept) overlap = 1;
+    if (overlap) plain_rounds_pending++;
+
+    // Read the plain stores back
+    foreach (plain[i]) loads.push_back(k.issue(0, plain[i].addr, 8'hFF, 0, 0, 0));
+    foreach (loads[i]) k.wait_access(loads[i]);
+    k.step(rng.range(0, 4));
+  endtask
+
+  task automatic plain_tbegin_driver(int c, int h, int rounds, line_t lines[$]);
+    tb_core k = core(c, h);
+    tb_rng rng = new(64'(seed) ^ (64'(c * 2 + h + 1) << 32) ^ 64'h504C_4149);
+    for (int round = 0; round < rounds; round++) begin
+      plain_tbegin_round(k, c, rng, lines);
+      if ((round + 1) % 50 == 0)
+        note($sformatf("plain: %s round %0d, %0d rounds with a plain store answered after a transactional one was accepted so far",
+                       k.name, round + 1, plain_rounds_pending));
+    end
+  endtask
+
+  // Plain stores ahead of TBEGIN on three lines that every hart of both caches writes
+  task automatic test_random_plain_tbegin(int rounds);
+    line_t lines[$];
+    int total_rounds = rounds * 2 * HARTS;
+    int commits = 0;
+    int aborts = 0;
+    int explicit_aborts = 0;
+    for (int i = 0; i < 3; i++) lines.push_back(make_line(40 + 9 * i, 700 + i));
+    counter_expect.delete();
+    gen_agent[0].u_agent.pool = lines;
+    gen_agent[1].u_agent.pool = lines;
+    u_home.latency_max = 30;
+    u_home.credit_gap_percent = 0;
+    u_home.send_gap_percent = 0;
+    u_home.snoop_data_check = 1;
+    reset_system();
+    plain_rounds_pending = 0;
+    plain_rounds_missed = 0;
+    note($sformatf("plain: %0d rounds on each of %0d harts over %0d lines", rounds, 2 * HARTS, lines.size()));
+
+    fork
+      plain_tbegin_driver(0, 0, rounds, lines);
+      if (HARTS == 2) plain_tbegin_driver(0, 1, rounds, lines);
+      plain_tbegin_driver(1, 0, rounds, lines);
+      if (HARTS == 2) plain_tbegin_driver(1, 1, rounds, lines);
+    join
+    final_checks();
+    sweep_pool();
+    report_core_stats();
+
+    // Figures of the run
+    foreach (cores[i]) if (cores[i] != null) begin
+      commits += cores[i].commits;
+      aborts += cores[i].aborts;
+      explicit_aborts += cores[i].cause_count[`RBH_CAUSE_EXPLICIT];
+    end
+    note($sformatf("plain: %0d rounds, %0d with a plain store answered after a transactional one was accepted, %0d after a home snoop to a holder, %0d commits, %0d aborts (%0d explicit)",
+                   total_rounds, plain_rounds_pending, plain_rounds_missed, commits, aborts, explicit_aborts));
+
+    // The run must have reached the case often enough
+    expect_true(plain_rounds_pending >= total_rounds / 8, $sformatf(
+                "plain: %0d rounds with a plain store answered after a transactional one was accepted, at least %0d expected",
+                plain_rounds_pending, total_rounds / 8));
+    expect_true(commits >= total_rounds / 16, $sformatf("plain: %0d commits, at least %0d expected", commits,
+                                                        total_rounds / 16));
+    expect_true(explicit_aborts >= total_rounds / 16, $sformatf(
+                "plain: %0d explicit aborts, at least %0d expected", explicit_aborts, total_rounds / 16));
   endtask
 
   // Items per core of a random test, +items=N for long runs
@@ -2917,6 +3062,8 @@
       "random_turns": test_random_turns(random_items(300));
       "random_clean_copy_snoops": test_random_clean_copy_snoops(random_items(60));
       "random_clean_copy_misses": test_random_clean_copy_snoops(random_items(60), 1, 20);
+      "random_snoop_partial": test_random_clean_copy_snoops(random_items(60), 0, 2, 1);
+      "random_plain_tbegin": test_random_plain_tbegin(random_items(200));
       "measure_throughput": test_measure_throughput();
       "measure_abort_latency": test_measure_abort_latency();
       "measure_commit_latency": test_measure_commit_latency();

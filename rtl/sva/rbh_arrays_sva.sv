@@ -13,6 +13,7 @@ module rbh_arrays_sva #(
     input logic                           clk,
     input logic                           rst_n,
     input logic                           ld_tag_req,
+    input logic                           ld_tag_fresh,
     input logic                           ld_tag_gnt,
     input logic                           vt_req,
     input logic                           vt_gnt,
@@ -143,6 +144,26 @@ module rbh_arrays_sva #(
     end
   endgenerate
 
+  // Let a copy-A tag write give way to one load at most
+  logic tw_a_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tw_gnt[0]) begin
+      tw_a_waited <= 1'b0;
+    end else if (tw_req[0]) begin
+      tw_a_waited <= 1'b1;
+    end
+  end
+
+  a_tw_a_yields_to_load :
+  assert property (tw_req[0] && !tw_gnt[0] |-> ld_tag_gnt);
+  a_tw_a_once :
+  assert property (tw_req[0] && tw_a_waited |-> tw_gnt[0]);
+
+  // Hold the write off for a fresh port load only, never beside a victim read
+  a_tw_a_fresh_only :
+  assert property (tw_req[0] && !tw_gnt[0] |-> ld_tag_fresh && !vt_req);
+
   // Bound the wait of a copy-B tag write
   int tw_b_wait;
 
@@ -225,6 +246,7 @@ bind rbh_arrays_tag rbh_arrays_sva #(
     .clk               (clk),
     .rst_n             (rst_n),
     .ld_tag_req        (ld_tag_req),
+    .ld_tag_fresh      (ld_tag_fresh),
     .ld_tag_gnt        (ld_tag_gnt),
     .vt_req            (vt_req),
     .vt_gnt            (vt_gnt),

@@ -366,7 +366,8 @@ bind rbh_cache rbh_st_line_sva #(
     .WAYS       (WAYS),
     .SET_W      (SET_W),
     .WAY_W      (WAY_W),
-    .TAG_W      (TAG_W)
+    .TAG_W      (TAG_W),
+    .SNP_CREDITS(SNP_CREDITS)
 ) u_st_line_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -379,11 +380,166 @@ bind rbh_cache rbh_st_line_sva #(
     .s2_tag_ok_reg(u_stpipe.s2_tag_ok_reg),
     .st_st_valid  (st_st_valid),
     .st_tag_rdata (st_tag_rdata),
-    .snp_p2_hit   (p2_hit_valid),
-    .snp_p2_inv   (p2_hit_inv),
-    .snp_p2_set   (p2_hit_set),
-    .snp_p2_way   (p2_hit_way),
     .cc_valid     (u_stpipe.u_ccq.valid_reg),
     .cc_set       (u_stpipe.u_ccq.set_reg),
-    .cc_way       (u_stpipe.u_ccq.way_reg)
+    .cc_way       (u_stpipe.u_ccq.way_reg),
+    .snp_lock     (u_snoop.lr_wait_reg | u_snoop.fold_reg),
+    .snp_set      (snp_drain_set),
+    .snp_way      (snp_drain_way),
+    .rf_req       (rf_req),
+    .rf_gnt       (rf_gnt),
+    .rf_set       (rf_set),
+    .rf_way       (rf_way),
+    .vic_take     (u_mshr.u_alloc.v_ok),
+    .vic_set      (vic_set),
+    .vic_way      (vic_way),
+    .vic_st_valid (vic_st_valid)
+);
+
+// Snoop forwarding checker
+module rbh_snoop_fwd_sva #(
+    parameter SNP_CREDITS = `RBH_SNP_CREDITS_DEF,
+    parameter SET_W       = 7,
+    parameter WAY_W       = 3
+) (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [        `RBH_LINE_BITS-1:0] line_rdata,
+    input wire [        `RBH_LINE_BITS-1:0] snp_line_rdata,
+    input wire [  `RBH_BANKS*`RBH_BE_W-1:0] line_fwd_mask,
+    input wire [  `RBH_BANKS*`RBH_BE_W-1:0] copy_fwd_mask,
+    input wire [`RBH_BANKS*`RBH_DATA_W-1:0] line_fwd_data,
+    input wire [`RBH_BANKS*`RBH_DATA_W-1:0] copy_fwd_data,
+    input wire [        `RBH_LINE_BITS-1:0] wb_line_rdata,
+    input wire                              snp_lr_req,
+    input wire                              snp_lr_held,
+    input wire                              snp_lr_gnt,
+    input wire [            `RBH_BANKS-1:0] smb_wr_gnt,
+    input wire [      `RBH_BANKS*SET_W-1:0] smb_wr_set,
+    input wire [      `RBH_BANKS*WAY_W-1:0] smb_wr_way,
+    input wire [`RBH_BANKS*`RBH_DATA_W-1:0] smb_wdata,
+    input wire [           SNP_CREDITS-1:0] cap_now,
+    input wire [           SNP_CREDITS-1:0] copy_read,
+    input wire [           SNP_CREDITS-1:0] fold,
+    input wire [           SNP_CREDITS-1:0] drain_busy,
+    input wire [     SNP_CREDITS*SET_W-1:0] drain_set,
+    input wire [     SNP_CREDITS*WAY_W-1:0] drain_way,
+    input wire [        `RBH_LINE_BITS-1:0] slot_data     [0:SNP_CREDITS-1]
+);
+
+  localparam BANKS = `RBH_BANKS;
+  localparam DATA_W = `RBH_DATA_W;
+
+  // Bytes are forwarded only onto the data of a snoop line read
+  a_fwd_after_snoop_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(snp_lr_req && snp_lr_gnt) |-> line_fwd_mask == '0 && copy_fwd_mask == '0);
+
+  // Give the copy exactly the line bytes when the read leaves held entries out
+  a_copy_equals_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(snp_lr_req && snp_lr_gnt && !snp_lr_held) |->
+      copy_fwd_mask == line_fwd_mask && copy_fwd_data == line_fwd_data);
+
+  // Replay the drain writes of every folded slot onto its raw read
+  // The merge buffer writes the line after the read, so the slot data taken
+  // in the capture cycle must equal the read with those writes once the
+  // line has drained. A slot that read only a queued clean copy holds its
+  // drain too, and the copy taken by the write-back buffer must match the
+  // same replay.
+  genvar s;
+  generate
+    for (s = 0; s < SNP_CREDITS; s++) begin : g_slot
+      logic [`RBH_LINE_BITS-1:0] replay;
+      logic [`RBH_LINE_BITS-1:0] replay_next;
+      logic [`RBH_LINE_BITS-1:0] copy_data;
+      logic                      copy_last;
+      logic                      copy_kept;
+      logic                      copy_taken;
+
+      always_comb begin
+        replay_next = cap_now[s] ? line_rdata : replay;
+        for (int b = 0; b < BANKS; b++) begin
+          if (smb_wr_gnt[b] && smb_wr_set[b*SET_W+:SET_W] == drain_set[s*SET_W+:SET_W] &&
+              smb_wr_way[b*WAY_W+:WAY_W] == drain_way[s*WAY_W+:WAY_W]) begin
+            replay_next[b*DATA_W+:DATA_W] = smb_wdata[b*DATA_W+:DATA_W];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (fold[s]) begin
+          replay <= replay_next;
+        end
+      end
+
+      // Keep the clean copy of the last read that left the held entries out
+      // Held entries drain with the slot but belong after the copy, so a read
+      // that also takes them is checked against the line only.
+      always_ff @(posedge clk) begin
+        copy_last <= rst_n && copy_read[s] && !snp_lr_held;
+        if (!rst_n) begin
+          copy_kept <= 1'b0;
+        end else if (cap_now[s]) begin
+          copy_kept <= copy_last;
+        end
+        if (cap_now[s]) begin
+          copy_data <= wb_line_rdata;
+        end
+      end
+
+      assign copy_taken = cap_now[s] ? copy_last : copy_kept;
+
+      a_fwd_equals_writes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fold[s] && !cap_now[s] && !drain_busy[s] |-> replay == slot_data[s]);
+
+      a_fwd_nothing_left :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fold[s] && cap_now[s] && !drain_busy[s] |-> snp_line_rdata == line_rdata);
+
+      a_copy_equals_writes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          copy_taken && fold[s] && !cap_now[s] && !drain_busy[s] |-> replay == copy_data);
+
+      a_copy_nothing_left :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          copy_taken && fold[s] && cap_now[s] && !drain_busy[s] |-> wb_line_rdata == line_rdata);
+
+      // Hold the drain of a copy read until its older entries have written
+      a_copy_read_folds :
+      assert property (@(posedge clk) disable iff (!rst_n) copy_read[s] |=> fold[s]);
+    end
+  endgenerate
+
+endmodule
+
+bind rbh_cache rbh_snoop_fwd_sva #(
+    .SNP_CREDITS(SNP_CREDITS),
+    .SET_W      (SET_W),
+    .WAY_W      (WAY_W)
+) u_snoop_fwd_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .line_rdata    (line_rdata),
+    .snp_line_rdata(snp_line_rdata),
+    .line_fwd_mask (line_fwd_mask),
+    .copy_fwd_mask (copy_fwd_mask),
+    .line_fwd_data (line_fwd_data),
+    .copy_fwd_data (copy_fwd_data),
+    .wb_line_rdata (wb_line_rdata),
+    .snp_lr_req    (snp_lr_req),
+    .snp_lr_held   (snp_lr_held),
+    .snp_lr_gnt    (snp_lr_gnt),
+    .smb_wr_gnt    (smb_wr_gnt),
+    .smb_wr_set    (smb_wr_set),
+    .smb_wr_way    (smb_wr_way),
+    .smb_wdata     (smb_wdata),
+    .cap_now       (u_snoop.cap_now),
+    .copy_read     (u_snoop.snp_copy_read),
+    .fold          (u_snoop.fold_reg),
+    .drain_busy    (snp_drain_busy),
+    .drain_set     (snp_drain_set),
+    .drain_way     (snp_drain_way),
+    .slot_data     (u_snoop.slot_data_reg)
 );

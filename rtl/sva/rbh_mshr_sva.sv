@@ -312,6 +312,70 @@ module rbh_mshr_sva #(
   c_wait_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) wait_cancel);
 
+  // Copy A between victim reads and loads
+  // The debt is rebuilt here from the grants and the allocation events. A
+  // victim read that took copy A from a load and whose allocation failed must
+  // let the next load through, and without such a debt a replayed load must
+  // not hold a victim read off.
+  wire load_asks = u_alloc.ld_l1_valid;
+  wire load_replayed = load_asks && !u_alloc.ld_l1_fresh && !u_alloc.ld_l1_woken;
+  wire load_granted = load_asks && !u_alloc.vt_req && !u_alloc.tw_req[0];
+  reg  choice_refused_reg;
+  reg  stage_refused_reg;
+  reg  load_debt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      choice_refused_reg <= 1'b0;
+      stage_refused_reg  <= 1'b0;
+      load_debt_reg      <= 1'b0;
+    end else begin
+      choice_refused_reg <= u_alloc.vt_gnt && load_asks;
+      if (u_alloc.v_ok) begin
+        stage_refused_reg <= choice_refused_reg;
+      end
+      if ((u_alloc.alloc_miss && choice_refused_reg) || (stage_fail && stage_refused_reg)) begin
+        load_debt_reg <= 1'b1;
+      end else if (load_granted) begin
+        load_debt_reg <= 1'b0;
+      end
+    end
+  end
+
+  a_vt_repays_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_debt_reg && load_asks |-> !u_alloc.vt_req);
+
+  a_vt_replay_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        u_alloc.t_valid_reg && load_replayed && !load_debt_reg |-> u_alloc.vt_req);
+
+  c_vt_repays_load :
+  cover property (@(posedge clk) disable iff (!rst_n) load_debt_reg && load_granted && u_alloc.t_valid_reg);
+
+  // Entries that bounced yield the allocation pick
+  reg [MSHRS-1:0] bounced_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !wait_valid) begin
+      bounced_reg <= {MSHRS{1'b0}};
+    end else begin
+      bounced_reg <= bounced_reg & entry_valid;
+      if (u_alloc.e_bounce) begin
+        bounced_reg[stage_id] <= 1'b1;
+      end
+    end
+  end
+
+  wire [MSHRS-1:0] ready_unbounced = u_alloc.alloc_ready & ~bounced_reg;
+
+  a_bounced_pick_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        u_alloc.alloc_take && ready_unbounced != {MSHRS{1'b0}} |-> !bounced_reg[take_id]);
+
+  c_bounced_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+        u_alloc.alloc_take && !bounced_reg[take_id] && (u_alloc.alloc_ready & bounced_reg) != {MSHRS{1'b0}});
+
 endmodule
 
 bind rbh_mshr rbh_mshr_sva #(

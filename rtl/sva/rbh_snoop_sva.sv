@@ -19,10 +19,11 @@ module rbh_snoop_sva #(
     input logic [ `RBH_SNP_ID_W-1:0] srsp_id,
     input logic [     `RBH_ST_W-1:0] srsp_state,
     input logic                      srsp_data,
+    input logic                      sdat_valid,
+    input logic                      sdat_ready,
     input logic [       SNP_CREDITS-1:0] snp_drain_valid,
     input logic [ SNP_CREDITS*SET_W-1:0] snp_drain_set,
     input logic [ SNP_CREDITS*WAY_W-1:0] snp_drain_way,
-    input logic [       SNP_CREDITS-1:0] snp_drain_busy,
     input logic [         SET_W-1:0] snp_lr_set,
     input logic [         WAY_W-1:0] snp_lr_way,
     input logic                      snp_lr_req,
@@ -48,6 +49,7 @@ module rbh_snoop_sva #(
     input logic [   SNP_CREDITS-1:0] ready_reg,
     input logic                      cap_valid_reg,
     input logic [       SNP_CREDITS-1:0] lr_wait_reg,
+    input logic [       SNP_CREDITS-1:0] fold_reg,
     input logic [        SLOT_W-1:0] cap_slot_reg,
     input logic [         REL_W-1:0] release_count_reg
 );
@@ -121,10 +123,6 @@ module rbh_snoop_sva #(
   a_lr_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) snp_lr_req |-> $onehot(lr_slot));
 
-  a_lr_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_lr_req |-> (lr_slot & snp_drain_busy) == '0);
-
   genvar d;
   generate
     for (d = 0; d < SNP_CREDITS; d++) begin : g_drain
@@ -133,6 +131,10 @@ module rbh_snoop_sva #(
           lr_wait_reg[d] && !(snp_lr_req && snp_lr_gnt && lr_slot[d]) |=>
           snp_drain_valid[d] && $stable(snp_drain_set[d*SET_W+:SET_W]) &&
           $stable(snp_drain_way[d*WAY_W+:WAY_W]));
+
+      a_fold_drains :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fold_reg[d] |-> busy_reg[d] && snp_drain_valid[d] && !lr_wait_reg[d]);
     end
   endgenerate
 
@@ -151,20 +153,25 @@ module rbh_snoop_sva #(
   a_upd_in_p2 :
   assert property (@(posedge clk) disable iff (!rst_n) snp_upd_valid |-> p2_valid_reg);
 
-  // Response bound
+  // Response and data bounds
   // A slot whose lifetime saw no refused response must answer within the
   // specification's 12 cycles of acceptance. A refused response marks every
   // busy slot, because a stall on the shared RSP channel delays all of them.
+  // The second data beat must leave by age 13, since the coherence port
+  // registers it, so it is seen at the port 14 cycles after acceptance. A
+  // refused beat marks every busy slot in the same way.
   genvar s;
   generate
     for (s = 0; s < SNP_CREDITS; s++) begin : g_slot
       logic [5:0] age;
       logic       stalled;
+      logic       dat_stalled;
 
       always_ff @(posedge clk) begin
         if (!rst_n || alloc_onehot[s]) begin
-          age     <= {5'd0, alloc_onehot[s]};
-          stalled <= 1'b0;
+          age         <= {5'd0, alloc_onehot[s]};
+          stalled     <= 1'b0;
+          dat_stalled <= 1'b0;
         end else if (busy_reg[s]) begin
           if (age != 6'd63) begin
             age <= age + 6'd1;
@@ -172,12 +179,20 @@ module rbh_snoop_sva #(
           if (srsp_valid && !srsp_ready) begin
             stalled <= 1'b1;
           end
+          if (sdat_valid && !sdat_ready) begin
+            dat_stalled <= 1'b1;
+          end
         end
       end
 
       a_rsp_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           rsp_reg[s] && !stalled && !(srsp_valid && !srsp_ready) |-> age <= 6'd12);
+
+      a_data_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          busy_reg[s] && dat_reg[s] && !stalled && !dat_stalled &&
+          !(srsp_valid && !srsp_ready) && !(sdat_valid && !sdat_ready) |-> age <= 6'd13);
     end
   endgenerate
 
@@ -201,10 +216,11 @@ bind rbh_snoop rbh_snoop_sva #(
     .srsp_id          (srsp_id),
     .srsp_state       (srsp_state),
     .srsp_data        (srsp_data),
+    .sdat_valid       (sdat_valid),
+    .sdat_ready       (sdat_ready),
     .snp_drain_valid  (snp_drain_valid),
     .snp_drain_set    (snp_drain_set),
     .snp_drain_way    (snp_drain_way),
-    .snp_drain_busy   (snp_drain_busy),
     .snp_lr_set       (snp_lr_set),
     .snp_lr_way       (snp_lr_way),
     .snp_lr_req       (snp_lr_req),
@@ -230,6 +246,7 @@ bind rbh_snoop rbh_snoop_sva #(
     .ready_reg        (ready_reg),
     .cap_valid_reg    (cap_valid_reg),
     .lr_wait_reg      (lr_wait_reg),
+    .fold_reg         (fold_reg),
     .cap_slot_reg     (cap_slot_reg),
     .release_count_reg(release_count_reg)
 );

@@ -92,7 +92,8 @@ module rbh_stpipe_sva #(
     input wire                  stq_det,
     input wire                  fifo_order,
     input wire                  stm_match,
-    input wire                  hold_out
+    input wire                  hold_out,
+    input wire [ NUM_HARTS-1:0] drain_hold
 );
 
   // One store enters S0 per cycle
@@ -153,6 +154,24 @@ module rbh_stpipe_sva #(
   a_wake_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       wake_want && smb_room && wake_wait_reg >= WAKE_WAIT_MAX |-> wake_take);
+
+  // Bound every drain closure of a hart
+  localparam DRAIN_MAX = 16;
+  reg [4:0] drain_run_reg[NUM_HARTS];
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_drain
+    always @(posedge clk) begin
+      if (!rst_n || !drain_hold[h]) begin
+        drain_run_reg[h] <= 5'd0;
+      end else if (drain_run_reg[h] != 5'h1F) begin
+        drain_run_reg[h] <= drain_run_reg[h] + 5'd1;
+      end
+    end
+
+    a_drain_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_hold[h] |-> drain_run_reg[h] < DRAIN_MAX);
+  end
 
   // Match the per-way S2 decisions with their scalar form
   logic own_abort;
@@ -365,7 +384,7 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .stblk_valid   (stblk_valid),
     .stblk_hit     (stblk_hit),
     .s_st_ready    (s_st_ready),
-    .port_hold     (port_hold),
+    .port_hold     (port_hold | drain_hold),
     .abort_point   (abort_point),
     .s2_hart_reg   (s2_hart_reg),
     .s2_live       (s2_live),
@@ -384,5 +403,6 @@ bind rbh_stpipe rbh_stpipe_sva #(
     .stq_det       (stq_det),
     .fifo_order    (fifo_order),
     .stm_match     (stm_match),
-    .hold_out      (hold_out)
+    .hold_out      (hold_out),
+    .drain_hold    (drain_hold)
 );

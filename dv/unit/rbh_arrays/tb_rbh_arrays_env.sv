@@ -34,6 +34,7 @@ module tb_rbh_arrays_env #(
   // Stimulus
   logic                      rst_n;
   logic                      ld_tag_req;
+  logic                      ld_tag_fresh;
   logic [         SET_W-1:0] ld_tag_set;
   logic                      vt_req;
   logic [         SET_W-1:0] vt_set;
@@ -158,6 +159,7 @@ module tb_rbh_arrays_env #(
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_tag_req        (ld_tag_req),
+      .ld_tag_fresh      (ld_tag_fresh),
       .ld_tag_set        (ld_tag_set),
       .ld_tag_gnt        (ld_tag_gnt),
       .ld_tag_rdata      (ld_tag_rdata),
@@ -297,6 +299,7 @@ module tb_rbh_arrays_env #(
   bit m_w[NUM_HARTS][SETS][WAYS];
   bit [PLRU_W-1:0] m_plru[SETS];
   bit [COPIES-1:0] m_written[SETS][WAYS];
+  bit m_tw_a_waited;
   int m_tw_b_wait;
 
   // Grants expected this cycle
@@ -380,6 +383,7 @@ module tb_rbh_arrays_env #(
   // Clear every request
   task automatic idle();
     ld_tag_req = 0;
+    ld_tag_fresh = 0;
     vt_req = 0;
     st_tag_req = 0;
     st_tag_commit_prio = 0;
@@ -427,9 +431,9 @@ module tb_rbh_arrays_env #(
     bit aged;
 
     g_tw = 0;
-    g_tw[0] = tw_req[0];
+    g_tw[0] = tw_req[0] && (!ld_tag_fresh || vt_req || m_tw_a_waited);
     g_vt = vt_req && !tw_req[0];
-    g_ld_tag = ld_tag_req && !tw_req[0] && !vt_req;
+    g_ld_tag = ld_tag_req && !g_tw[0] && !vt_req;
 
     aged = m_tw_b_wait >= 4 && !st_tag_commit_prio;
     g_tw[1] = tw_req[1] && (!st_tag_req || aged);
@@ -565,6 +569,9 @@ module tb_rbh_arrays_env #(
         m_data_known[rf_beat*HALF+b][rf_way][rf_set] = 1;
       end
     end
+
+    if (g_tw[0]) m_tw_a_waited = 0;
+    else if (tw_req[0]) m_tw_a_waited = 1;
 
     if (tw_req[1] && !g_tw[1]) begin
       if (m_tw_b_wait < 4) m_tw_b_wait++;
@@ -755,6 +762,9 @@ module tb_rbh_arrays_env #(
     check(vic_st_plru === m_plru[vic_st_set], $sformatf(
           "plru of set %0d %b, model %b", vic_st_set, vic_st_plru, m_plru[vic_st_set]));
 
+    if (tw_req[0] && g_ld_tag) event_count["port load ahead of copy-A write"]++;
+    if (tw_req[0] && ld_tag_fresh && !vt_req && g_tw[0]) event_count["copy-A write after its load turn"]++;
+    if (tw_req[0] && ld_tag_req && !ld_tag_fresh && !vt_req) event_count["copy-A write over replayed load"]++;
     if (tw_req[1] && st_tag_req && g_tw[1]) event_count["copy-B write took the port"]++;
     if (tw_req[1] && st_tag_req && m_tw_b_wait >= 4 && st_tag_commit_prio)
       event_count["commit priority held copy B"]++;
@@ -808,6 +818,7 @@ module tb_rbh_arrays_env #(
   // Random requests, kept as flops in the requesters would keep them
   task automatic random_requests();
     ld_tag_req = chance(density);
+    ld_tag_fresh = ld_tag_req && chance(50);
     ld_tag_set = pick_set();
     vt_req = chance(density / 3);
     vt_set = pick_set();
@@ -1025,6 +1036,7 @@ module tb_rbh_arrays_env #(
     collide_pct = 30;
     tw_pending = 0;
     tw_alloc = 0;
+    m_tw_a_waited = 0;
     m_tw_b_wait = 0;
     data_checks = 0;
     data_skipped = 0;

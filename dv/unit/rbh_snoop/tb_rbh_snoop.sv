@@ -76,6 +76,10 @@ module tb_rbh_snoop #(
   logic [         WAY_W-1:0] snp_lr_way;
   logic                      snp_lr_gnt;
   logic [     LINE_BITS-1:0] line_rdata;
+  logic [        `RBH_BANKS-1:0] smb_wr_gnt;
+  logic [  `RBH_BANKS*SET_W-1:0] smb_wr_set;
+  logic [  `RBH_BANKS*WAY_W-1:0] smb_wr_way;
+  logic [     LINE_BITS-1:0] smb_wdata;
   logic                      l2_hit_valid;
   logic [         SET_W-1:0] l2_hit_set;
   logic [         WAY_W-1:0] l2_hit_way;
@@ -165,6 +169,7 @@ module tb_rbh_snoop #(
       .snp_lr_way     (snp_lr_way),
       .snp_lr_gnt     (snp_lr_gnt),
       .line_rdata     (line_rdata),
+      .snp_lr_held    (),
       .l2_hit_valid   (l2_hit_valid),
       .l2_hit_set     (l2_hit_set),
       .l2_hit_way     (l2_hit_way),
@@ -705,14 +710,25 @@ module tb_rbh_snoop #(
     sig_nxt = sig;
     active_nxt = active;
 
-    // Line read data for the next cycle
+    // Line read data for the next cycle, with the pending bytes forwarded
+    // as the merge buffer lays them over the read
     lr_data_valid = snp_lr_req && snp_lr_gnt;
-    if (lr_data_valid) lr_data_nxt = cur[snp_lr_set][snp_lr_way].data;
+    if (lr_data_valid) begin
+      lr_data_nxt = cur[snp_lr_set][snp_lr_way].pend ? cur[snp_lr_set][snp_lr_way].pend_data :
+          cur[snp_lr_set][snp_lr_way].data;
+    end
 
     // Store merge buffer writes, within three cycles of a drain request
+    // The write of a pending line goes over the bank write bus, which
+    // carries one line in a cycle, so a second drained line waits. A line
+    // read takes the macros of its way, so no write goes to that way then.
     for (int k = 0; k < SNP_CREDITS; k++) begin
       drain_wait[k] = snp_drain_busy[k] ? drain_wait[k] + 1 : 0;
     end
+    smb_wr_gnt = '0;
+    smb_wr_set = '0;
+    smb_wr_way = '0;
+    smb_wdata  = random_line_data();
     for (int s = 0; s < POOL_SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         bit drained = 0;
@@ -722,9 +738,16 @@ module tb_rbh_snoop #(
             drained = 1;
           end
         end
-        if (cur[s][w].pend && (drained || chance(3))) begin
+        if (cur[s][w].pend && (drained || chance(3)) && smb_wr_gnt == 0 &&
+            !(snp_lr_req && snp_lr_gnt && snp_lr_way == w)) begin
           nxt[s][w].data = cur[s][w].pend_data;
           nxt[s][w].pend = 0;
+          smb_wr_gnt = '1;
+          smb_wdata  = cur[s][w].pend_data;
+          for (int b = 0; b < `RBH_BANKS; b++) begin
+            smb_wr_set[b*SET_W+:SET_W] = SET_W'(s);
+            smb_wr_way[b*WAY_W+:WAY_W] = WAY_W'(w);
+          end
         end
       end
     end
@@ -1028,6 +1051,10 @@ module tb_rbh_snoop #(
     for (int k = 0; k < SNP_CREDITS; k++) drain_wait[k] = 0;
     snp_lr_gnt = 0;
     line_rdata = '0;
+    smb_wr_gnt = '0;
+    smb_wr_set = '0;
+    smb_wr_way = '0;
+    smb_wdata = '0;
     l2_hit_valid = 0;
     l2_hit_set = '0;
     l2_hit_way = '0;

@@ -49,6 +49,7 @@ module tb_rbh_stpipe;
   logic [NUM_HARTS-1:0] m_str_valid, m_str_err;
   logic [NUM_HARTS*`RBH_CTAG_W-1:0] m_str_tag;
   logic [NUM_HARTS-1:0] tx_active, tx_aborted, port_hold, commit_pending, commit_point;
+  wire  [NUM_HARTS-1:0] drain_hold;
   logic [NUM_HARTS-1:0] abort_point, st_tx_busy, uc_det, xhart_det;
   line_t uc_line, xhart_line;
   logic st_tag_req, st_tag_commit_prio, st_tag_gnt, st_tag_wait;
@@ -132,6 +133,10 @@ module tb_rbh_stpipe;
       .clk               (clk),
       .rst_n             (rst_n),
       .ld_accept         (ld_accept),
+      .ld_addr           ('0),
+      .ld_refuse         (1'b0),
+      .ld_refuse_hart_oh ('0),
+      .ld_refuse_dwa     ('0),
       .ld_resp           ('0),
       .s_st_valid        (s_st_valid),
       .s_st_ready        (s_st_ready),
@@ -147,6 +152,7 @@ module tb_rbh_stpipe;
       .tx_active         (tx_active),
       .tx_aborted        (tx_aborted),
       .port_hold         (port_hold),
+      .drain_hold        (drain_hold),
       .commit_pending    (commit_pending),
       .commit_early      (commit_point),
       .abort_point       (abort_point),

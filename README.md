@@ -104,42 +104,24 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. The
-figures below, other than the rows named in the next paragraph, come from one
-`.ci/run` of 844a317 on a clean clone with an empty HOME, on the RTL before
-the snoop, write-back order and miss-path changes of the shipped tree. The
-same tests passed against their targets in the `.ci/run` of 1adc380, but
-their printed figures were not compared row by row. The run of 844a317 passed in
-1,264 s (21 minutes) on the eight cores of an otherwise idle machine (load
-average 1.5 at the start), with 7,220 s of user and 484 s of system CPU
-time. The two-core time is given under Known issues.
+figures come from one run of `make -j4 CORES=4 MUTANTS_TOP=ci formal test
+mutants mutants-top lint elab coverage` on e1b1183, which passed every part.
+In it tb st passed 58 tests and tb smt2 56 with 1 known failure each, dir st
+159 and dir smt2 167 with 4 known failures each, and the 11 unit runs passed.
+`make formal` passed 26 checks with 1 known failure (`cover_order`), lint
+and elab were clean, `make coverage` passed, `make mutants` killed 28 rows
+and waived 2, and the 11 rows of `MUTANTS_TOP=ci` were killed.
 
-The rows of the snoop data behind queued clean copies, of the miss beside a
-waiting eviction and of the response after the last refill beat come from
-the `.ci/run` of 1adc380 on a clean clone with an empty HOME, on the eight
-cores of the machine, in which tb st passed 56 tests and tb smt2 54 with 1
-known failure each, dir st 107 with 2 known failures, dir smt2 112 with 1
-known failure, the 11 unit runs, `make formal` 21 checks with 2 known
-failures (`cover_order`, `snoop_data`), `make mutants` with 28 killed and 2
-waived, the 11 rows of `MUTANTS_TOP=ci` killed, and lint and elab clean, in
-2,932 s. It failed only at the coverage check, whose test for files with
-procedural code matched the word "always" in a comment of `rtl/rbh_arrays.v`,
-which now holds only instances. The check now looks for `always` blocks,
-and run again on the data of the same run it passed with 99.8 % of lines
-(1,996 of 2,000), 99.9 % of branches (801 of 802) and 105 cover points (1
-excluded). The whole test command has not been run again after that fix.
-
-The rows of the same-doubleword streams, of the reads of more misses than
-MSHRs, of the byte and strided stores and of the snoop of a committed line
-with its copy queued come from the `.ci/run` of d7cdd07, whose RTL is that
-of the shipped tree, on a clean clone with an empty HOME. In it tb st passed
-58 tests and tb smt2 55 with 1 known failure each, dir st 126 and dir smt2
-131 with 3 known failures each, and `make formal` 22 checks with 1 known
-failure (`cover_order`), with the 11 unit runs, `make mutants` with 28
-killed and 2 waived, the 11 rows of `MUTANTS_TOP=ci` killed, coverage at
-99.7 % of lines (2,028 of 2,034) and 99.8 % of branches (818 of 820) with 105
-cover points (1 excluded), and lint and elab clean. It passed in 2,121 s on
-the eight cores of the machine, while layout runs and a synthesis shared it.
-The other rows were not compared with that run row by row.
+The shipped tree differs from e1b1183 in one change of rbh_snoop (a slot
+that reads only a clean copy keeps the way of its line locked until the
+older merge-buffer entries have written), in new assertions, and in new
+tests and documents. Before the new tests of the snoop forwarding and of
+plain stores ahead of TBEGIN were merged, every test of the `make dir-st`
+list passed on that RTL (160, and 4 listed known failures), as did every
+test of the `make dir-smt2` list (168, and 4), `random_clean_copy_snoops`
+of both system testbenches, the unit runs of rbh_snoop and rbh_arrays, lint
+and elab. The new tests passed on both tops in runs of their own. The whole
+test command and `make formal` have not run on the shipped tree.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -148,7 +130,9 @@ The other rows were not compared with that run row by row.
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `measure_throughput` |
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `measure_throughput` |
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | both tops | 1.0000 loads, 1.0000 stores | `make dir-st` and `make dir-smt2`, `same_dw_pairs` |
-| Same-hart load and store streams to one doubleword, 600 of each presented in every cycle with full byte enables, rotating bytes and disjoint halves | 1 load and 1 store per cycle | both tops, each hart of rbh_top_smt2 | no cycle with either port closed, 600 cycles for 600 of each. With a snoop line read in mid-stream, 1,218 cycles for 600 loads on rbh_top_st (Known issues) | `make dir-st` and `make dir-smt2`, `same_dw_stream_full`, `same_dw_stream_rotate`, `same_dw_stream_halves` and `same_dw_stream`; `same_dw_replay_drain` |
+| Same-hart load and store streams to one doubleword, 600 of each presented in every cycle with full byte enables, rotating bytes and disjoint halves | 1 load and 1 store per cycle | both tops, each hart of rbh_top_smt2 | no cycle with either port closed, 600 cycles for 600 of each. With a snoop line read in mid-stream, 607 cycles at each port with full byte enables and 602 with rotating bytes, against at most 608 | `make dir-st` and `make dir-smt2`, `same_dw_stream_full`, `same_dw_stream_rotate`, `same_dw_stream_halves` and `same_dw_stream`; `same_dw_replay_drain` |
+| Same-hart streams to one doubleword disturbed once by a snoop, refill, miss, clean copy, eviction or transaction | 1 load and 1 store per cycle, at most 608 cycles and 8 closed cycles per port for 600 of each | both tops, each hart of rbh_top_smt2 | after a snoop, a refill, a clean-copy push or a transaction, at most 607 cycles and 7 closed with every byte pattern. After a miss in the stream's set, 614 cycles and 14 closed with full byte enables (missed, Known issues) and at most 607 with byte loads | `make dir-st` and `make dir-smt2`, `same_dw_chain_snoop`, `same_dw_chain_refill`, `same_dw_chain_load_miss`, `same_dw_chain_store_miss`, `same_dw_chain_clean_copy`, `same_dw_chain_victim` and `same_dw_chain_txn` |
+| A same-doubleword stream of hart 0 beside a refused load of hart 1 to another line with the stream's set and doubleword index | no closure of hart 0 without a refused load of its own | rbh_top_smt2 | 0 cycles with only hart 0's port closed in the run in which only the load of hart 1 is refused | `make dir-smt2`, `same_dw_chain_other_hart` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 and 1.0000 with the harts alternating, in bursts with gaps, with hart 0 or hart 1 streaming, and with both harts presenting in every cycle | `make dir-smt2`, `turn_taking_throughput` and `smt2_round_robin` |
 | Byte stores to one doubleword | 1 per cycle | both tops | 1.000 (dir), 1,000 per 1,000 cycles (tb) | `make dir-st`, `make dir-smt2`, `make tb-st` and `make tb-smt2`, `store_byte_burst` |
@@ -157,27 +141,28 @@ The other rows were not compared with that run row by row.
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_st | 149 of 150 cycles with one held store and 149 with two. Port closed 6 and 7 cycles after the refill, one per woken and held store | `make dir-st`, `store_hold_retry_throughput` |
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
-| Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 5 and sixteenth read at 36, against 6 and 42 with 16 such misses alone | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
+| Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 3 and sixteenth read at 33, against 7 and 43 with 16 such misses alone | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
+| Load hit while the MSHRs are full and their evictions bounce, with the write-back acknowledgments withheld | response within 30 cycles of acceptance | both tops, each hart of rbh_top_smt2 | 6 cycles for each of the six hits | `make dir-st` and `make dir-smt2`, `hit_under_bounce` |
+| Load and store hits while the home holds the reads of 16 misses | 3 cycles after entry (interface specification, Accesses) | both tops, each hart of rbh_top_smt2 | 3 for every plain and transactional hit, also beside a store miss that waits for an MSHR | `make dir-st` and `make dir-smt2`, `full_mshr_hits` |
 | Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_st | 3, footprints of 1 to 1,024 lines | `make dir-st`, `measure_commit_latency`; `make tb-st`, `measure_commit_latency` |
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
-| Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 7 in tb) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
-| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 11 behind up to 4 queued copies, 10 behind a full queue, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 13 for a line committed with its copy queued, 7 in tb (`random_clean_copy_snoops` included) | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`; `make tb-st`, `random_clean_copy_snoops` |
-| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 11 behind up to 4 queued copies, 12 with the queue full from both harts, 10 behind a full queue of the other test, 12 after an abort with the copy queued, 10 with refill beats into the drained way, 7 in tb | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`; `make tb-smt2`, `random_clean_copy_snoops` |
+| Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 6 in `make tb-st` and `make tb-smt2`) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 7 behind up to 4 queued copies, 9 behind a full queue, 8 after an abort with the copy queued, 7 with refill beats into the drained way, 7 for a line committed with its copy queued, 9 for four such lines of one way snooped back to back, 10 for two to four such lines in every order in one way or in four ways of one set, 10 beside dirty lines and after a second copy, 9 with refills and store traffic, 10 under merge-buffer ranking (1,764 snoops in 504 runs) and in the random ranking profiles (416 snoops in 96 runs), last data beat 8 in tb over 299 snoops | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`, `snoop_commit_copy_burst`, `snoop_bound_commit_burst`, `snoop_bound_four_ways`, `snoop_bound_mixed_slots`, `snoop_bound_class_change`, `snoop_bound_refill_traffic`, `snoop_rank`, `snoop_bound_random`; `make tb-st`, `random_clean_copy_snoops` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 7 behind up to 4 queued copies, 7 with the queue full from both harts, 9 behind a full queue of the other test, 8 after an abort with the copy queued, 7 with refill beats into the drained way, 9 for four committed lines of one way snooped back to back, 10 for two to four such lines in every order in one way or in four ways of one set, 10 beside dirty lines and after a second copy, 9 with refills and store traffic, 10 under merge-buffer ranking with either hart and with both (7,056 snoops in 2,016 runs) and in the random ranking profiles (416 snoops in 96 runs), last data beat 10 over 649 snoops in tb (Known issues) | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_copy_burst`, `snoop_bound_commit_burst`, `snoop_bound_four_ways`, `snoop_bound_mixed_slots`, `snoop_bound_class_change`, `snoop_bound_refill_traffic`, `snoop_rank`, `snoop_rank_hart1`, `snoop_rank_both_harts`, `snoop_bound_random`; `make tb-smt2`, `random_clean_copy_snoops` |
 | Read of a miss to a free way while an eviction waits for a write-back entry | as with an empty write-back buffer (interface specification, Write-back buffer) | both tops | 9 cycles from acceptance with the buffer empty and 9 with an eviction waiting, for each hart | `make dir-st` and `make dir-smt2`, `miss_beside_waiting_eviction` |
 | Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
-| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.24 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
-| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.24 % for hart 0 and 1.41 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.7 % of lines (2,028 of 2,034), 99.8 % of branches (818 of 820), 104 of 105 cover points hit and 1 excluded as unreachable (run of d7cdd07) | `make coverage` |
-| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
-| Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`) |
+| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.23 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
+| Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.23 % for hart 0 and 1.39 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
+| Line and branch coverage | 90 % | both tops | 99.7 % of lines (2,108 of 2,114), 99.8 % of branches (854 of 856), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived (run on e1b1183) | `make mutants` |
+| Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`), all killed in the run above |
 
-`make coverage` merged the 11 unit runs and the runs of both tops with no
-line or branch exclusion. The two mutants of `make mutants` that survived are
-waived with their reasons in Mutation testing, section Waivers. In the same
-`.ci/run` the 11 rows of `MUTANTS_TOP=ci` were killed. Its `make formal` run
-is given below.
+`make coverage` merged the 11 unit runs, 217 runs of rbh_top_st and 223 of
+rbh_top_smt2 with no line or branch exclusion. The two mutants of `make
+mutants` that survived are waived with their reasons in Mutation testing,
+section Waivers. The `make formal` of the same run is given below.
 
 `make formal` checks the cache body at 2 sets, 2 ways, 2 MSHRs and one hart,
 with an unconstrained snoop source. Every task starts from a legal cache state
@@ -197,26 +182,32 @@ case of top-level mutant t17. It is not reached within its depth of 18 and
 is a known failure (see Known issues). The task `woken_store` proves for every depth the
 first steps of the reading that explains why (a woken store keeps the line of
 its own MSHR entry), but not the whole case. The figures below are those of the
-`make formal` inside the `.ci/run` of 844a317 described under Measured
-results, three tasks at a time: 20 checks passed (11 tasks and the depth
-checks of 9 bounded tasks) with 1 known failure, in 1,870 seconds of engine
-time and 699 seconds from the start of sby to the end of the last task.
+`make formal` inside the run described under Measured results, two tasks at a
+time beside the test builds: 26 checks passed (14 tasks and the depth checks
+of 12 tasks) with 1 known failure, in 4,175 seconds of engine time and 4,180
+seconds from the start of sby to the end of the last task.
 
 | Property | Task | Proved or bounded | CI depth | Result | Engine time (s) | Events (first cycle) |
 |---|---|---|---|---|---|---|
-| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 81 | snoop line read 5, eviction line read 7 |
-| Strong isolation, data on DAT-out | `isolation_data` | Bounded | 12 | passed | 543 | snoop beat 8, clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 29 | eviction line read 7 |
-| Atomic commit | `commit` | Bounded | 12 | passed | 59 | commit with W lines 5 |
-| Abort cleanliness | `abort` | Bounded | 9 | passed | 30 | abort with W lines 5 |
-| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 109 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
-| Bounded snoop response | `snoop` | Bounded | 16 | passed | 53 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed (run alone with sby on the shipped RTL, on a loaded machine) | 764 | snoop answered with data 2, snoop behind another line's clean copy 7 |
-| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 112 | abort with a transactional store in the held-store buffer 5 |
-| Reach of the control events | `cover_control` | Cover | 20 | passed | 94 | all 8 reached |
-| Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction, run with `FORMAL_TASKS=woken_store` on the tree that added it | 4 | woken store in S2 13 |
-| Reach of the data events | `cover_data` | Cover | 20 | passed | 71 | all 4 reached |
-| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 134 | none |
+| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 299 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out from the write-back buffer | `isolation_data_wb` | Bounded | 12 | passed | 339 | clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data on DAT-out from the snoop slots | `isolation_data_snoop` | Bounded | 10 | passed | 333 | snoop beat 7 |
+| DAT-out carries the beat of its source | `isolation_data_path` | Bounded | 12 | passed | 73 | snoop beat 7, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 87 | eviction line read 7 |
+| Atomic commit | `commit` | Bounded | 12 | passed | 150 | commit with W lines 5 |
+| Abort cleanliness | `abort` | Bounded | 9 | passed | 92 | abort with W lines 5 |
+| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 377 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | `snoop` | Bounded | 16 | passed | 233 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed | 264 | snoop answered with data 2, snoop behind another line's clean copy 7 |
+| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 537 | abort with a transactional store in the held-store buffer 5 |
+| Reach of the control events | `cover_control` | Cover | 20 | passed | 264 | all 8 reached |
+| Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction | 28 | woken store in S2 13 |
+| Reach of the data events | `cover_data` | Cover | 20 | passed | 159 | all 4 reached |
+| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 940 | none |
+
+The three tasks of data on DAT-out replaced one task that checked DAT-out
+itself to a depth of 12 and did not finish within an hour (Formal proofs,
+section Properties).
 
 `make model` passed on the model files of the shipped tree, which are
 unchanged since 56dcbe6, with its default of four threads, pinned to two
@@ -244,55 +235,34 @@ Protocol models.
 
 `make synth` synthesizes each top at full size and times the netlist at the
 slow corner against the 384 MHz clock, before placement. Each top must keep
-260 ps of setup slack as room for wire delay. The netlist is also timed for
-hold at the fast corner with an ideal clock, and a path between two units
-with negative hold slack fails the target, as a setup slack below the margin
-does. The method and the worst paths are given in Synthesis and layout,
-section Synthesis.
+260 ps of setup slack as room for wire delay, and the step fails below it.
+Hold is not timed on this netlist, because the minimum port budgets of the
+units compose and each unit layout holds its own ports to them. The method
+and the worst paths are given in Synthesis and layout, section Synthesis.
 
-| Top | Commit | Standard cells | Macros | Area | Worst setup slack at WC | Worst hold slack between units at BC | Result |
-|---|---|---|---|---|---|---|---|
-| rbh_top_st | dd0abcf | 423,048 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 80,003 um2 | +360.2 ps | -16.9 ps, 325 failing paths | fails the hold check |
+| Top | Commit | Standard cells | Macros | Area | Worst setup slack at WC | Result |
+|---|---|---|---|---|---|---|
+| rbh_top_st | e1b1183 | 455,497 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 83,342 um2 | +427.7 ps | pass |
+| rbh_top_st | 6722d8e | 438,296 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 81,363 um2 | +274.3 ps | pass |
+| rbh_top_smt2 | 6722d8e | 565,494 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 95,600 um2 | +263.5 ps | pass |
 
-dd0abcf has the RTL of the shipped tree. Its synthesis of rbh_top_st took 31
-minutes of Yosys time beside layout runs and a `.ci/run`. The setup margin
-holds, and the worst setup path runs from `rst_n` into the merge buffer. The
-hold check fails, because with an ideal clock a flop of one unit reaches a
-flop or macro pin of another unit through too little delay at BC. The worst
-path runs from the victim way of the MSHR allocation into the write enable
-of a tag macro, and the others run between the snoop pipe, the MSHRs, the
-coherence engine and the tag arrays. The unit layouts repair hold only
-against the 50 ps minimum input delay that each unit assumes, while an
-output is held only to -50 ps, so nothing in the flow repairs these paths
-(see Known issues). `make gatesim` passes on this netlist (23 checks, every
-control output known after reset and through the test). rbh_top_smt2 has not
-been synthesized on the RTL of the shipped tree.
-
-The earlier syntheses of bdfb003, before the fixes of the shipped tree and
-before the hold check, gave 393,739 cells and +429.2 ps for rbh_top_st and
-518,211 cells and +369.1 ps for rbh_top_smt2, and `make gatesim` passed on
-both netlists (23 checks each, every control output known after reset and
-through the test).
-
-The grant flag added to the MSHR entries at 7d0012b grew rbh_top_st by 9,066
-cells, 8,300 of them in the 16 entries (3,779 to 4,302 cells each). The flag
-adds one flop and a few gates. A generic Yosys synthesis of one entry grows
-from 3,594 to 3,612 cells, the same flow on the entry alone gives 4,574 cells
-before and 4,486 after, and four identical entries in one rbh_mshr map to
-between 4,061 and 4,575 cells, so the growth is the spread of the ABC area
-mapping and not logic that the RTL adds.
+e1b1183 has the constraints of the shipped tree and its RTL except one
+change of rbh_snoop: a slot that reads only a clean copy keeps the way of
+its line locked until the older merge-buffer entries have written. Its
+worst setup path runs from the reset input into the merge-buffer data
+registers. `make synth` of rbh_top_smt2 has not run since 6722d8e, which
+lacks the snoop forwarding, the closure start on the refused load's hart and
+doubleword and the copy-A tag write that gives way to a port load, and
+`make synth` has not run on the shipped tree itself. `make gatesim` passed
+on both netlists of 6722d8e (23 checks each, every control output known
+after reset and through the test) and has not run on a later netlist.
 
 ## Soak
 
 `make soak` runs the random tests of the system testbench on both tops, seed
-by seed. The sizes, the hand runs and the faults that the soak found are
-given in Verification flow, section Soak.
-
-| Commit | Size | Runs passed | Runs failed | Wall time of the runs |
-|---|---|---|---|---|
-| 4a796e2 | 4 seeds of 2,000 items per core, both tops (the default) | 80 | 0 | 2,258 s with 7 jobs, builds included |
-| 85f2853 | 2 seeds of 500 items per core, both tops | 32 | 0 | 1,100 s with 3 jobs |
-| 0c0668b | 5 seeds (1001 to 1005) of 800 items per core, both tops, as `make soak JOBS=1 SOAK_ITEMS=800 SOAK_FIRST=1001 SOAK_SEEDS=3` and then `SOAK_FIRST=1004 SOAK_SEEDS=2` | 100 | 0 | 4,203 s with 1 job on one core, builds not included |
+by seed. The soaks that were run, with their sizes, results and wall times,
+the longer runs and the faults that the soak found are given in Verification
+flow, section Soak.
 
 ## Layout
 
@@ -303,46 +273,37 @@ are given in Synthesis and layout, section Layout.
 
 ### Results
 
-These unit runs pass `make pnr` on the RTL of the shipped tree (every net
-routed, no router DRC violation, no negative setup or hold slack at WC and
-BC): rbh_sig, rbh_csr, rbh_victim and rbh_wbuf of both tops, rbh_coh and
-rbh_txctl, whose one netlist serves both tops, rbh_ldpipe of both tops and
-rbh_mshr of rbh_top_smt2. The RTL of each of these units is unchanged in the
-shipped tree since its run (dd0abcf has the RTL of the shipped tree, and
-b1c92c8 its MSHR RTL). rbh_stpipe, rbh_st_smb, rbh_snoop, the tag and state unit and the data bank of the
-arrays, and rbh_mshr of rbh_top_st have no passing run on the RTL of the
-shipped tree. They are listed under Known issues with their best figures.
+The runs below pass `make pnr` with the constraints of the shipped tree
+(every net routed, no router DRC violation, no negative setup or hold slack
+at WC and BC). Each ran on the commit given, and for each unit the RTL and the flow
+files that the run reads are the same in the shipped tree. The units without a run here, and those whose RTL changed, are
+listed under Known issues.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbh_sig | rbh_top_st | 835e45b | 18,834 | 2,282 um2 | 34.7 % | +351.7 ps | +1,094.4 ps | +37.6 ps | +3.4 ps | 18,865 | 0 | 154 min |
-| rbh_sig | rbh_top_smt2 | beabc1c | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 65 min |
-| rbh_coh | both tops | 8f26b64 | 4,769 | 580 um2 | 33.0 % | +686.0 ps | +852.2 ps | +15.6 ps | +4.4 ps | 5,701 | 0 | 10 min |
-| rbh_csr | rbh_top_st | e85f9eb | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 13 min |
-| rbh_csr | rbh_top_smt2 | e85f9eb | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 17 min |
-| rbh_victim | rbh_top_st | e85f9eb | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +131.3 ps | +87.0 ps | 262 | 0 | 3 min |
-| rbh_victim | rbh_top_smt2 | e85f9eb | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +151.2 ps | +98.7 ps | 363 | 0 | 9 min |
-| rbh_mshr | rbh_top_smt2 | b1c92c8 | 20,467 | 2,775 um2 | 37.8 % | +317.8 ps | +689.5 ps | +14.4 ps | +3.6 ps | 21,092 | 0 | 79 min |
-| rbh_ldpipe | rbh_top_st | dd0abcf | 5,978 | 699 um2 | 41.9 % | +484.6 ps | +764.2 ps | +11.6 ps | +3.1 ps | 6,999 | 0 | 44 min |
-| rbh_ldpipe | rbh_top_smt2 | dd0abcf | 6,932 | 819 um2 | 41.1 % | +424.3 ps | +736.8 ps | +23.3 ps | +2.1 ps | 8,012 | 0 | 47 min |
-| rbh_wbuf | rbh_top_st | e497bd0 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 193 min |
-| rbh_wbuf | rbh_top_smt2 | a8a20ba | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 55 min |
-| rbh_txctl | rbh_top_st | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 8 min |
-| rbh_txctl | rbh_top_smt2 | a12c0cd | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
-
-The runs of rbh_coh, rbh_csr, rbh_txctl and rbh_sig of rbh_top_smt2, of
-rbh_wbuf of both tops and of rbh_mshr of rbh_top_smt2 used the hold-repair
-margin of 5 ps of `syn/config.mk`, and so did the runs of rbh_ldpipe of both
-tops. The others ran before that margin was
-added, and they pass without it. The reason for the margin, for the larger
-die of rbh_coh and for the hand-placed macros of the arrays is given in
-Synthesis and layout, section Layout results. The run of rbh_mshr of
-rbh_top_smt2 used 2 threads beside a second layout and test builds, and the
-runs of rbh_ldpipe 2 threads each beside other layouts, a synthesis and a
-`.ci/run`. The runs
-of rbh_wbuf of rbh_top_smt2 (6 threads) and rbh_coh (4 threads) ran beside
-test builds on the other cores, with the router of rbh_wbuf at 13.4 GB at
-most.
+| rbh_arrays_bank | both tops | 930ddd1 | 6,775 | 602 um2 | 34.6 % | +968.0 ps | +1,325.2 ps | +46.6 ps | +7.1 ps | 7,448 | 0 | 29 min |
+| rbh_arrays_tag | rbh_top_st | e1b1183 | 22,345 | 2,566 um2 | 21.7 % | +142.1 ps | +541.9 ps | +22.3 ps | +7.7 ps | 23,708 | 0 | 63 min |
+| rbh_coh | both tops | 930ddd1 | 4,814 | 583 um2 | 33.2 % | +685.6 ps | +852.1 ps | +15.5 ps | +4.4 ps | 5,746 | 0 | 18 min |
+| rbh_csr | rbh_top_st | 930ddd1 | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 8 min |
+| rbh_csr | rbh_top_smt2 | 930ddd1 | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 10 min |
+| rbh_ldpipe | rbh_top_st | e1b1183 | 6,025 | 709 um2 | 41.3 % | +449.5 ps | +744.9 ps | +9.1 ps | +3.7 ps | 7,051 | 0 | 22 min |
+| rbh_ldpipe | rbh_top_smt2 | e1b1183 | 6,915 | 817 um2 | 41.4 % | +444.3 ps | +740.0 ps | +24.1 ps | +2.7 ps | 7,999 | 0 | 25 min |
+| rbh_mshr | rbh_top_st | a243fc8 | 21,857 | 2,893 um2 | 37.9 % | +325.5 ps | +690.0 ps | +18.2 ps | +2.0 ps | 22,468 | 0 | 77 min |
+| rbh_mshr | rbh_top_smt2 | f86e767 | 21,170 | 2,838 um2 | 37.8 % | +315.7 ps | +696.4 ps | +14.1 ps | +0.9 ps | 21,781 | 0 | 43 min |
+| rbh_sig | rbh_top_smt2 | f86e767 | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 72 min |
+| rbh_stpipe | rbh_top_st | e1b1183 | 15,390 | 1,940 um2 | 38.7 % | +306.3 ps | +660.8 ps | +25.0 ps | +3.3 ps | 16,070 | 0 | 36 min |
+| rbh_stpipe | rbh_top_smt2 | e1b1183 | 17,035 | 2,148 um2 | 39.1 % | +224.3 ps | +646.1 ps | +14.5 ps | +2.4 ps | 17,908 | 0 | 33 min |
+| rbh_txctl | both tops | 930ddd1 | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
+| rbh_victim | rbh_top_st | 930ddd1 | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +81.3 ps | +37.0 ps | 262 | 0 | 3 min |
+| rbh_victim | rbh_top_smt2 | 930ddd1 | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +101.2 ps | +48.7 ps | 363 | 0 | 3 min |
+| rbh_wbuf | rbh_top_smt2 | edf2969 | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 100 min |
+The data bank has no hart count, and rbh_coh and rbh_txctl have one netlist
+for both tops, so one run serves both. The array units repair hold to 15 ps
+and the others to 5 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The reason
+for the margins, for the larger die of rbh_coh and for the fixed
+macro placement of the arrays is given in Synthesis and layout, section Layout
+results. The runs used 1 to 3 threads each, beside up to three other layouts,
+the syntheses of both tops, test builds and a `.ci/run`.
 
 ## Known issues
 
@@ -359,28 +320,18 @@ most.
   `dv/known_failures.lst` for its rate check alone. The directed figures are
   of the strided stores alone. The earlier figures of 0.726 and 0.718 were of
   a stream that mixed them with byte stores to one doubleword.
-- A victim tag read takes tag copy A from replayed loads, so that a burst of
-  more load misses than MSHRs sends its first 16 reads on consecutive
-  cycles. When the MSHRs are full and the evictions of new misses bounce,
-  because the home withholds its write-back acknowledgments, the victim read
-  is retried in nearly every cycle, and a load that hits replays until the
-  acknowledgments come. In `hit_under_bounce` (`make dir-st` and `make
-  dir-smt2`) a hit got no response within 2,000 cycles, against the test's
-  bound of 30. The interface specification sets no bound on a hit that loses
-  its tag lookup. Both runs are listed in `dv/known_failures.lst` for that
-  latency alone.
-- A load and a store of one hart to one doubleword in every cycle run at
-  full rate until a load of the stream is replayed for another reason, such
-  as a snoop line read. The next store to its bytes is then held for it, the
-  later loads replay on the held stores, and the later stores are held behind
-  those of their line, so the stream never returns to full rate. With one
-  SnpShared of another dirty line in mid-stream, 600 loads took 1,218 cycles
-  on rbh_top_st and 1,662 on rbh_top_smt2, against at most 608
-  (`make dir-st` and `make dir-smt2`, `same_dw_replay_drain`). The port
-  rules of the interface specification let new accesses enter while the held
-  stores and replayed loads wait, and each new one joins them. Both runs are
-  listed in `dv/known_failures.lst` for their cycle counts alone. This is a
-  break of the specification, so no release is made.
+- A miss in the set of a same-doubleword stream refuses two of its loads,
+  once when the victim tag read takes tag copy A and once at the refill
+  beats, and each refusal closes both ports of the hart for 7 cycles while
+  the replay chain drains. With full byte enables, 600 loads and 600 stores
+  took 614 cycles with 14 closed at each port on both tops and both harts
+  (`make dir-st` and `make dir-smt2`, `same_dw_chain_load_miss`,
+  `same_dw_chain_store_miss` and `same_dw_chain_victim`), against the tests'
+  608 cycles and 8 closed. The interface specification (Replay chains)
+  allows 8 cycles for each refused load but does not bound how many loads one
+  miss refuses. The stream returns to full rate after the refill. The six
+  runs are listed in `dv/known_failures.lst` for the cycle counts
+  with full byte enables alone.
 - Woken stores close the store port one cycle each. With 16 stores woken by
   four refills under a stream of store hits, the port was closed 16 cycles
   and took 0.9615 stores per cycle on rbh_top_st and 15 cycles and 0.9639 on
@@ -393,8 +344,8 @@ most.
   in practice, only when that MSHR completes, because slots freed while the
   entry wakes its parked requests stay unused until the CompAck. With the
   line's five parked stores taking turns with the wake-ups of other entries,
-  the held store answered 80 to 90 cycles after the refill and 4 to 8 cycles
-  after the CompAck (dir `hold_retry_wake_storm`). The interface
+  the held store answered 89 to 110 cycles after the home sent the refill and
+  4 to 8 cycles after the CompAck (dir `hold_retry_wake_storm`). The interface
   specification sets no bound on that wait and does not say which freed
   slot counts.
 - The APB masters of the top-level testbenches fail a test after 16 wait
@@ -418,8 +369,11 @@ most.
   would pass them. The directed test `snoop_signature_shared` fails on such
   a signature.
 - The wall-clock limits of a test (2,400 s, or 1,200 s for a unit run), of a
-  formal task (3,600 s from the start of sby, waiting time included) and of a
-  mutant row (1,200 s) are close on a loaded or two-core machine. On a machine
+  formal task (5,400 s from the start of sby, waiting time included) and of a
+  mutant row (1,200 s) are close on a loaded or two-core machine. Once two
+  formal tasks had reached the limit in a run pinned to two cores of a
+  loaded machine, sby 0.68 did not exit, and `make formal` waited until sby
+  was stopped. On a machine
   at a load average of about 25, dir smt2 `measure_sig_false_conflicts` took
   2,362 s, past the 1,200 s limit of that time, and dir st
   `measure_abort_latency` took over 11 minutes at `-O0`.
@@ -483,67 +437,82 @@ most.
   (Formal proofs, section Clean copy and eviction of one line). The row is
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
-- The snoop data bound of the interface specification (Snoop timing) is
-  derived in Microarchitecture, section Snoop data bound, with a margin of
-  one cycle for a line committed with its clean copy still queued. The
-  derivation does not rule out that line reads of other response slots, or a
-  further entry of the line on one doubleword (which needs stores of changing
-  class, such as plain stores on a write-set line of their own hart, whose
-  outcome is undefined), meet that case and exceed the bound. No run has
-  shown it.
+- In `random_clean_copy_snoops` of `make tb-smt2` the last data beat of a
+  snoop came at most 10 cycles after acceptance over 649 snoops. This is
+  within the bound of 14 and within the 10 cycles that Microarchitecture
+  (Snoop data bound) derives for slots that read their lines, but up from 7
+  on the RTL before the single line read of a snoop slot. Which slots
+  delayed that snoop has not been traced.
+- A reading of the RTL of the replay-chain closure, the copy-A debt and the
+  snoop data (Design review, section Review of the RTL of the snoop fold,
+  replay chains and copy-A debt) found these cases, which no test shows:
+  - No assertion checks the bytes of a snoop's copy read, which the
+    write-back buffer captures as the clean copy. Only the tests compare
+    them with the model (RR-2).
+  - The closure, the snoop forwarding and the copy-A debt have no required
+    cover points, and no assertion checks the rules of the closure (RR-7).
+  - A load that meets a store held for an immediate retry closes both ports
+    of its hart for up to 16 cycles (RR-4), and in rbh_top_smt2 a load and
+    store that wait in the skid registers never start a closure (RR-5).
+  - The copy-A debt is not set for a cancelled waiting eviction, clears on a
+    load that is then refused its bank, and can go to the other hart (RR-6).
 - While a snoop drains a way, refill beats into that way wait in the refill
   buffer until the drain ends, so a steady stream of snoops to one way can
   delay the refills of other lines into it. Nothing waits on such a refill in
   a cycle, so this cannot deadlock.
 - The write-back hold is combinational from the request line of the
   write-back buffer through the 16 MSHR line compares to the REQ arbitration.
-  `make synth` of rbh_top_st on 6f1b830, which has the hold but not the last
-  two changes (the yield parking and the drained-way hold), kept +439.9 ps of
-  setup slack at WC, over the 260 ps margin. The shipped RTL was not
-  synthesized.
+  `make synth` of 6722d8e kept +274.3 ps (rbh_top_st) and +263.5 ps
+  (rbh_top_smt2) of setup slack at WC over all paths, above the 260 ps
+  margin, and the worst paths of both tops lay in the merge buffer. It has
+  not run on the RTL of the shipped tree, whose snoop forwarding adds byte
+  selects to the merge buffer and one between the data macros and DAT-out
+  (Design review, RR-3).
 - The test builds of `dv/run_suite.sh` and `dv/run_unit.sh` pass
   `-Wno-fatal` to Verilator, so there a size override outside the ranges of
   the interface specification (Build variants) only warns. `make lint`
   rejects such overrides in Verilator and slang for four cases.
-- `make pnr` does not pass for every unit on the shipped RTL, so no release
-  is tagged. All runs below are at the 2,600 ps clock with the 780 ps and
-  50 ps port budgets (`make pnr TOPS=<top> UNITS=<unit>`).
-  - rbh_mshr of rbh_top_st on b1c92c8, whose MSHR RTL is that of the shipped
-    tree, routed with no DRC violation and +343.7 ps of setup slack at WC,
-    and failed hold at BC by -1.4 ps, from the input `ldm_line[15]` into
-    `l3_line_reg[15]` of the allocation pipe (79 minutes, 2 threads). It is
-    the first run on this RTL.
-  - The tag and state unit `rbh_arrays_tag` of rbh_top_st on 2ab95f7, before
-    the bank grant of the shipped tree, routed with no DRC violation in 80
-    minutes with 2 threads, +162.6 ps of setup slack at WC and +26.6 ps of
-    hold slack at WC, and failed hold at BC by -2.4 ps from the input
-    `tw_tag[4]` into the data pin of a tag macro. It has not run on the
-    shipped RTL, nor in rbh_top_smt2.
-  - The data bank `rbh_arrays_bank` on dd0abcf, with the register that
-    hands a shared merge-buffer write to the load, routed with no DRC
-    violation in 51 minutes with 2 threads and +968.9 ps of setup slack at
-    WC, and failed hold at BC by -5.2 ps from the input `smb_wdata[26]` into
-    the data pin of a data macro. `syn/config.mk` now repairs the hold of
-    both array units to 15 ps, and neither has run with that margin.
-  - rbh_stpipe, rbh_st_smb and rbh_snoop have not been laid out on the
-    shipped RTL. Their last passing runs were made before the fixes of the
-    snoop data bound, the write-back order and the miss path.
-- `make synth` fails on rbh_top_st at dd0abcf (the RTL of the shipped tree),
-  because 325 hold paths between units fail at BC with an ideal clock, worst
-  -16.9 ps (Synthesis). Each unit layout repairs hold on its inputs only to
-  the 50 ps minimum input delay that `syn/constraints.sdc` assumes, and its
-  outputs are held only to -50 ps, so the budgets do not compose and no step
-  repairs these paths. The mend is a minimum output delay that supplies the
-  50 ps, after which every unit has to be laid out again. `make synth` of
-  rbh_top_smt2, and so its `make gatesim`, were not finished on the shipped
-  RTL.
-- `.ci/run` of 3cb702d on a clean clone with an empty HOME, pinned to two
-  cores (`taskset -c 0,1`) while layout runs used the other six, passed in
-  4,035 s (67 minutes) with 7,390 s of user and 461 s of system CPU time,
-  within the aim of 100 minutes. It ran lint and elab clean, `make formal`
-  with 22 checks passed and 1 known failure (`cover_order`), tb st 55 and tb
-  smt2 53 passed with 1 known failure each, dir st 98 and dir smt2 102
-  passed with 3 known failures each, the 11 unit runs, `make mutants` with 28
-  killed and 2 waived, the 11 rows of `MUTANTS_TOP=ci` killed, and coverage
-  at 99.8 % of lines and 99.9 % of branches with 105 cover points (1
-  excluded). It ran on the RTL before the changes of the shipped tree, whose two-core time has not been measured.
+- `make pnr` has not run for every unit with the RTL and constraints of
+  the shipped tree, so no release is tagged. The minimum output delay of
+  `syn/constraints.sdc` was changed so that the hold budgets of the units
+  compose, and every unit has to be laid out again under it. These units
+  have no run on their current RTL under it: rbh_st_smb and rbh_snoop of
+  both tops, rbh_wbuf and rbh_sig of rbh_top_st, and `rbh_arrays_tag` of
+  rbh_top_smt2 (`make pnr TOPS=<top> UNITS=<unit>`, 2,600 ps clock). Their
+  last runs are these.
+  - rbh_sig of rbh_top_st passed on 835e45b, and rbh_wbuf of rbh_top_st on
+    e497bd0, on the RTL that they still have, under the earlier output
+    budget of -50 ps.
+  - rbh_st_smb of both tops passed on 0c0668b under the earlier budget,
+    before the fixes of the snoop data bound, the write-back order and the
+    miss path and before the snoop forwarding. A run of rbh_st_smb of
+    rbh_top_smt2 under the current constraints was stopped after 86
+    minutes, at 30 % of the first pass of the detailed router, to free
+    memory for the units whose RTL had changed.
+  - rbh_snoop of both tops passed on b42c6e9 under the earlier budget,
+    before the single line read of a snoop slot and the snoop forwarding.
+  - `rbh_arrays_tag` has no finished run in rbh_top_smt2. A run on
+    f86e767 was stopped in the detailed route, with its router at 12.3 GB,
+    to free memory for test runs. Its run of rbh_top_st passed with the
+    15 ps hold margin, after a run under the earlier margin of 5 ps failed
+    hold at BC by -2.4 ps on 2ab95f7.
+- `random_credit_starvation` of `make tb-st` fails at seed 5207, which is
+  not in the test lists, at the home's order check. The behavioral caching
+  agent of the system testbench sends an Evict of a line while the CompAck
+  of its own read of that line still waits for a response credit, which the
+  interface specification (Ordering) does not allow. The agent waits for a
+  pending CompAck before a read but not before an eviction. This is a fault
+  of the testbench and is not fixed (Verification flow, section Soak).
+- `random_clean_copy_snoops` of `make tb-smt2` stops at seed 5228, which is
+  not in the test lists, at the assertion `a_smb_line_valid` of the
+  merge-buffer line checker in cycle 5,465: a merge-buffer entry names a
+  way whose line is invalid and which no snoop slot or queued clean copy
+  locks. A SnpShared of a written line had aborted a hart of that cache a
+  few cycles before. Run on past the assertion, every scoreboard check and
+  the final sweep of memory pass. Whether the design or the checker is at
+  fault has not been found (Verification flow, section Soak).
+- The whole test command has not passed in one run on the shipped tree.
+  It passed on e1b1183 (Measured results), in a build folder with
+  `make -j4 CORES=4` on a machine shared with layout runs, in 2 hours 18
+  minutes. It was not run as `.ci/run` on a clean clone, and its two-core
+  time has not been measured on an idle machine.
