@@ -9,12 +9,12 @@ and the Microarchitecture document describe the fixed design.
 
 Each row gives the failing case, its severity, the fix and the test or run
 that covers it. Test names are those of the test plan. A test is said to pass
-only where it passed in ``make test`` of the current design, in the system
-testbench (tb) or the directed port-level testbench (dir), on the one-hart
-(st) or two-hart (smt2) top. Unless a row names another run, that is the
-``make test`` of the run of the shipped tree given in the README, section
-Measured results. The protocol models of ``make model`` ran at the
-sizes given in the Protocol models section of the interface specification.
+only where it passed in ``make test``, in the system testbench (tb) or the
+directed port-level testbench (dir), on the one-hart (st) or two-hart (smt2)
+top. Unless a row names another run, that is the ``make test`` of the run
+given in the README, section Measured results. The protocol models of ``make
+model`` ran at the sizes given in the Protocol models section of the
+interface specification.
 
 First review
 ------------
@@ -81,12 +81,10 @@ First review
      - critical, hang
      - Waiting requests leave the pipe. The held-store buffer and replay queue
        drop ready early enough, and a woken request that cannot complete returns
-       to its MSHR slot.
+       to its MSHR slot. Woken loads skip the L1 store check, so a woken load
+       never waits on a younger store that waits for its entry.
      - ``secondary_miss_overflow``, ``all_mshrs_busy`` and
-       ``random_credit_starvation`` pass in tb st and dir st. The overflow
-       test first hung, because a woken load waited on a younger store that
-       waited for the woken load's entry, and woken loads now skip the L1
-       store check.
+       ``random_credit_starvation`` pass in tb st and dir st.
    * - DR-7
      - In the two-hart build, hart 0's read-set line overflows into its
        signature, and hart 1 refills it unique and stores to it as a hit. Only
@@ -135,9 +133,10 @@ First review
        cycle and the request that cannot enter waits one cycle in a skid
        register.
        Strided 4-byte stores to one bank in ``store_strided_rate`` sit in one
-       way, so each needs a read and a write of one macro and they run at
-       0.572 stores per cycle in dir st and one every two cycles in tb st.
-       These are known failures on the tops where they miss.
+       way, so each needs a read and a write of one macro. They run at
+       0.572 stores per cycle in dir st, 0.562 in dir smt2 and one every two
+       cycles in tb st and tb smt2, and are known failures in all four
+       suites.
 
 Second review
 -------------
@@ -180,9 +179,10 @@ Second review
        cancelled and retried.
      - ``eviction_cancel_on_hit`` passes in dir st. It sends a load, a store
        or a SnpShared to the victim at every offset up to 14 cycles after the
-       miss, on both sides of the eviction. A seed of
-       ``random_credit_starvation`` showed an eviction racing a store that
-       parks for an Upgrade, now cancelled as well, and passes.
+       miss, on both sides of the eviction. An eviction whose victim takes
+       a store that parks for an Upgrade is cancelled as well. A seed of
+       ``random_credit_starvation`` met that case, and the test passes in tb
+       st and dir st.
    * - SR-4
      - A dirty read-set line is evicted and its WriteBack waits in the
        buffer. A SnpShared finds no line and hits the signature, so it is
@@ -210,7 +210,7 @@ Second review
      - critical, target
      - A transactional store is accepted only when a buffer entry can be
        reserved for its clean copy. S2 uses or releases the reservation, and
-       buffer waits no longer count as misses.
+       buffer waits do not count as misses.
      - ``tx_wbuf_reservation`` and ``measure_commit_latency`` pass in dir st
        (commit latency 1 cycle with ten dirty lines and a slow home).
 
@@ -242,8 +242,8 @@ cycle or later.
        1's load waits one cycle and responds 4 cycles after acceptance.
      - critical, target
      - None. With one load pipe and both readies high, a second load taken
-       in the same cycle must wait somewhere. The old hart turn made it wait
-       before acceptance instead. Listed as a known issue.
+       in the same cycle must wait somewhere, and a hart turn would make it
+       wait before acceptance instead. Listed as a known issue.
      - Not measured from acceptance by any test. ``turn_taking_throughput``
        and ``measure_throughput`` pass in dir smt2 with the latency counted
        from entry.
@@ -344,10 +344,10 @@ cycle or later.
 Review of the held-store buffer and the skid-store commit
 ---------------------------------------------------------
 
-The held-store buffer, which replaced the hold FIFO, and the commit point
-taken in the perform cycle of a store that waited in the skid register beside
-TCOMMIT were reviewed against the requirements, the interface specification
-and the RTL after they were merged. The review worked the cases through by
+The held-store buffer and the commit point taken in the perform cycle of a
+store that waited in the skid register beside TCOMMIT were reviewed against
+the requirements, the interface specification and the RTL after they were
+merged. The review worked the cases through by
 reading, and no run was made for it. It found the four cases below, none of
 which loses or corrupts data. The first three were fixed after the review.
 It also worked through the cases that held: an event arriving in the cycle of
@@ -441,8 +441,8 @@ RTL and ran no simulation. It found no fault in the waiting eviction. It
 read in full the three changes and the sections Ordering, Snoop timing,
 Home-node contract, Snoop answers and Clean copies of the interface
 specification, and read the rest of the units only where the cases led.
-Unless a row names another run, a test is said to pass in the run of the
-shipped tree given in the README, section Measured results.
+Unless a row names another run, a test is said to pass in the run given in
+the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -529,7 +529,7 @@ specification (Accesses, Held stores, Transactions, Aborts, Signature hashes,
 Write-back buffer, Requests that meet): the order of a transactional store
 behind older plain stores of its hart in an MSHR entry, the clearing of an
 eviction's signature bits at its hart's commit or abort point, the victim
-tag read that no longer waits for replayed loads, and the bank shared by a
+tag read that does not wait for replayed loads, and the bank shared by a
 load and a merge-buffer operation on the load's set. The review read the
 RTL and ran two small unit testbenches, and no top-level simulation. The
 store order held with the older plain store parked, in flight, in the
@@ -556,7 +556,7 @@ beside a snoop line read or refill beat.
      - The MSHRs are full and the home withholds its write-back
        acknowledgments, so the evictions of further misses bounce and the
        victim tag read is retried in nearly every cycle. A replayed load
-       no longer holds it off, so a load to a present line loses tag copy A
+       does not hold it off, so a load to a present line loses tag copy A
        on every replay and its hart's load port stays closed until the
        acknowledgments come.
      - medium, progress
@@ -599,7 +599,7 @@ released by the copy read, and snoops meeting a commit or an abort point.
        ``c+4``, so the last second beat reaches the port 16 cycles after
        its acceptance, against 14.
      - high, bound
-     - A snoop line read no longer waits for the merge buffer. The merge
+     - A snoop line read does not wait for the merge buffer. The merge
        buffer registers the youngest bytes of the line's entries in the
        read cycle and they are laid over the read data, for the slot and
        for the clean copy that the write-back buffer captures. Each slot
@@ -617,7 +617,7 @@ released by the copy read, and snoops meeting a commit or an abort point.
        go first and the oldest snoop's second beat reaches the port at
        ``c+16``.
      - high, bound
-     - The order of the bank picks no longer reaches the snoop data,
+     - The order of the bank picks does not reach the snoop data,
        because no slot waits for a drain. The creation order of urgent
        entries is kept, and it sets only when a slot frees its credit.
      - ``snoop_bound_four_ways`` on both tops, which snoops four such
@@ -704,7 +704,9 @@ ends, so no refill meets a late write of the line.
        its own budget only.
      - medium, timing
      - None yet. ``make synth`` times these paths across units before
-       placement. Its last run was on the RTL before the forwarding.
+       placement. With the forwarding it has run on rbh_top_st only, which
+       kept the 260 ps margin (README, section Synthesis), and not on
+       rbh_top_smt2.
      - ``make synth`` on both tops.
    * - RR-4
      - A closure also starts when a load meets a store held for an

@@ -319,6 +319,15 @@ Coherence
      - The abort names a conflict on Y1. The snoop of X carries the line
        from before TBEGIN with state I, and its second data beat comes
        within 14 cycles of acceptance.
+   * - ``snoop_copy_way_reuse``
+     - As ``snoop_after_abort_copy``, with SnpInvalidate to X 2, 4 or 6
+       cycles after the one to Y1. Seven more lines fill X's set, and a
+       plain store is presented 18 to 34 cycles after the first byte store,
+       either to a new line of that set, which can only take X's way, or to
+       one of the seven lines. Each case is a run of its own (both builds,
+       each hart in turn).
+     - The snoop of X answers I with the line from before TBEGIN. A load of
+       the new line and memory after the flush match the reference model.
    * - ``snoop_commit_queued_copy``
      - One-hart build. Lines A, B, C and X are dirty, each with a byte store
        on doubleword 3 while loads keep that bank busy. Transactional stores
@@ -440,10 +449,6 @@ Coherence
        line reaches the home while its read waits for its CompAck. No Upgrade
        goes out before that CompAck, the transaction commits, and memory
        matches the reference model.
-     - No WriteBack or Evict of the line reaches the home while its read
-       waits for its CompAck (a CompAck in the same cycle counts as first),
-       no Upgrade goes out before that CompAck, the transaction commits, and
-       memory matches the reference model.
    * - ``yield_wake_store``
      - A plain store misses on line L, and two transactional stores to other
        doublewords of L park on its ReadUnique. The home grants no REQ credit
@@ -1411,6 +1416,14 @@ before it.
        after the store (both builds).
      - The load returns the data from before the store and the store is
        performed after it. Memory matches the reference model.
+   * - ``held_load_pair_order``
+     - Five loads take every slot of the MSHR of a missing line whose read
+       the home holds. A load of doubleword 0 follows, a store to it 1 or 2
+       cycles later, and a second load in the cycle of the store or later,
+       at most 3 cycles after the first load. The refill is released 7 to
+       12 cycles after the first load (one-hart build).
+     - Both loads, a final load of the doubleword and memory match the
+       reference model.
    * - ``clean_copy_held_load``
      - A transactional store pushes the clean copy of a dirty line, a second
        one to the line is held behind it, and loads of the second store's
@@ -1740,7 +1753,7 @@ Each counterexample found by the protocol models is kept as a directed test.
 Random tests
 ------------
 
-Every random test runs on fixed seeds listed in the regression script, with
+Every random test runs on the fixed seeds of its test list, with
 assertions on, from random initial state (``--x-initial unique``), and is
 checked by the reference model.
 
@@ -1847,8 +1860,9 @@ other hart holds a turn.
        Half of the written lines get a second partial transactional store.
        The last written line is snooped in 90 % of the rounds and each
        other one in 70 %, 0 to 30 cycles after its first transactional
-       store is accepted.
-     - As ``random_clean_copy_snoops``. Both builds, seeds 21 and 22.
+       store is accepted. The checks and the counts that the run must reach
+       are those of ``random_clean_copy_snoops``. Both builds, seeds 21 and
+       22.
    * - ``random_plain_tbegin``
      - Every hart of both caches runs rounds on the same three lines. A
        round takes a line away now and then by a SnpInvalidate or
@@ -1881,6 +1895,15 @@ Each measurement prints its result and fails when the target is missed.
        with full and partial byte enables, no load to a doubleword its hart
        stored in the previous four cycles.
      - One load and one store accepted every cycle, every load-to-use 3
+   * - ``load_hit_under_miss``
+     - The home holds the refills of two load misses of hart 0, one of them
+       with a secondary miss, while 48 load hits to 16 present lines follow,
+       the first 16 spaced 4 cycles apart and the rest back to back. One of
+       the lines is in the set of a miss. The run is made with plain loads
+       and again inside a transaction, and in the two-hart build hart 1
+       sends plain hits in the same cycles.
+     - Every hit answers exactly 3 cycles after entry while no miss has
+       answered, and the transaction commits
    * - ``turn_taking_throughput``
      - 3,000 cycles each of loads and stores at a 100 % hit rate in four
        patterns: the harts in alternate cycles, each hart in bursts of 1 to
@@ -1959,6 +1982,14 @@ Each measurement prints its result and fails when the target is missed.
      - No cycle in which a request waits and its port is closed, from the
        first cycle of the stream, and every load value as the reference
        model predicts. The rates are printed.
+   * - ``same_dw_stream``
+     - Two lines are made dirty, and hart 0 presents a load and a store of
+       one doubleword of the first line in every cycle, 600 of each, once
+       with each byte-enable pattern of ``same_dw_stream_full``,
+       ``same_dw_stream_rotate`` and ``same_dw_stream_halves``.
+     - Each port accepts its 600 requests within 600 cycles, and every load
+       value and the memory after the flush are as the reference model
+       predicts
    * - ``same_dw_replay_drain``
      - Two lines are made dirty. One hart presents a load and a store of one
        doubleword of the first line in every cycle, 600 of each, with full

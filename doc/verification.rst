@@ -30,7 +30,7 @@ Each line gives a test and its seed.
      - 2
      - C++ compile jobs of one Verilator build
    * - ``PARALLEL``
-     - a quarter of the cores, at least 1
+     - a quarter of the cores, at least 1 and at most 4
      - Tests of one suite run at the same time
    * - ``TEST_TIMEOUT``
      - 2400 (1200 for a unit run)
@@ -105,11 +105,11 @@ Build time
 The test command starts one make job per core (``make -j$(nproc)``) and
 names ``formal`` first, so that the formal tasks start at once and the
 top-level suites and unit runs fill the other job slots. Every target then
-runs a quarter of the cores in parallel, at least one: ``PARALLEL`` tests of
-a suite, ``MUTANT_PARALLEL`` mutant rows, and ``FORMAL_JOBS`` formal tasks
-(2 when the quarter is one core, 3 otherwise). ``nproc`` counts only the
-cores that the process may use, so a run under ``taskset`` scales down with
-it. The Makefile takes ``CORES`` from ``nproc`` and you can set it by hand.
+runs a quarter of the cores in parallel, at least one and at most four:
+``PARALLEL`` tests of a suite, ``MUTANT_PARALLEL`` mutant rows, and
+``FORMAL_JOBS`` formal tasks (2 when the quarter is one core, 3 otherwise).
+``nproc`` counts only the cores that the process may use, so a run under
+``taskset`` scales down with it. The Makefile takes ``CORES`` from ``nproc`` and you can set it by hand.
 
 Each Verilator build runs ``JOBS`` compile jobs. The runners pass
 ``--build-jobs``, ``--output-groups 0`` and ``--verilate-jobs 1`` to
@@ -395,13 +395,11 @@ passed.
 Faults found
 ~~~~~~~~~~~~
 
-Earlier runs of the soak tests found two faults, and both are fixed. A lost
-committed store in ``random_reset`` seed 104 (400 items) came from an MSHR
-entry that kept a shared copy's loss past the Upgrade's data and read the
-line again over its woken stores. ``upgrade_lost_copy_wake`` reaches it. In
-``random_races_reset`` seed 108 (1,000 items) the race stimulus snooped a
-cache that the home no longer recorded as a holder, which the home-node
-contract does not allow. The stimulus now snoops recorded holders only.
+Earlier soaks found two faults, and both are fixed. A committed store lost
+in ``random_reset`` seed 104 (400 items) is covered by
+``upgrade_lost_copy_wake``. The failure of ``random_races_reset`` seed 108
+(1,000 items) was in the race stimulus, which snoops only the caches that
+the home records as holders, as the home-node contract requires.
 
 The soak of e1b1183 failed three runs, and none of them is resolved yet.
 
