@@ -548,11 +548,19 @@ Coherence
        every write-back acknowledgment, eight misses leave seven
        WriteBackRelease messages open and one eviction waiting, and 15 more
        misses fill the MSHRs and bounce in the eviction stage. Six loads of
-       the present line follow, on each hart in turn (both builds).
+       the present line follow, on each hart in turn (both builds). Then
+       each hart in turn builds the state alone: its stores make the 23
+       sets dirty, its load brings in a clean line, and with the
+       acknowledgments held for 3,000 cycles seven misses are answered,
+       sixteen misses to the other sets are presented on consecutive
+       cycles, and 60 cycles after the last is accepted the hart loads the
+       clean line.
      - Every load of the present line responds within 30 cycles of
-       acceptance, none of the 15 misses responds before the
-       acknowledgments are released, and every load value and memory match
-       the reference model.
+       acceptance, and the load of the second part within 30 cycles of
+       being presented. None of the bouncing misses responds before the
+       acknowledgments are released, in the second part none has sent its
+       read when the clean line is loaded, and every load value and memory
+       match the reference model.
    * - ``bounce_hit_kinds``
      - The state of ``hit_under_bounce``, with 16 misses waiting, made by
        each hart in turn. Every hart then loads a clean line plainly, begins
@@ -1967,9 +1975,10 @@ Each measurement prints its result and fails when the target is missed.
        another set, arrives 200 cycles into the stream, so its line read
        refuses a load of the stream (in the two-hart build once for each
        hart).
-     - Each port accepts its 600 requests within 608 cycles, the snoop
-       returns data, and every load value and the memory after the flush
-       are as the reference model predicts
+     - Each port accepts its 600 requests within 608 cycles and is closed
+       for at most 8 cycles, no request is accepted late before the snoop
+       is sent, the snoop returns data, and every load value and the memory
+       after the flush are as the reference model predicts.
    * - ``same_dw_chain_snoop``, ``same_dw_chain_refill``,
        ``same_dw_chain_load_miss``, ``same_dw_chain_store_miss``,
        ``same_dw_chain_clean_copy``, ``same_dw_chain_victim``,

@@ -119,6 +119,7 @@ task automatic miss_burst(int h, int count, bit mixed, int base, output longint 
   int tickets[$];
   longint at[$];
   longint acc_first = -1;
+  longint acc_last = -1;
   longint start;
   int stores = 0;
   begin_test();
@@ -143,6 +144,8 @@ task automatic miss_burst(int h, int count, bit mixed, int base, output longint 
 
   // Time the reads against the first acceptance
   foreach (tickets[i]) if (acc_first < 0 || acc_cycle[tickets[i]] < acc_first) acc_first = acc_cycle[tickets[i]];
+  foreach (tickets[i]) if (acc_cycle[tickets[i]] > acc_last) acc_last = acc_cycle[tickets[i]];
+  $display("[%0d] %0d misses accepted over %0d cycles", cyc, count, acc_last - acc_first + 1);
   read_cycles(lines, at);
   reads = at.size();
   check(reads == count, $sformatf("%0d reads for %0d misses to different lines", reads, count));

@@ -19,6 +19,25 @@ function automatic logic [7:0] samedw_load_be(int pattern, int k);
   endcase
 endfunction
 
+// First slot accepted after its planned cycle, or the stream length when none
+function automatic int samedw_first_late(int tickets[$], longint start);
+  foreach (tickets[k]) if (acc_cycle[tickets[k]] != start + k) return k;
+  return tickets.size();
+endfunction
+
+// Cycles from the first to the last closed cycle of a port
+function automatic longint samedw_closed_span(int tickets[$]);
+  longint first = -1;
+  longint last = -1;
+  for (int k = 1; k < tickets.size(); k++) begin
+    if (acc_cycle[tickets[k]] - acc_cycle[tickets[k - 1]] > 1) begin
+      if (first < 0) first = acc_cycle[tickets[k - 1]] + 1;
+      last = acc_cycle[tickets[k]] - 1;
+    end
+  end
+  return first < 0 ? 0 : last - first + 1;
+endfunction
+
 // Present a load and a store of one doubleword in every cycle
 // The snoop, when asked for, takes a dirty line of another set in mid-stream,
 // so its line read refuses one load of the stream.
@@ -31,6 +50,10 @@ task automatic samedw_run(int h, int pattern, bit with_snoop, int slack);
   longint start;
   longint ld_last;
   longint st_last;
+  longint ld_closed;
+  longint st_closed;
+  longint ld_span;
+  longint st_span;
   string name;
   string kinds[3] = '{"full", "rotate", "split"};
   snoop_rec_t r;
@@ -50,7 +73,11 @@ task automatic samedw_run(int h, int pattern, bit with_snoop, int slack);
   if (with_snoop) seq = snoop_send(`RBH_SNP_SHARED, lines[1], start + N / 3);
   $display("[%0d] hart %0d, pattern %0d, %0d loads and %0d stores from cycle %0d%s", cyc, h, pattern, N, N,
            start, with_snoop ? ", snoop in mid-stream" : "");
+  ld_closed = ld_stall_cycles[h];
+  st_closed = st_stall_cycles[h];
   wait_core(N * 8);
+  ld_closed = ld_stall_cycles[h] - ld_closed;
+  st_closed = st_stall_cycles[h] - st_closed;
   if (with_snoop) begin
     wait_snoop(seq);
     r = snoops[seq];
@@ -68,6 +95,19 @@ task automatic samedw_run(int h, int pattern, bit with_snoop, int slack);
           ld_last - start + 1 <= N + slack);
   measure({name, "_store_cycles"}, $sformatf("%0d", st_last - start + 1), $sformatf("%0d", N + slack),
           st_last - start + 1 <= N + slack);
+
+  // Check that the ports closed only after the snoop and for at most the slack
+  if (with_snoop) begin
+    check(samedw_first_late(ld_tickets, start) >= N / 3 && samedw_first_late(st_tickets, start) >= N / 3,
+          $sformatf("%s: load slot %0d or store slot %0d accepted late, before the snoop was sent", name,
+                    samedw_first_late(ld_tickets, start), samedw_first_late(st_tickets, start)));
+    ld_span = samedw_closed_span(ld_tickets);
+    st_span = samedw_closed_span(st_tickets);
+    $display("[%0d] %s: snoop accepted in cycle %0d, ports closed %0d and %0d cycles within spans of %0d and %0d",
+             cyc, name, r.sent, ld_closed, st_closed, ld_span, st_span);
+    measure({name, "_load_closed"}, $sformatf("%0d", ld_closed), $sformatf("%0d", slack), ld_closed <= slack);
+    measure({name, "_store_closed"}, $sformatf("%0d", st_closed), $sformatf("%0d", slack), st_closed <= slack);
+  end
   flush_check();
   end_checks();
 endtask

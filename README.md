@@ -130,7 +130,7 @@ test command and `make formal` have not run on the shipped tree.
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_st | 1.0000 loads, 1.0000 stores | `make dir-st`, `measure_throughput` |
 | Loads and stores accepted at 100 % hits | 1 load and 1 store per cycle | rbh_top_smt2 | 1.0000 loads, 1.0000 stores | `make dir-smt2`, `measure_throughput` |
 | Same-hart load and store pairs to one doubleword | 1 load and 1 store per cycle | both tops | 1.0000 loads, 1.0000 stores | `make dir-st` and `make dir-smt2`, `same_dw_pairs` |
-| Same-hart load and store streams to one doubleword, 600 of each presented in every cycle with full byte enables, rotating bytes and disjoint halves | 1 load and 1 store per cycle | both tops, each hart of rbh_top_smt2 | no cycle with either port closed, 600 cycles for 600 of each. With a snoop line read in mid-stream, 607 cycles at each port with full byte enables and 602 with rotating bytes, against at most 608 | `make dir-st` and `make dir-smt2`, `same_dw_stream_full`, `same_dw_stream_rotate`, `same_dw_stream_halves` and `same_dw_stream`; `same_dw_replay_drain` |
+| Same-hart load and store streams to one doubleword, 600 of each presented in every cycle with full byte enables, rotating bytes and disjoint halves | 1 load and 1 store per cycle | both tops, each hart of rbh_top_smt2 | no cycle with either port closed, 600 cycles for 600 of each. With a snoop line read in mid-stream, 607 cycles and 7 closed at each port with full byte enables and 602 and 2 with rotating bytes, against at most 608 and 8 | `make dir-st` and `make dir-smt2`, `same_dw_stream_full`, `same_dw_stream_rotate`, `same_dw_stream_halves` and `same_dw_stream`; `same_dw_replay_drain` |
 | Same-hart streams to one doubleword disturbed once by a snoop, refill, miss, clean copy, eviction or transaction | 1 load and 1 store per cycle, at most 608 cycles and 8 closed cycles per port for 600 of each | both tops, each hart of rbh_top_smt2 | after a snoop, a refill, a clean-copy push or a transaction, at most 607 cycles and 7 closed with every byte pattern. After a miss in the stream's set, 614 cycles and 14 closed with full byte enables (missed, Known issues) and at most 607 with byte loads | `make dir-st` and `make dir-smt2`, `same_dw_chain_snoop`, `same_dw_chain_refill`, `same_dw_chain_load_miss`, `same_dw_chain_store_miss`, `same_dw_chain_clean_copy`, `same_dw_chain_victim` and `same_dw_chain_txn` |
 | A same-doubleword stream of hart 0 beside a refused load of hart 1 to another line with the stream's set and doubleword index | no closure of hart 0 without a refused load of its own | rbh_top_smt2 | 0 cycles with only hart 0's port closed in the run in which only the load of hart 1 is refused | `make dir-smt2`, `same_dw_chain_other_hart` |
 | Loads and stores entering per cycle with a request presented or waiting | 1 load and 1 store per cycle | rbh_top_st | 1.0000 and 1.0000 in alternate cycles, in bursts with gaps and streaming | `make dir-st`, `turn_taking_throughput` |
@@ -141,8 +141,8 @@ test command and `make formal` have not run on the shipped tree.
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_st | 149 of 150 cycles with one held store and 149 with two. Port closed 6 and 7 cycles after the refill, one per woken and held store | `make dir-st`, `store_hold_retry_throughput` |
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
-| Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 3 and sixteenth read at 33, against 7 and 43 with 16 such misses alone | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
-| Load hit while the MSHRs are full and their evictions bounce, with the write-back acknowledgments withheld | response within 30 cycles of acceptance | both tops, each hart of rbh_top_smt2 | 6 cycles for each of the six hits | `make dir-st` and `make dir-smt2`, `hit_under_bounce` |
+| Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 3 and sixteenth read at 33, against 7 and 43 with 16 such misses alone. The first 19 loads of the burst of 20 are accepted on consecutive cycles and the twentieth 123 cycles after the first, because the load port stays closed while a load waits in the replay queue for an MSHR | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
+| Load hit while the MSHRs are full and their evictions bounce, with the write-back acknowledgments withheld | response within 30 cycles of acceptance | both tops, each hart of rbh_top_smt2 | 6 cycles for each of the six hits. 6 cycles from presentation when each hart builds the state alone, with 16 misses presented on consecutive cycles and the acknowledgments held for 3,000 cycles | `make dir-st` and `make dir-smt2`, `hit_under_bounce` |
 | Load and store hits while the home holds the reads of 16 misses | 3 cycles after entry (interface specification, Accesses) | both tops, each hart of rbh_top_smt2 | 3 for every plain and transactional hit, also beside a store miss that waits for an MSHR | `make dir-st` and `make dir-smt2`, `full_mshr_hits` |
 | Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
