@@ -403,14 +403,14 @@ line again over its woken stores. ``upgrade_lost_copy_wake`` reaches it. In
 cache that the home no longer recorded as a holder, which the home-node
 contract does not allow. The stimulus now snoops recorded holders only.
 
-The soak of e1b1183 failed three runs, and none of them is resolved yet.
+The soak of e1b1183 failed three runs.
 
-- ``random_credit_starvation`` of rbh_top_st at seed 5207 (also with
-  ``+items=50``) stops at the home's order check in cycle 2,371. Caching agent
-  1 sent an Evict of a line while the CompAck of its own read of that line
-  still waited for a response credit, which the interface specification,
-  section Ordering, does not allow. The agent waits for its pending CompAck
-  before a read but not before an eviction, so the fault is in the testbench.
+- ``random_credit_starvation`` of rbh_top_st at seed 5207 stopped at the
+  home's order check in cycle 2,371, because caching agent 1 sent an Evict
+  of a line while the CompAck of its own read of that line still waited for
+  a response credit. The agent now holds every WriteBack and Evict until its
+  pending CompAck has been sent, as the interface specification (section
+  Ordering) requires, and the seed passes.
 - ``random_clean_copy_snoops`` of rbh_top_smt2 at seeds 5204 (cycle 135, also
   with ``+items=3``) and 5228 (cycle 4,089) stops at the assertion
   ``a_smb_line_valid`` of the merge-buffer line checker. Both times a

@@ -397,6 +397,13 @@ module tb_agent
       state[line] = `RBH_ST_I;
       return;
     end
+
+    // Wait for the CompAck of the last read
+    // A WriteBack or Evict must leave in a later cycle than the CompAck of a
+    // read of its line, and the agent has only one read, so any pending
+    // CompAck holds it back.
+    while (ack_pending) `AGENT_STEP(ep)
+
     while (entry < 0) begin
       for (int i = 0; i < 8; i++) if (!wb_busy[i]) entry = i;
       if (entry < 0) `AGENT_STEP(ep)
