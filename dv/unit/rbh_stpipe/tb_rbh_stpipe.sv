@@ -102,6 +102,10 @@ module tb_rbh_stpipe;
   logic [SET_W-1:0] snp_drain_set, ev_drain_set, vic_set;
   logic [WAY_W-1:0] snp_drain_way, ev_drain_way;
   logic [WAYS-1:0] cc_lock_mask;
+  logic refill_write, victim_take;
+  logic [SET_W-1:0] refill_set, victim_set;
+  logic [WAY_W-1:0] refill_way, victim_way;
+  logic [WAYS-1:0] victim_valid;
   logic wb_rsv_req, wb_rsv_ok, wb_rsv_rel, cc_alloc_valid, cc_cap_valid;
   logic wb_rsv_room, wb_room_prev;
   line_t cc_alloc_line;
@@ -328,6 +332,16 @@ module tb_rbh_stpipe;
       .ev_drain_set   (ev_drain_set),
       .ev_drain_way   (ev_drain_way),
       .ev_drain_busy  (ev_drain_busy),
+      // Tie the snoop line-read forwarding off, because the snoop model
+      // reads its line only after the drain has emptied the way
+      .snp_lr_valid   (1'b0),
+      .snp_lr_set     ('0),
+      .snp_lr_way     ('0),
+      .snp_lr_held    (1'b0),
+      .line_fwd_mask  (),
+      .line_fwd_data  (),
+      .copy_fwd_mask  (),
+      .copy_fwd_data  (),
       .cc_valid       (smb_cc_valid),
       .cc_set         (smb_cc_set),
       .cc_way         (smb_cc_way),
@@ -339,12 +353,16 @@ module tb_rbh_stpipe;
       .abort_point    (abort_point)
   );
 
+  // Feed the line checker from the testbench models
+  // The snoop model locks its way from P2 until its drain ends. Refills are
+  // written without arbitration, so request and grant are one pulse.
   rbh_st_line_sva #(
       .SMB_ENTRIES(SMB_ENTRIES),
       .WAYS       (WAYS),
       .SET_W      (SET_W),
       .WAY_W      (WAY_W),
-      .TAG_W      (TAG_W)
+      .TAG_W      (TAG_W),
+      .SNP_CREDITS(1)
   ) u_st_line_sva (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -357,13 +375,20 @@ module tb_rbh_stpipe;
       .s2_tag_ok_reg(dut.s2_tag_ok_reg),
       .st_st_valid  (st_st_valid),
       .st_tag_rdata (st_tag_rdata),
-      .snp_p2_hit   (snp_p2_hit),
-      .snp_p2_inv   (snp_p2_inv),
-      .snp_p2_set   (snp_p2_set),
-      .snp_p2_way   (snp_p2_way),
       .cc_valid     (dut.u_ccq.valid_reg),
       .cc_set       (dut.u_ccq.set_reg),
-      .cc_way       (dut.u_ccq.way_reg)
+      .cc_way       (dut.u_ccq.way_reg),
+      .snp_lock     (snp_drain_valid),
+      .snp_set      (snp_drain_set),
+      .snp_way      (snp_drain_way),
+      .rf_req       (refill_write),
+      .rf_gnt       (refill_write),
+      .rf_set       (refill_set),
+      .rf_way       (refill_way),
+      .vic_take     (victim_take),
+      .vic_set      (victim_set),
+      .vic_way      (victim_way),
+      .vic_st_valid (victim_valid)
   );
 
   always #5 clk = ~clk;
@@ -1149,9 +1174,16 @@ module tb_rbh_stpipe;
     end
   endtask
 
+  // Read the valid bits of the victim set in the cycle of the choice
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) victim_valid[w] = st_v[victim_set][w];
+  end
+
   // MSHR progress, evictions and refills
   task automatic mshr_step();
     int alloc_e = -1;
+    refill_write = 0;
+    victim_take  = 0;
     for (int e = 0; e < TB_MSHRS; e++) begin
       if (!m_v[e]) continue;
       if (m_timer[e] > 0) begin
@@ -1181,8 +1213,11 @@ module tb_rbh_stpipe;
           if (cand.size() > 0 && vic_set_q == set[SET_W-1:0]) begin
             int pick = cand[$urandom_range(0, cand.size()-1)];
             foreach (cand[i]) if (!st_v[set][cand[i]]) pick = cand[i];
-            m_way[e]   = pick;
-            m_phase[e] = 2;
+            m_way[e]     = pick;
+            m_phase[e]   = 2;
+            victim_take  = 1;
+            victim_set   = set[SET_W-1:0];
+            victim_way   = pick[WAY_W-1:0];
           end
         end
         2: begin
@@ -1245,6 +1280,9 @@ module tb_rbh_stpipe;
           check(fill == com_line(m_line[e]) && fill == cur_line(m_line[e]), $sformatf(
                 "memory copy of line %h is wrong at refill", m_line[e]));
           for (int k = 0; k < BANKS; k++) data_mem[set][w][k] = fill[k*64+:64];
+          refill_write = 1;
+          refill_set = set[SET_W-1:0];
+          refill_way = w[WAY_W-1:0];
           st_v[set][w] = 1;
           st_u[set][w] = 1;
           st_d[set][w] = 0;
@@ -1661,6 +1699,12 @@ module tb_rbh_stpipe;
     snp_drain_valid = 0;
     ev_drain_valid = 0;
     vic_set = '0;
+    refill_write = 0;
+    refill_set = '0;
+    refill_way = '0;
+    victim_take = 0;
+    victim_set = '0;
+    victim_way = '0;
     stq_hit = '0;
     wk_valid_q = 0;
     wk_entry_q = 0;
