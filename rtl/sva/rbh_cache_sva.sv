@@ -362,6 +362,7 @@ bind rbh_cache rbh_cache_sva #(
 );
 
 bind rbh_cache rbh_st_line_sva #(
+    .NUM_HARTS  (NUM_HARTS),
     .SMB_ENTRIES(SMB_ENTRIES),
     .WAYS       (WAYS),
     .SET_W      (SET_W),
@@ -375,6 +376,9 @@ bind rbh_cache rbh_st_line_sva #(
     .smb_fill_new (u_smb.fill_new),
     .smb_set      (u_smb.set_reg),
     .smb_way      (u_smb.way_reg),
+    .smb_tx       (u_smb.tx_reg),
+    .smb_wset     (u_smb.wset_reg),
+    .smb_hart     (u_smb.hart_reg),
     .s2_set       (u_stpipe.s2_set),
     .s2_tag       (u_stpipe.s2_tag),
     .s2_tag_ok_reg(u_stpipe.s2_tag_ok_reg),
@@ -386,6 +390,11 @@ bind rbh_cache rbh_st_line_sva #(
     .snp_lock     (u_snoop.lr_wait_reg | u_snoop.fold_reg),
     .snp_set      (snp_drain_set),
     .snp_way      (snp_drain_way),
+    .snp_p2_hit   (p2_hit_valid),
+    .snp_p2_inv   (p2_hit_inv),
+    .snp_p2_set   (p2_hit_set),
+    .snp_p2_way   (p2_hit_way),
+    .abort_point  (abort_point),
     .rf_req       (rf_req),
     .rf_gnt       (rf_gnt),
     .rf_set       (rf_set),

@@ -2,6 +2,7 @@
 `include "rbh_defs.vh"
 
 module rbh_st_line_sva #(
+    parameter NUM_HARTS   = 1,
     parameter SMB_ENTRIES = 8,
     parameter WAYS        = 8,
     parameter SET_W       = 7,
@@ -18,6 +19,9 @@ module rbh_st_line_sva #(
     input wire [SMB_ENTRIES-1:0] smb_fill_new,
     input wire [      SET_W-1:0] smb_set     [0:SMB_ENTRIES-1],
     input wire [      WAY_W-1:0] smb_way     [0:SMB_ENTRIES-1],
+    input wire [SMB_ENTRIES-1:0] smb_tx,
+    input wire [SMB_ENTRIES-1:0] smb_wset,
+    input wire [`RBH_HART_W-1:0] smb_hart    [0:SMB_ENTRIES-1],
 
     // line state seen by the store pipe at S2
     input wire [     SET_W-1:0] s2_set,
@@ -36,6 +40,13 @@ module rbh_st_line_sva #(
     input wire [SNP_CREDITS*SET_W-1:0] snp_set,
     input wire [SNP_CREDITS*WAY_W-1:0] snp_way,
 
+    // snoop invalidation in P2 and abort points
+    input wire                 snp_p2_hit,
+    input wire                 snp_p2_inv,
+    input wire [    SET_W-1:0] snp_p2_set,
+    input wire [    WAY_W-1:0] snp_p2_way,
+    input wire [NUM_HARTS-1:0] abort_point,
+
     // refill writes and victim choice
     input wire             rf_req,
     input wire             rf_gnt,
@@ -47,16 +58,35 @@ module rbh_st_line_sva #(
     input wire [ WAYS-1:0] vic_st_valid
 );
 
+  // Register the line that a snoop invalidated in P2
+  reg             snp_inv_reg;
+  reg [SET_W-1:0] snp_inv_set_reg;
+  reg [WAY_W-1:0] snp_inv_way_reg;
+
+  always @(posedge clk) begin
+    snp_inv_reg     <= rst_n && snp_p2_hit && snp_p2_inv;
+    snp_inv_set_reg <= snp_p2_set;
+    snp_inv_way_reg <= snp_p2_way;
+  end
+
   // Merge-buffer entries stay on the line they were filled for
   // The line state is read for the S2 set only, so an entry is checked
   // whenever a store in S2 looks at its set. An entry may point at an invalid
   // way only while a snoop slot or a queued clean copy keeps that way locked.
   // The refill and victim checks hold in every cycle.
+  //
+  // A snoop that meets a live write-set line invalidates it in P2, and the
+  // abort point follows in P3. The transactional and write-set entries of
+  // that hart on the line are dropped at the end of P3, so in that one cycle
+  // they may sit on the invalid way without a lock, and the way may be
+  // chosen as a victim, because its refill comes later.
   reg [TAG_W-1:0] smb_tag_reg[0:SMB_ENTRIES-1];
   genvar e;
   generate
     for (e = 0; e < SMB_ENTRIES; e = e + 1) begin : g_smb_line
       wire here = smb_valid[e] && smb_set[e] == s2_set;
+      wire dropped_now = (smb_tx[e] || smb_wset[e]) && abort_point[smb_hart[e]] &&
+          snp_inv_reg && snp_inv_set_reg == smb_set[e] && snp_inv_way_reg == smb_way[e];
       wire [CC_ENTRIES-1:0] copy_pending;
       wire [SNP_CREDITS-1:0] snoop_lock;
       for (genvar c = 0; c < CC_ENTRIES; c = c + 1) begin : g_cc
@@ -73,7 +103,8 @@ module rbh_st_line_sva #(
 
       a_smb_line_valid :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (here && snoop_lock == '0 && copy_pending == '0) |-> st_st_valid[smb_way[e]]);
+          (here && snoop_lock == '0 && copy_pending == '0 && !dropped_now) |->
+          st_st_valid[smb_way[e]]);
       a_smb_line_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
           (here && s2_tag_ok_reg && st_st_valid[smb_way[e]]) |->
@@ -85,8 +116,8 @@ module rbh_st_line_sva #(
           !(smb_valid[e] && rf_req && rf_gnt && rf_set == smb_set[e] && rf_way == smb_way[e]));
       a_smb_way_not_victim :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (vic_take && smb_valid[e] && smb_set[e] == vic_set && smb_way[e] == vic_way) |->
-          vic_st_valid[vic_way]);
+          (vic_take && smb_valid[e] && smb_set[e] == vic_set && smb_way[e] == vic_way &&
+           !dropped_now) |-> vic_st_valid[vic_way]);
     end
   endgenerate
 
