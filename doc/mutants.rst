@@ -365,8 +365,9 @@ Row m22 had lost its line to the change of the load pipe's store check, so it
 left the table earlier, and m31 took its place.
 
 All 30 rows ran in ``make mutants`` in the ``.ci/run`` of 844a317 and in the
-run of the test command on 06cfd2a, both on the RTL before the snoop
-forwarding of the shipped tree. Each time 28 were killed, and m01 and m17
+run of the test command on 06cfd2a (a commit of a branch whose history did
+not enter this repository), both on the RTL before the snoop forwarding of
+the shipped tree. Each time 28 were killed, and m01 and m17
 survived and are waived.
 
 Row m02 sets the request round-robin pointer of ``rbh_mshr`` to the inverse of

@@ -311,6 +311,11 @@ and the runs at a time.
      - 3
      - 6,026 s and then 1,103 s with 1 to 2 jobs, builds not included
 
+The commit e1b1183 was made on a branch whose history did not enter this
+repository. Its tree differs from 2481d9a in one line of rbh_snoop, which
+keeps the way of a slot that reads only a clean copy locked, and in tests
+and checkers.
+
 The soak at the default size ran on 4a796e2 with ``JOBS=7``. Its two builds
 took 518 s of its 2,258 s. A run took 52 to 150 s on rbh_top_st and 31 to
 324 s on rbh_top_smt2. A ``make formal`` run and the two syntheses of ``make
@@ -409,15 +414,15 @@ The soak of e1b1183 failed three runs.
   a response credit. The agent now holds every WriteBack and Evict until its
   pending CompAck has been sent, as the interface specification (section
   Ordering) requires, and the seed passes.
-- ``random_clean_copy_snoops`` of rbh_top_smt2 at seeds 5204 (cycle 135, also
-  with ``+items=3``) and 5228 (cycle 4,089) stops at the assertion
-  ``a_smb_line_valid`` of the merge-buffer line checker. Both times a
-  SnpShared of a written line had aborted a hart of that cache a few cycles
-  before, while the clean copies of its written lines were leaving the copy
-  queue. Run on with ``+verilator+error+limit``, the assertion fired once in
-  each run, and every scoreboard check and the final sweep passed. On the
-  shipped RTL, in which a slot that reads only a clean copy keeps its way
-  locked until the older merge-buffer entries have written, seed 5204
-  passes. Seed 5228 still stops at ``a_smb_line_valid`` (cycle 5,465), fires
-  it once when run on, and passes every scoreboard check and the final
-  sweep. It is not yet known whether the design or the checker is at fault.
+- ``random_clean_copy_snoops`` of rbh_top_smt2 at seeds 5204 and 5228
+  stopped at the assertion ``a_smb_line_valid`` of the merge-buffer line
+  checker. Seed 5204 found a fault of the design. A slot that read only a
+  clean copy freed its way before the older merge-buffer entries had
+  written, and such a slot now keeps its way locked until they have. Seed
+  5228 found a fault of the checker. A snoop that meets a live write-set
+  line invalidates it in P2, and the transactional entries of that hart on
+  the line stay in the merge buffer until the abort point in P3 drops them.
+  The checker now allows exactly that cycle, and both seeds pass. The same
+  cycle stopped ``random_snoop_partial`` (seeds 21 and 22 of both tops),
+  ``random_plain_tbegin`` (seed 31 of rbh_top_smt2) and the directed
+  ``snoop_fwd_commit_sweep`` and ``snoop_fwd_abort_sweep`` of rbh_top_smt2.

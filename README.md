@@ -275,9 +275,15 @@ are given in Synthesis and layout, section Layout.
 
 The runs below pass `make pnr` with the constraints of the shipped tree
 (every net routed, no router DRC violation, no negative setup or hold slack
-at WC and BC). Each ran on the commit given, and for each unit the RTL and the flow
-files that the run reads are the same in the shipped tree. The units without a run here, and those whose RTL changed, are
-listed under Known issues.
+at WC and BC). Each ran on the commit given, and for each unit the RTL and the
+flow files that the run reads are the same in the shipped tree. The commits
+930ddd1, a243fc8, f86e767, e1b1183 and edf2969 were made on a branch whose
+history did not enter this repository, so they cannot be checked out here.
+The last tree of that branch was committed here as 2481d9a, and the unit
+files of each such run were compared with that tree when the run was
+recorded. The units
+without a run here, and those whose RTL changed, are listed under Known
+issues.
 
 | Unit | Top | RTL | Placed cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Routed nets | DRC | Wall time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -362,6 +368,10 @@ the syntheses of both tops, test builds and a `.ci/run`.
   no load pipe, so the assertion `a_order_block` of the store-pipe checker is
   enabled only in the top-level tests, and no cover point shows that they
   reach it.
+- The unit testbench of the store pipe ties off the merge buffer's
+  forwarding into snoop line reads, because its snoop model reads a line
+  only after the drain has emptied the way. That forwarding is checked in
+  the top-level tests alone.
 - The tests `measure_sig_false_conflicts` of both top-level testbenches
   check that every signature hit is one that the hash formula predicts, but
   not that every predicted hit is seen, because the design chooses which 8
@@ -456,6 +466,18 @@ the syntheses of both tops, test builds and a `.ci/run`.
     store that wait in the skid registers never start a closure (RR-5).
   - The copy-A debt is not set for a cancelled waiting eviction, clears on a
     load that is then refused its bank, and can go to the other hart (RR-6).
+    It is one bit, so two allocations that fail in one cycle after each
+    refused a load repay one load. With the MSHRs full and evictions
+    bouncing, a probe of 400 back-to-back hits on rbh_top_st took them at
+    about one load every two cycles, each answered within 6 cycles of
+    acceptance. The interface specification sets no rate for that case.
+  - A snoop slot that folds waits until no merge-buffer entry of its set
+    and way is left, not only the entries older than its line read. Stores
+    of the hart that merge into such an entry in every cycle would keep the
+    slot, its SNP credit and the drain of that way until they stop. This
+    needs the hart to regain the line (an Upgrade answered) before the
+    older entries drain, which no test reaches. Latching the entries present
+    at the read would end the fold on them alone.
 - While a snoop drains a way, refill beats into that way wait in the refill
   buffer until the drain ends, so a steady stream of snoops to one way can
   delay the refills of other lines into it. Nothing waits on such a refill in
@@ -496,21 +518,6 @@ the syntheses of both tops, test builds and a `.ci/run`.
     to free memory for test runs. Its run of rbh_top_st passed with the
     15 ps hold margin, after a run under the earlier margin of 5 ps failed
     hold at BC by -2.4 ps on 2ab95f7.
-- `random_credit_starvation` of `make tb-st` fails at seed 5207, which is
-  not in the test lists, at the home's order check. The behavioral caching
-  agent of the system testbench sends an Evict of a line while the CompAck
-  of its own read of that line still waits for a response credit, which the
-  interface specification (Ordering) does not allow. The agent waits for a
-  pending CompAck before a read but not before an eviction. This is a fault
-  of the testbench and is not fixed (Verification flow, section Soak).
-- `random_clean_copy_snoops` of `make tb-smt2` stops at seed 5228, which is
-  not in the test lists, at the assertion `a_smb_line_valid` of the
-  merge-buffer line checker in cycle 5,465: a merge-buffer entry names a
-  way whose line is invalid and which no snoop slot or queued clean copy
-  locks. A SnpShared of a written line had aborted a hart of that cache a
-  few cycles before. Run on past the assertion, every scoreboard check and
-  the final sweep of memory pass. Whether the design or the checker is at
-  fault has not been found (Verification flow, section Soak).
 - The whole test command has not passed in one run on the shipped tree.
   It passed on e1b1183 (Measured results), in a build folder with
   `make -j4 CORES=4` on a machine shared with layout runs, in 2 hours 18
