@@ -348,12 +348,23 @@ entry`_). Every latency of an access is counted from its entry cycle.
 A load that hits responds exactly 3 cycles after entry unless it is
 replayed. A load is replayed when it loses its data bank or the tag lookup to
 a snoop line read, a refill write, an eviction or clean-copy line read, an
-allocation or a merge-buffer read or write to another set of the bank that
-was refused 14 times or drains a snooped line, when an older store of its hart to overlapping bytes has not yet
-been performed, when it needs an MSHR or an MSHR slot and none is free, and in
-the two-hart build when it hits the other hart's write-set line. A store that
-hits a line held unique responds 3 cycles after entry unless it is held (see
-`Held stores`_). A miss responds after its refill.
+allocation (a hit then responds within 6 cycles of entry, as given below) or
+a merge-buffer read or write to another set of the bank that was refused 14
+times or drains a snooped line, when an older store of its hart to overlapping
+bytes has not yet been performed, when it needs an MSHR or an MSHR slot and
+none is free, and in the two-hart build when it hits the other hart's
+write-set line. The 6-cycle bound holds while every victim tag read that takes
+the hit's tag lookup belongs to an allocation that bounces or is cancelled in
+the eviction stage two cycles later, and no copy-A tag write, wake-up or load
+from the port skid register comes ahead of the hit. Allocations fail that way
+while the MSHRs are full and their evictions bounce because the home withholds
+its write-back acknowledgments, however long it withholds them. An allocation
+that is dropped at victim choice or that succeeds can cost the hit a further
+replay, and no bound is set for it. ``make dir-st`` and ``make dir-smt2``
+check the 6-cycle bound (``hit_under_bounce``).
+
+A store that hits a line held unique responds 3 cycles after entry unless it
+is held (see `Held stores`_). A miss responds after its refill.
 
 A load or store that waits in an MSHR, plain or transactional, responds
 exactly 8 cycles after the cycle in which beat 1 of its refill is on DAT-in

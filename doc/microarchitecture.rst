@@ -808,6 +808,18 @@ the victim tag read yields to a load while it is open
 (``a_vt_repays_load``) and to no replayed load otherwise
 (``a_vt_replay_no_hold``).
 
+The debt gives the bound of a hit in the interface specification. A hit that
+enters in cycle e asks for copy A in L1 in e+1. A victim tag read that refuses
+it there reaches victim choice in e+2 and the E stage in e+3. With the
+write-back buffer full the E stage resolves in its first cycle, so a bounce or
+cancel opens the debt from e+4. The refused hit is pushed into the replay
+queue from L2 in e+2 and popped into L0 in e+3, so it asks for copy A again in
+e+4, the first cycle in which any load can take the debt. The victim tag read
+then yields, and with no copy-A tag write waiting the hit is granted and
+responds in e+6. An allocation dropped at victim choice opens the debt one
+cycle earlier, when another load in L1 can take it, and a successful
+allocation opens none.
+
 An eviction that needs a write-back-buffer entry (a WriteBack or an Evict)
 and cannot take it in its cycle moves into the waiting register, with its
 entry, set, way, victim tag, kind and signature bits. It cannot take the entry

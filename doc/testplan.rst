@@ -560,9 +560,10 @@ Coherence
        sixteen misses to the other sets are presented on consecutive
        cycles, and 60 cycles after the last is accepted the hart loads the
        clean line.
-     - Every load of the present line responds within 30 cycles of
-       acceptance, and the load of the second part within 30 cycles of
-       being presented. None of the bouncing misses responds before the
+     - Every load of the present line, each the only load presented and so
+       entering in its acceptance cycle, responds within 6 cycles of entry,
+       as the interface specification bounds a hit that loses its tag lookup
+       only to bouncing allocations. None of the bouncing misses responds before the
        acknowledgments are released, in the second part none has sent its
        read when the clean line is loaded, and every load value and memory
        match the reference model.
