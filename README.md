@@ -104,24 +104,19 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. The
-figures come from one run of `make -j4 CORES=4 MUTANTS_TOP=ci formal test
-mutants mutants-top lint elab coverage` on e1b1183, which passed every part.
-In it tb st passed 58 tests and tb smt2 56 with 1 known failure each, dir st
-159 and dir smt2 167 with 4 known failures each, and the 11 unit runs passed.
-`make formal` passed 26 checks with 1 known failure (`cover_order`), lint
-and elab were clean, `make coverage` passed, `make mutants` killed 28 rows
-and waived 2, and the 11 rows of `MUTANTS_TOP=ci` were killed.
+figures come from one run of `.ci/run` on a clean clone of 05229cb, which
+runs the test command above, on an 8-core machine with nothing else
+running for most of it. In it tb st passed 61 tests and tb smt2 59 with 1
+known failure each, dir st 171 and dir smt2 181 with 4 known failures each, and the 11 unit
+runs passed. `make formal` passed 26 checks with 1 known failure (`cover_order`),
+lint and elab were clean, `make coverage` passed, `make mutants` killed 28
+rows and waived 2, and the 11 rows of `MUTANTS_TOP=ci` were killed. The run
+took 63 minutes, while other test builds shared the machine for part of it.
 
-The shipped tree differs from e1b1183 in one change of rbh_snoop (a slot
-that reads only a clean copy keeps the way of its line locked until the
-older merge-buffer entries have written), in new assertions, and in new
-tests and documents. Before the new tests of the snoop forwarding and of
-plain stores ahead of TBEGIN were merged, every test of the `make dir-st`
-list passed on that RTL (160, and 4 listed known failures), as did every
-test of the `make dir-smt2` list (168, and 4), `random_clean_copy_snoops`
-of both system testbenches, the unit runs of rbh_snoop and rbh_arrays, lint
-and elab. The new tests passed on both tops in runs of their own. The whole
-test command and `make formal` have not run on the shipped tree.
+The shipped tree differs from 05229cb in documents and in the test
+`hit_under_bounce`, which now checks each hit against 6 cycles from entry
+instead of 30 cycles from acceptance. It passed with that bound on both
+tops in runs of its own (6 cycles for every hit).
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -142,7 +137,7 @@ test command and `make formal` have not run on the shipped tree.
 | Store hits to other lines beside held stores | 1 store per cycle | rbh_top_smt2 | 150 of 150 cycles with one held store and 150 with two. Port closed 7 and 8 cycles after the refill | `make dir-smt2`, `store_hold_retry_throughput` |
 | Misses to 16 sets issued back to back | requests on consecutive cycles | both tops | consecutive cycles | `make dir-st` and `make dir-smt2`, `sixteen_misses_back_to_back` |
 | Reads of more load misses than MSHRs, to different sets | first 16 reads on consecutive cycles | both tops, each hart of rbh_top_smt2 | with 20 and 32 loads, reads 1 cycle apart and the sixteenth 37 cycles after the first acceptance, as with 16 loads alone. With 24 misses, every third a store, largest gap 3 and sixteenth read at 33, against 7 and 43 with 16 such misses alone. The first 19 loads of the burst of 20 are accepted on consecutive cycles and the twentieth 123 cycles after the first, because the load port stays closed while a load waits in the replay queue for an MSHR | `make dir-st` and `make dir-smt2`, `miss_burst_20`, `miss_burst_32`, `miss_burst_mixed` and `misses_beyond_mshrs` |
-| Load hit while the MSHRs are full and their evictions bounce, with the write-back acknowledgments withheld | response within 30 cycles of acceptance | both tops, each hart of rbh_top_smt2 | 6 cycles for each of the six hits. 6 cycles from presentation when each hart builds the state alone, with 16 misses presented on consecutive cycles and the acknowledgments held for 3,000 cycles | `make dir-st` and `make dir-smt2`, `hit_under_bounce` |
+| Load hit while the MSHRs are full and their evictions bounce, with the write-back acknowledgments withheld | response within 6 cycles of entry (interface specification, Accesses) | both tops, each hart of rbh_top_smt2 | 6 cycles for each of the six hits. 6 cycles from entry, which was its presentation, when each hart builds the state alone, with 16 misses presented on consecutive cycles and the acknowledgments held for 3,000 cycles | `make dir-st` and `make dir-smt2`, `hit_under_bounce` |
 | Load and store hits while the home holds the reads of 16 misses | 3 cycles after entry (interface specification, Accesses) | both tops, each hart of rbh_top_smt2 | 3 for every plain and transactional hit, also beside a store miss that waits for an MSHR | `make dir-st` and `make dir-smt2`, `full_mshr_hits` |
 | Abort event after a conflicting snoop | 6 cycles or less | both tops | 4, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency`; `make tb-st` and `make tb-smt2`, `measure_abort_latency` |
 | Abort event after TABORT or interrupt | 6 cycles or less | both tops | 2 after TABORT and after `irq`, footprints of 1 to 1,024 lines | `make dir-st` and `make dir-smt2`, `measure_abort_latency` |
@@ -150,16 +145,16 @@ test command and `make formal` have not run on the shipped tree.
 | Commit point after TCOMMIT | 3 cycles or less | rbh_top_smt2 | 3, also when the committing hart's store waits in the skid register (that store then responds with the commit event) | `make tb-smt2` and `make dir-smt2`, `measure_commit_latency`; `make dir-smt2`, `smt2_commit_latency_skid` |
 | Conflicting snoop answered | 12 cycles or less | both tops | 4 (last data beat 6 in `make tb-st` and `make tb-smt2`) | `make dir-st` and `make dir-smt2`, `measure_snoop_bound`; `make tb-st` and `make tb-smt2`, `measure_snoop_bound` |
 | Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance (interface specification, Snoop timing) | rbh_top_st | 7 behind up to 4 queued copies, 9 behind a full queue, 8 after an abort with the copy queued, 7 with refill beats into the drained way, 7 for a line committed with its copy queued, 9 for four such lines of one way snooped back to back, 10 for two to four such lines in every order in one way or in four ways of one set, 10 beside dirty lines and after a second copy, 9 with refills and store traffic, 10 under merge-buffer ranking (1,764 snoops in 504 runs) and in the random ranking profiles (416 snoops in 96 runs), last data beat 8 in tb over 299 snoops | `make dir-st`, `snoop_queued_copies`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_queued_copy`, `snoop_commit_copy_burst`, `snoop_bound_commit_burst`, `snoop_bound_four_ways`, `snoop_bound_mixed_slots`, `snoop_bound_class_change`, `snoop_bound_refill_traffic`, `snoop_rank`, `snoop_bound_random`; `make tb-st`, `random_clean_copy_snoops` |
-| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 7 behind up to 4 queued copies, 7 with the queue full from both harts, 9 behind a full queue of the other test, 8 after an abort with the copy queued, 7 with refill beats into the drained way, 9 for four committed lines of one way snooped back to back, 10 for two to four such lines in every order in one way or in four ways of one set, 10 beside dirty lines and after a second copy, 9 with refills and store traffic, 10 under merge-buffer ranking with either hart and with both (7,056 snoops in 2,016 runs) and in the random ranking profiles (416 snoops in 96 runs), last data beat 10 over 649 snoops in tb (Known issues) | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_copy_burst`, `snoop_bound_commit_burst`, `snoop_bound_four_ways`, `snoop_bound_mixed_slots`, `snoop_bound_class_change`, `snoop_bound_refill_traffic`, `snoop_rank`, `snoop_rank_hart1`, `snoop_rank_both_harts`, `snoop_bound_random`; `make tb-smt2`, `random_clean_copy_snoops` |
+| Snoop data behind queued clean copies | second data beat within 14 cycles of acceptance | rbh_top_smt2 | 7 behind up to 4 queued copies, 7 with the queue full from both harts, 9 behind a full queue of the other test, 8 after an abort with the copy queued, 7 with refill beats into the drained way, 9 for four committed lines of one way snooped back to back, 10 for two to four such lines in every order in one way or in four ways of one set, 10 beside dirty lines and after a second copy, 9 with refills and store traffic, 10 under merge-buffer ranking with either hart and with both (7,056 snoops in 2,016 runs) and in the random ranking profiles (416 snoops in 96 runs), last data beat 9 over 626 snoops in tb (Known issues) | `make dir-smt2`, `snoop_queued_copies`, `snoop_copy_worst`, `snoop_queued_copies_full`, `snoop_after_abort_copy`, `snoop_drain_refill_way`, `snoop_commit_copy_burst`, `snoop_bound_commit_burst`, `snoop_bound_four_ways`, `snoop_bound_mixed_slots`, `snoop_bound_class_change`, `snoop_bound_refill_traffic`, `snoop_rank`, `snoop_rank_hart1`, `snoop_rank_both_harts`, `snoop_bound_random`; `make tb-smt2`, `random_clean_copy_snoops` |
 | Read of a miss to a free way while an eviction waits for a write-back entry | as with an empty write-back buffer (interface specification, Write-back buffer) | both tops | 9 cycles from acceptance with the buffer empty and 9 with an eviction waiting, for each hart | `make dir-st` and `make dir-smt2`, `miss_beside_waiting_eviction` |
 | Response after the last refill beat of a miss alone in its MSHR | 8 cycles, 9 for a load and 10 for a store with a port access in every cycle (interface specification, Accesses) | rbh_top_st | 8 for plain and transactional loads and stores, 9 and 10 with the port busy | `make dir-st`, `refill_response_bound` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_st | 1.23 % of 10,000 (dir), 122 per 10,000 (tb) | `make dir-st` and `make tb-st`, `measure_sig_false_conflicts` |
 | Signature false conflicts, 256 lines overflowed | 2 % or less | rbh_top_smt2 | 1.23 % for hart 0 and 1.39 % for hart 1 (dir), 122 per 10,000 for hart 0 (tb) | `make dir-smt2` and `make tb-smt2`, `measure_sig_false_conflicts` |
-| Line and branch coverage | 90 % | both tops | 99.7 % of lines (2,108 of 2,114), 99.8 % of branches (854 of 856), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
-| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived (run on e1b1183) | `make mutants` |
+| Line and branch coverage | 90 % | both tops | 99.8 % of lines (2,110 of 2,114), 99.9 % of branches (855 of 856), 104 of 105 cover points hit and 1 excluded as unreachable | `make coverage` |
+| Mutants killed | 30 rows, at most 2 waived | all units | 28 killed, 2 waived | `make mutants` |
 | Top-level mutants | none set | both tops | 24 of 24 run on the RTL of b42c6e9: 21 killed, 2 equivalent and waived (t07, t16), 1 survived (t17) | `make mutants-top`; CI runs 11 of the killed rows (`MUTANTS_TOP=ci`), all killed in the run above |
 
-`make coverage` merged the 11 unit runs, 217 runs of rbh_top_st and 223 of
+`make coverage` merged the 11 unit runs, 232 runs of rbh_top_st and 240 of
 rbh_top_smt2 with no line or branch exclusion. The two mutants of `make
 mutants` that survived are waived with their reasons in Mutation testing,
 section Waivers. The `make formal` of the same run is given below.
@@ -246,7 +241,9 @@ and the worst paths are given in Synthesis and layout, section Synthesis.
 | rbh_top_st | 6722d8e | 438,296 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 81,363 um2 | +274.3 ps | pass |
 | rbh_top_smt2 | 6722d8e | 565,494 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 95,600 um2 | +263.5 ps | pass |
 
-e1b1183 has the constraints of the shipped tree and its RTL except one
+The commits e1b1183 and 6722d8e were made on the branch that did not enter
+this repository (Layout, Results). e1b1183 has the constraints of the
+shipped tree and its RTL except one
 change of rbh_snoop: a slot that reads only a clean copy keeps the way of
 its line locked until the older merge-buffer entries have written. Its
 worst setup path runs from the reset input into the merge-buffer data
@@ -448,11 +445,12 @@ the syntheses of both tops, test builds and a `.ci/run`.
   therefore neither killed nor shown equivalent. CI runs the 11 rows that the system test kills and whose copies compile
   only the files of their fault.
 - In `random_clean_copy_snoops` of `make tb-smt2` the last data beat of a
-  snoop came at most 10 cycles after acceptance over 649 snoops. This is
+  snoop came at most 9 cycles after acceptance over 626 snoops in the run
+  of Measured results, and at most 10 over 649 in an earlier run. This is
   within the bound of 14 and within the 10 cycles that Microarchitecture
   (Snoop data bound) derives for slots that read their lines, but up from 7
   on the RTL before the single line read of a snoop slot. Which slots
-  delayed that snoop has not been traced.
+  delayed those snoops has not been traced.
 - A reading of the RTL of the replay-chain closure, the copy-A debt and the
   snoop data (Design review, section Review of the RTL of the snoop fold,
   replay chains and copy-A debt) found these cases, which no test shows:
@@ -486,10 +484,11 @@ the syntheses of both tops, test builds and a `.ci/run`.
   write-back buffer through the 16 MSHR line compares to the REQ arbitration.
   `make synth` of 6722d8e kept +274.3 ps (rbh_top_st) and +263.5 ps
   (rbh_top_smt2) of setup slack at WC over all paths, above the 260 ps
-  margin, and the worst paths of both tops lay in the merge buffer. It has
-  not run on the RTL of the shipped tree, whose snoop forwarding adds byte
-  selects to the merge buffer and one between the data macros and DAT-out
-  (Design review, RR-3).
+  margin, and the worst paths of both tops lay in the merge buffer. The
+  snoop forwarding adds byte selects to the merge buffer and one between the
+  data macros and DAT-out (Design review, RR-3). `make synth` of rbh_top_st
+  on e1b1183, which has the forwarding, kept +427.7 ps. rbh_top_smt2 has not
+  been synthesized with it.
 - The test builds of `dv/run_suite.sh` and `dv/run_unit.sh` pass
   `-Wno-fatal` to Verilator, so there a size override outside the ranges of
   the interface specification (Build variants) only warns. `make lint`
@@ -505,6 +504,9 @@ the syntheses of both tops, test builds and a `.ci/run`.
   - rbh_sig of rbh_top_st passed on 835e45b, and rbh_wbuf of rbh_top_st on
     e497bd0, on the RTL that they still have, under the earlier output
     budget of -50 ps.
+    Runs of both on 2481d9a under the current constraints were stopped in
+    the detailed route (rbh_sig in its second pass, rbh_wbuf at 80 % of
+    its first, at about 10.5 GB) to free the machine for the test command.
   - rbh_st_smb of both tops passed on 0c0668b under the earlier budget,
     before the fixes of the snoop data bound, the write-back order and the
     miss path and before the snoop forwarding. A run of rbh_st_smb of
@@ -518,8 +520,6 @@ the syntheses of both tops, test builds and a `.ci/run`.
     to free memory for test runs. Its run of rbh_top_st passed with the
     15 ps hold margin, after a run under the earlier margin of 5 ps failed
     hold at BC by -2.4 ps on 2ab95f7.
-- The whole test command has not passed in one run on the shipped tree.
-  It passed on e1b1183 (Measured results), in a build folder with
-  `make -j4 CORES=4` on a machine shared with layout runs, in 2 hours 18
-  minutes. It was not run as `.ci/run` on a clean clone, and its two-core
-  time has not been measured on an idle machine.
+- The test command passed as `.ci/run` on 05229cb on an 8-core machine
+  (Measured results). Its time on two cores has not been measured. CI
+  requires it within 120 minutes there.
