@@ -355,8 +355,9 @@ bytes has not yet been performed, when it needs an MSHR or an MSHR slot and
 none is free, and in the two-hart build when it hits the other hart's
 write-set line. The 6-cycle bound holds while every victim tag read that takes
 the hit's tag lookup belongs to an allocation that bounces or is cancelled in
-the eviction stage two cycles later, and no copy-A tag write, wake-up or load
-from the port skid register comes ahead of the hit. Allocations fail that way
+the eviction stage two cycles later, and no copy-A tag write, wake-up, load
+from the port skid register or, in the two-hart build, load of the other hart
+comes ahead of the hit. Allocations fail that way
 while the MSHRs are full and their evictions bounce because the home withholds
 its write-back acknowledgments, however long it withholds them. An allocation
 that is dropped at victim choice or that succeeds can cost the hit a further
