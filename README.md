@@ -233,26 +233,20 @@ slow corner against the 384 MHz clock, before placement. Each top must keep
 260 ps of setup slack as room for wire delay, and the step fails below it.
 Hold is not timed on this netlist, because the minimum port budgets of the
 units compose and each unit layout holds its own ports to them. The method
-and the worst paths are given in Synthesis and layout, section Synthesis.
+and the worst paths of 79942f6 are given in Synthesis and layout, section Synthesis.
 
 | Top | Commit | Standard cells | Macros | Area | Worst setup slack at WC | Result |
 |---|---|---|---|---|---|---|
-| rbh_top_st | e1b1183 | 455,497 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 83,342 um2 | +427.7 ps | pass |
-| rbh_top_st | 6722d8e | 438,296 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 81,363 um2 | +274.3 ps | pass |
-| rbh_top_smt2 | 6722d8e | 565,494 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 95,600 um2 | +263.5 ps | pass |
+| rbh_top_st | 0f09141 | 455,022 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 83,313 um2 | +427.7 ps | pass |
+| rbh_top_smt2 | 0f09141 | 580,687 | 64 fakeram7_128x64, 24 fakeram7_256x32 | 97,430 um2 | +339.9 ps | pass |
 
-The commits e1b1183 and 6722d8e were made on the branch that did not enter
-this repository (Layout, Results). e1b1183 has the constraints of the
-shipped tree and its RTL except one
-change of rbh_snoop: a slot that reads only a clean copy keeps the way of
-its line locked until the older merge-buffer entries have written. Its
-worst setup path runs from the reset input into the merge-buffer data
-registers. `make synth` of rbh_top_smt2 has not run since 6722d8e, which
-lacks the snoop forwarding, the closure start on the refused load's hart and
-doubleword and the copy-A tag write that gives way to a port load, and
-`make synth` has not run on the shipped tree itself. `make gatesim` passed
-on both netlists of 6722d8e (23 checks each, every control output known
-after reset and through the test) and has not run on a later netlist.
+The RTL and the flow files of 0f09141 are those of the shipped tree. The
+worst setup path of rbh_top_st runs from the reset input into the
+merge-buffer data registers, and that of rbh_top_smt2 lies within one MSHR
+entry. `make gatesim` passed on both netlists (23 checks each, every control
+output known after reset and through the test). Yosys took 28 minutes
+for rbh_top_st and 39 for rbh_top_smt2 on one core each, beside layout
+runs, and peaked at 2.3 GB and 3.2 GB.
 
 ## Soak
 
@@ -294,6 +288,7 @@ issues.
 | rbh_mshr | rbh_top_st | a243fc8 | 21,857 | 2,893 um2 | 37.9 % | +325.5 ps | +690.0 ps | +18.2 ps | +2.0 ps | 22,468 | 0 | 77 min |
 | rbh_mshr | rbh_top_smt2 | f86e767 | 21,170 | 2,838 um2 | 37.8 % | +315.7 ps | +696.4 ps | +14.1 ps | +0.9 ps | 21,781 | 0 | 43 min |
 | rbh_sig | rbh_top_smt2 | f86e767 | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 72 min |
+| rbh_snoop | rbh_top_st | 0f09141 | 22,135 | 2,683 um2 | 39.5 % | +270.7 ps | +671.4 ps | +15.7 ps | +3.4 ps | 23,299 | 0 | 63 min |
 | rbh_stpipe | rbh_top_st | e1b1183 | 15,390 | 1,940 um2 | 38.7 % | +306.3 ps | +660.8 ps | +25.0 ps | +3.3 ps | 16,070 | 0 | 36 min |
 | rbh_stpipe | rbh_top_smt2 | e1b1183 | 17,035 | 2,148 um2 | 39.1 % | +224.3 ps | +646.1 ps | +14.5 ps | +2.4 ps | 17,908 | 0 | 33 min |
 | rbh_txctl | both tops | 930ddd1 | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
@@ -482,13 +477,10 @@ the syntheses of both tops, test builds and a `.ci/run`.
   a cycle, so this cannot deadlock.
 - The write-back hold is combinational from the request line of the
   write-back buffer through the 16 MSHR line compares to the REQ arbitration.
-  `make synth` of 6722d8e kept +274.3 ps (rbh_top_st) and +263.5 ps
+  `make synth` of 0f09141 kept +427.7 ps (rbh_top_st) and +339.9 ps
   (rbh_top_smt2) of setup slack at WC over all paths, above the 260 ps
-  margin, and the worst paths of both tops lay in the merge buffer. The
-  snoop forwarding adds byte selects to the merge buffer and one between the
-  data macros and DAT-out (Design review, RR-3). `make synth` of rbh_top_st
-  on e1b1183, which has the forwarding, kept +427.7 ps. rbh_top_smt2 has not
-  been synthesized with it.
+  margin, with the snoop forwarding, which adds byte selects to the merge
+  buffer and one between the data macros and DAT-out (Design review, RR-3).
 - The test builds of `dv/run_suite.sh` and `dv/run_unit.sh` pass
   `-Wno-fatal` to Verilator, so there a size override outside the ranges of
   the interface specification (Build variants) only warns. `make lint`
@@ -497,9 +489,9 @@ the syntheses of both tops, test builds and a `.ci/run`.
   the shipped tree, so no release is tagged. The minimum output delay of
   `syn/constraints.sdc` was changed so that the hold budgets of the units
   compose, and every unit has to be laid out again under it. These units
-  have no run on their current RTL under it: rbh_st_smb and rbh_snoop of
-  both tops, rbh_wbuf and rbh_sig of rbh_top_st, and `rbh_arrays_tag` of
-  rbh_top_smt2 (`make pnr TOPS=<top> UNITS=<unit>`, 2,600 ps clock). Their
+  have no run on their current RTL under it: rbh_st_smb of both tops,
+  rbh_snoop of rbh_top_smt2, rbh_wbuf and rbh_sig of rbh_top_st, and
+  `rbh_arrays_tag` of rbh_top_smt2 (`make pnr TOPS=<top> UNITS=<unit>`, 2,600 ps clock). Their
   last runs are these.
   - rbh_sig of rbh_top_st passed on 835e45b, and rbh_wbuf of rbh_top_st on
     e497bd0, on the RTL that they still have, under the earlier output
@@ -513,11 +505,14 @@ the syntheses of both tops, test builds and a `.ci/run`.
     rbh_top_smt2 under the current constraints was stopped after 86
     minutes, at 30 % of the first pass of the detailed router, to free
     memory for the units whose RTL had changed.
-  - rbh_snoop of both tops passed on b42c6e9 under the earlier budget,
+  - rbh_snoop of rbh_top_smt2 passed on b42c6e9 under the earlier budget,
     before the single line read of a snoop slot and the snoop forwarding.
   - `rbh_arrays_tag` has no finished run in rbh_top_smt2. A run on
     f86e767 was stopped in the detailed route, with its router at 12.3 GB,
-    to free memory for test runs. Its run of rbh_top_st passed with the
+    to free memory for test runs. A run on 0f09141 was stopped after 56
+    minutes, at 90 % of the first pass of the detailed router with 5,830
+    violations left and the router at 11.8 GB, when the memory of the
+    machine ran out beside the synthesis of rbh_top_smt2. Its run of rbh_top_st passed with the
     15 ps hold margin, after a run under the earlier margin of 5 ps failed
     hold at BC by -2.4 ps on 2ab95f7.
 - The test command passed as `.ci/run` on 05229cb on an 8-core machine
