@@ -104,19 +104,16 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. The
-figures come from one run of `.ci/run` on a clean clone of 05229cb, which
-runs the test command above, on an 8-core machine with nothing else
-running for most of it. In it tb st passed 61 tests and tb smt2 59 with 1
-known failure each, dir st 171 and dir smt2 181 with 4 known failures each, and the 11 unit
-runs passed. `make formal` passed 26 checks with 1 known failure (`cover_order`),
-lint and elab were clean, `make coverage` passed, `make mutants` killed 28
-rows and waived 2, and the 11 rows of `MUTANTS_TOP=ci` were killed. The run
-took 63 minutes, while other test builds shared the machine for part of it.
-
-The shipped tree differs from 05229cb in documents and in the test
-`hit_under_bounce`, which now checks each hit against 6 cycles from entry
-instead of 30 cycles from acceptance. It passed with that bound on both
-tops in runs of its own (6 cycles for every hit).
+figures come from one run of `.ci/run` on a clean clone of 4ae9365, which
+runs the test command above, on an 8-core machine. In it tb st passed 61
+tests and tb smt2 59 with 1 known failure each, dir st 171 and dir smt2 181
+with 4 known failures each, and the 11 unit runs passed. `make formal`
+passed 26 checks with 1 known failure (`cover_order`), lint and elab were
+clean, `make coverage` passed with 99.8 % of lines and 99.9 % of branches,
+`make mutants` killed 28 rows and waived 2, and the 11 rows of
+`MUTANTS_TOP=ci` were killed. The run took 68 minutes beside a layout run
+and two gate-level simulations. The shipped tree differs from 4ae9365 only
+in the README.
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -515,6 +512,6 @@ the syntheses of both tops, test builds and a `.ci/run`.
     machine ran out beside the synthesis of rbh_top_smt2. Its run of rbh_top_st passed with the
     15 ps hold margin, after a run under the earlier margin of 5 ps failed
     hold at BC by -2.4 ps on 2ab95f7.
-- The test command passed as `.ci/run` on 05229cb on an 8-core machine
+- The test command passed as `.ci/run` on 4ae9365 on an 8-core machine
   (Measured results). Its time on two cores has not been measured. CI
   requires it within 120 minutes there.
