@@ -504,6 +504,8 @@ the syntheses of both tops, test builds and a `.ci/run`.
     memory for the units whose RTL had changed.
   - rbh_snoop of rbh_top_smt2 passed on b42c6e9 under the earlier budget,
     before the single line read of a snoop slot and the snoop forwarding.
+    A run on 0f09141 was stopped after 81 minutes, at 30 % of the second
+    pass of the detailed router, to free the machine for the test command.
   - `rbh_arrays_tag` has no finished run in rbh_top_smt2. A run on
     f86e767 was stopped in the detailed route, with its router at 12.3 GB,
     to free memory for test runs. A run on 0f09141 was stopped after 56
