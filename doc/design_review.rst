@@ -703,10 +703,10 @@ ends, so no refill meets a late write of the line.
        the data register of rbh_coh. Unit layouts time each side against
        its own budget only.
      - medium, timing
-     - None yet. ``make synth`` times these paths across units before
-       placement. With the forwarding it has run on rbh_top_st only, which
-       kept the 260 ps margin (README, section Synthesis), and not on
-       rbh_top_smt2.
+     - None needed so far. ``make synth`` times these paths across units
+       before placement. With the forwarding, the worst setup slack over
+       all paths at WC was +427.7 ps on rbh_top_st and +339.9 ps on
+       rbh_top_smt2, above the 260 ps margin (README, section Synthesis).
      - ``make synth`` on both tops.
    * - RR-4
      - A closure also starts when a load meets a store held for an
