@@ -106,10 +106,12 @@ unit is therefore the design of its own run. ``UNIT=<module>`` in
 ``syn/config.mk`` makes the unit the design and reads it from the file list
 of its top (``TOP``), and a unit with a hart count takes that of its top.
 
-Every module of both tops lies inside one unit run. ``rbh_cache``,
-``rbh_arrays`` and the two tops hold only instances and wires, so the only
-logic that no unit run places is the wiring between units, and that is timed
-in the full-top synthesis.
+Every module of both tops but ``rbh_cache`` lies inside one unit run.
+``rbh_arrays`` and the two tops hold only instances and wires, and
+``rbh_cache`` holds, besides its instances, the two 64-byte multiplexers that
+lay forwarded merge-buffer bytes over a line read (``g_lr_fwd``). That
+multiplexer and the wiring between units are the only logic that no unit run
+places, and both are timed in the full-top synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +148,7 @@ in the full-top synthesis.
      - rbh_sig
      - 1,024 of 4,096 bits
      - 19,815
-   * - rbh_snoop
+   * - rbh_snoop, rbh_coh_mesi
      - rbh_snoop
      - full
      - 17,224
@@ -154,7 +156,7 @@ in the full-top synthesis.
      - rbh_ldpipe
      - full
      - 4,641
-   * - rbh_coh, rbh_coh_grant, rbh_coh_mesi, rbh_credit
+   * - rbh_coh, rbh_coh_grant, rbh_credit
      - rbh_coh
      - full
      - 3,032
@@ -325,7 +327,7 @@ in rbh_top_smt2, with setup slacks at WC of +69.8 ps and +54.7 ps and no hold
 violation. The router of rbh_top_st still passed 13 GB early in its first
 pass. rbh_snoop took about 6 GB and 51 to 54 minutes, and rbh_ldpipe about
 2 GB and half an hour. Beside one router of the arrays or of a 35,000-cell unit, only one router of
-a unit of about 20,000 cells fits in the 23 GB of the machine. rbh_sig of
+a unit of about 20,000 cells fits in 23 GB of memory. rbh_sig of
 rbh_top_st was laid out on the RTL of 835e45b in a run of 154 minutes.
 
 The first run of rbh_csr of rbh_top_st ended at -0.5 ps of hold slack at BC
@@ -363,7 +365,7 @@ routing, so the narrower die alone does not bring its layout within a run of
 a few hours.
 
 rbh_wbuf of rbh_top_smt2 routed on the RTL of a8a20ba in 55 minutes of flow
-time with 6 threads, the largest run of its session and with only test
+time with 6 threads, the largest run on the machine at the time and with only test
 builds beside it. Its detailed-routing passes left 6,864, 629, 302, 4, 4 and
 no violations, and its router peaked at 13.4 GB. The data bank of the arrays
 routed in 27 minutes with 2 threads, 21.5 of them in detailed routing, whose
@@ -372,9 +374,9 @@ passes left 1,251, 137, 101, 7, 1, 1 and no violations with the router at
 had 21,200 cells after synthesis and 22,043 after global routing, which
 used 9.5 % of the routing resources with no overflow and left +111.2 ps of
 estimated setup slack at WC. Its first detailed-routing pass stood at 2,738
-violations at 70 % with the router at 9.3 GB when the session that ran it
-ended, so it has no result. The grant logic of the tag unit changed after
-that run.
+violations at 70 % with the router at 9.3 GB when the run was stopped. The
+grant logic of the tag unit changed after that run, and the passing run of
+rbh_top_st is given in the README, section Layout.
 
 The merge buffer rbh_st_smb of rbh_top_smt2 routed on the RTL of 0c0668b
 in 126 minutes of flow time, 102 of them in detailed routing with two

@@ -153,10 +153,13 @@ Results
 The table below holds every row with its result from the last full run. The
 old and new text of each row is in ``mutants.tsv``. Line numbers refer to the
 tree the row was drawn from. When a line has moved since, the runner uses the
-nearest line with the same text. Row m08 is the exception. Its text occurs
-twice in the reworked MSHR entry, and the nearest copy is the one for the
-allocation and request phases, so its line number was moved to the copy for
-the wait phase, where the row was drawn.
+nearest line with the same text. Rows m08 and m13 are the exceptions,
+because their text occurs more than once in the file and the nearest copy is
+not the one where the row was drawn. The line of m08 was moved to the copy
+for the wait phase of the MSHR entry, and that of m13 to the reset of the
+captured abort events of rbh_csr (``g_hart``). Both rows were run alone on
+the moved lines with ``COVERAGE=0`` and were killed (m08 by the rbh_mshr unit
+test in 13 s, m13 by the rbh_csr unit test in 3 s).
 
 Rows m10, m26 and m31 of this table, and t10, t11 and t12 of the top-level
 table, were drawn in ``rtl/rbh_arrays.v``. Their lines moved with the tag
@@ -217,7 +220,7 @@ shipped tree.
      - rbh_victim
      - killed
    * - m08
-     - ``rtl/rbh_mshr_entry.v:379``
+     - ``rtl/rbh_mshr_entry.v:425``
      - control
      - cond-invert
      - rbh_mshr
@@ -247,7 +250,7 @@ shipped tree.
      - rbh_mshr
      - killed
    * - m13
-     - ``rtl/rbh_csr.v:227``
+     - ``rtl/rbh_csr.v:277``
      - control
      - cond-invert
      - rbh_csr
