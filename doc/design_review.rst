@@ -115,7 +115,10 @@ First review
      - ``measure_commit_latency`` passes in tb st and dir st (3 cycles for
        footprints of 1 to 1,024 lines). In dir st the store is accepted with
        TCOMMIT and pushes a clean copy, a SnpShared is accepted in the same
-       cycle and a load miss allocates one cycle before.
+       cycle and, for footprints below 1,024 lines, a load miss allocates
+       one cycle before. At 1,024 lines every line of the cache is in the
+       footprint, and a miss would abort the transaction for capacity, so
+       no miss runs beside that commit.
        ``tx_commit_with_store`` passes in dir st and dir smt2. It stores
        with TCOMMIT to a clean, a dirty and a write-set line while a plain
        miss evicts from the same full set 0 to 10 cycles earlier and a

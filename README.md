@@ -104,16 +104,18 @@ in Verification flow, section Build time.
 ## Measured results
 
 Each latency and rate is a `MEASURE` line printed by the named test. The
-figures come from one run of `.ci/run` on a clean clone of 4ae9365, which
-runs the test command above, on an 8-core machine. In it tb st passed 61
-tests and tb smt2 59 with 1 known failure each, dir st 171 and dir smt2 181
-with 4 known failures each, and the 11 unit runs passed. `make formal`
-passed 26 checks with 1 known failure (`cover_order`), lint and elab were
-clean, `make coverage` passed with 99.8 % of lines and 99.9 % of branches,
-`make mutants` killed 28 rows and waived 2, and the 11 rows of
-`MUTANTS_TOP=ci` were killed. The run took 68 minutes beside a layout run
-and two gate-level simulations. The shipped tree differs from 4ae9365 only
-in the README.
+figures come from one run of `.ci/run` on a clean clone of 20a2ec7 with an
+empty `HOME`, which runs the test command above, pinned to two cores of an
+8-core machine (`taskset -c 0,1`) while layout runs used the other
+six. In it tb st passed 61 tests and tb smt2 59 with 1 known failure each,
+dir st 171 and dir smt2 181 with 4 known failures each, and the 11 unit runs
+passed. `make formal` passed 26 checks with 1 known failure (`cover_order`),
+lint and elab were clean, `make coverage` passed with 99.8 % of lines and
+99.9 % of branches, `make mutants` killed 28 rows and waived 2, and the 11
+rows of `MUTANTS_TOP=ci` were killed. The run took 6,795 seconds (113
+minutes). The shipped tree differs from 20a2ec7 in the documents and in the
+lines of mutant rows m08 and m13, which were run alone on their new lines
+(Mutation testing, section Results).
 
 | Target | Requirement | Top | Measured | Make target and test |
 |---|---|---|---|---|
@@ -174,28 +176,28 @@ case of top-level mutant t17. It is not reached within its depth of 18 and
 is a known failure (see Known issues). The task `woken_store` proves for every depth the
 first steps of the reading that explains why (a woken store keeps the line of
 its own MSHR entry), but not the whole case. The figures below are those of the
-`make formal` inside the run described under Measured results, two tasks at a
-time beside the test builds: 26 checks passed (14 tasks and the depth checks
-of 12 tasks) with 1 known failure, in 4,175 seconds of engine time and 4,180
-seconds from the start of sby to the end of the last task.
+`make formal` inside the two-core run described under Measured results, two
+tasks at a time beside the test builds: 26 checks passed (14 tasks and the
+depth checks of 12 tasks) with 1 known failure, in 1,292 seconds of engine
+time and 1,253 seconds from the start of sby to the end of the last task.
 
 | Property | Task | Proved or bounded | CI depth | Result | Engine time (s) | Events (first cycle) |
 |---|---|---|---|---|---|---|
-| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 299 | snoop line read 5, eviction line read 7 |
-| Strong isolation, data on DAT-out from the write-back buffer | `isolation_data_wb` | Bounded | 12 | passed | 339 | clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data on DAT-out from the snoop slots | `isolation_data_snoop` | Bounded | 10 | passed | 333 | snoop beat 7 |
-| DAT-out carries the beat of its source | `isolation_data_path` | Bounded | 12 | passed | 73 | snoop beat 7, clean-copy beat 9, eviction beat 11 |
-| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 87 | eviction line read 7 |
-| Atomic commit | `commit` | Bounded | 12 | passed | 150 | commit with W lines 5 |
-| Abort cleanliness | `abort` | Bounded | 9 | passed | 92 | abort with W lines 5 |
-| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 377 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
-| Bounded snoop response | `snoop` | Bounded | 16 | passed | 233 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
-| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed | 264 | snoop answered with data 2, snoop behind another line's clean copy 7 |
-| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 537 | abort with a transactional store in the held-store buffer 5 |
-| Reach of the control events | `cover_control` | Cover | 20 | passed | 264 | all 8 reached |
-| Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction | 28 | woken store in S2 13 |
-| Reach of the data events | `cover_data` | Cover | 20 | passed | 159 | all 4 reached |
-| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 940 | none |
+| Strong isolation, line reads | `isolation_read` | Bounded | 14 | passed | 93 | snoop line read 5, eviction line read 7 |
+| Strong isolation, data on DAT-out from the write-back buffer | `isolation_data_wb` | Bounded | 12 | passed | 92 | clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data on DAT-out from the snoop slots | `isolation_data_snoop` | Bounded | 10 | passed | 151 | snoop beat 7 |
+| DAT-out carries the beat of its source | `isolation_data_path` | Bounded | 12 | passed | 27 | snoop beat 7, clean-copy beat 9, eviction beat 11 |
+| Strong isolation, data in the write-back buffer | `isolation_wbuf` | Bounded | 9 | passed | 24 | eviction line read 7 |
+| Atomic commit | `commit` | Bounded | 12 | passed | 48 | commit with W lines 5 |
+| Abort cleanliness | `abort` | Bounded | 9 | passed | 28 | abort with W lines 5 |
+| Single writer or multiple readers | `swmr` | Bounded | 13 | passed | 126 | SnpInvalidate of a unique line accepted 2 and answered 6, eviction beat 11, refill in E 12 |
+| Bounded snoop response | `snoop` | Bounded | 16 | passed | 59 | SnpInvalidate of a unique line 2, snoop answered with data 2 |
+| Bounded snoop response, data beats | `snoop_data` | Bounded | 20 | passed | 78 | snoop answered with data 2, snoop behind another line's clean copy 7 |
+| Commit and abort clears | `flash` | Proved for every depth | unbounded | proved | 187 | abort with a transactional store in the held-store buffer 5 |
+| Reach of the control events | `cover_control` | Cover | 20 | passed | 115 | all 10 reached |
+| Woken store on its entry's line | `woken_store` | Proved for every depth | unbounded | proved by k-induction | 9 | woken store in S2 13 |
+| Reach of the data events | `cover_data` | Cover | 20 | passed | 68 | all 4 reached |
+| Clean copy and eviction of one line in one cycle | `cover_order` | Cover | 18 | known failure, not reached | 187 | none |
 
 The three tasks of data on DAT-out replaced one task that checked DAT-out
 itself to a depth of 12 and did not finish within an hour (Formal proofs,
@@ -203,7 +205,7 @@ section Properties).
 
 `make model` passed on the model files of the shipped tree, which are
 unchanged since 56dcbe6, with its default of four threads, pinned to two
-cores of the shared machine (`taskset -c 6,7`) at a load average of about
+cores (`taskset -c 6,7`) of an 8-core machine at a load average of about
 19. The message model ran to completion without error at
 three caches and one line with back-to-back transactions (314,584 states,
 30 s), and at three caches and two lines cut down (355,007 states, 61 s). The
@@ -277,6 +279,7 @@ issues.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | rbh_arrays_bank | both tops | 930ddd1 | 6,775 | 602 um2 | 34.6 % | +968.0 ps | +1,325.2 ps | +46.6 ps | +7.1 ps | 7,448 | 0 | 29 min |
 | rbh_arrays_tag | rbh_top_st | e1b1183 | 22,345 | 2,566 um2 | 21.7 % | +142.1 ps | +541.9 ps | +22.3 ps | +7.7 ps | 23,708 | 0 | 63 min |
+| rbh_arrays_tag | rbh_top_smt2 | 20a2ec7 | 28,836 | 3,348 um2 | 25.3 % | +79.4 ps | +491.4 ps | +59.5 ps | +9.8 ps | 30,129 | 0 | 87 min |
 | rbh_coh | both tops | 930ddd1 | 4,814 | 583 um2 | 33.2 % | +685.6 ps | +852.1 ps | +15.5 ps | +4.4 ps | 5,746 | 0 | 18 min |
 | rbh_csr | rbh_top_st | 930ddd1 | 1,364 | 185 um2 | 40.3 % | +683.1 ps | +845.6 ps | +13.7 ps | +3.8 ps | 1,436 | 0 | 8 min |
 | rbh_csr | rbh_top_smt2 | 930ddd1 | 2,095 | 287 um2 | 38.4 % | +634.2 ps | +821.0 ps | +19.4 ps | +3.8 ps | 2,214 | 0 | 10 min |
@@ -284,13 +287,16 @@ issues.
 | rbh_ldpipe | rbh_top_smt2 | e1b1183 | 6,915 | 817 um2 | 41.4 % | +444.3 ps | +740.0 ps | +24.1 ps | +2.7 ps | 7,999 | 0 | 25 min |
 | rbh_mshr | rbh_top_st | a243fc8 | 21,857 | 2,893 um2 | 37.9 % | +325.5 ps | +690.0 ps | +18.2 ps | +2.0 ps | 22,468 | 0 | 77 min |
 | rbh_mshr | rbh_top_smt2 | f86e767 | 21,170 | 2,838 um2 | 37.8 % | +315.7 ps | +696.4 ps | +14.1 ps | +0.9 ps | 21,781 | 0 | 43 min |
+| rbh_sig | rbh_top_st | 20a2ec7 | 18,842 | 2,283 um2 | 34.7 % | +356.2 ps | +1,101.6 ps | +35.8 ps | +3.6 ps | 18,873 | 0 | 61 min |
 | rbh_sig | rbh_top_smt2 | f86e767 | 23,938 | 2,833 um2 | 34.5 % | +361.1 ps | +1,072.7 ps | +34.1 ps | +4.4 ps | 24,001 | 0 | 72 min |
 | rbh_snoop | rbh_top_st | 0f09141 | 22,135 | 2,683 um2 | 39.5 % | +270.7 ps | +671.4 ps | +15.7 ps | +3.4 ps | 23,299 | 0 | 63 min |
+| rbh_snoop | rbh_top_smt2 | 20a2ec7 | 22,531 | 2,674 um2 | 39.7 % | +239.1 ps | +648.1 ps | +17.5 ps | +3.4 ps | 23,717 | 0 | 30 min |
 | rbh_stpipe | rbh_top_st | e1b1183 | 15,390 | 1,940 um2 | 38.7 % | +306.3 ps | +660.8 ps | +25.0 ps | +3.3 ps | 16,070 | 0 | 36 min |
 | rbh_stpipe | rbh_top_smt2 | e1b1183 | 17,035 | 2,148 um2 | 39.1 % | +224.3 ps | +646.1 ps | +14.5 ps | +2.4 ps | 17,908 | 0 | 33 min |
 | rbh_txctl | both tops | 930ddd1 | 994 | 105 um2 | 45.5 % | +500.0 ps | +776.8 ps | +37.0 ps | +4.2 ps | 1,230 | 0 | 6 min |
 | rbh_victim | rbh_top_st | 930ddd1 | 215 | 20 um2 | 44.3 % | +473.9 ps | +760.2 ps | +81.3 ps | +37.0 ps | 262 | 0 | 3 min |
 | rbh_victim | rbh_top_smt2 | 930ddd1 | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +101.2 ps | +48.7 ps | 363 | 0 | 3 min |
+| rbh_wbuf | rbh_top_st | 20a2ec7 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 62 min |
 | rbh_wbuf | rbh_top_smt2 | edf2969 | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 100 min |
 The data bank has no hart count, and rbh_coh and rbh_txctl have one netlist
 for both tops, so one run serves both. The array units repair hold to 15 ps
@@ -298,7 +304,10 @@ and the others to 5 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The reason
 for the margins, for the larger die of rbh_coh and for the fixed
 macro placement of the arrays is given in Synthesis and layout, section Layout
 results. The runs used 1 to 3 threads each, beside up to three other layouts,
-the syntheses of both tops, test builds and a `.ci/run`.
+the syntheses of both tops, test builds and a `.ci/run`. The runs of 20a2ec7
+were held at times while memory was short, rbh_sig of rbh_top_st for 16
+minutes and rbh_wbuf of rbh_top_st for 13, and their wall times include
+that.
 
 ## Known issues
 
@@ -483,37 +492,20 @@ the syntheses of both tops, test builds and a `.ci/run`.
   the interface specification (Build variants) only warns. `make lint`
   rejects such overrides in Verilator and slang for four cases.
 - `make pnr` has not run for every unit with the RTL and constraints of
-  the shipped tree, so no release is tagged. The minimum output delay of
-  `syn/constraints.sdc` was changed so that the hold budgets of the units
-  compose, and every unit has to be laid out again under it. These units
-  have no run on their current RTL under it: rbh_st_smb of both tops,
-  rbh_snoop of rbh_top_smt2, rbh_wbuf and rbh_sig of rbh_top_st, and
-  `rbh_arrays_tag` of rbh_top_smt2 (`make pnr TOPS=<top> UNITS=<unit>`, 2,600 ps clock). Their
-  last runs are these.
-  - rbh_sig of rbh_top_st passed on 835e45b, and rbh_wbuf of rbh_top_st on
-    e497bd0, on the RTL that they still have, under the earlier output
-    budget of -50 ps.
-    Runs of both on 2481d9a under the current constraints were stopped in
-    the detailed route (rbh_sig in its second pass, rbh_wbuf at 80 % of
-    its first, at about 10.5 GB) to free the machine for the test command.
-  - rbh_st_smb of both tops passed on 0c0668b under the earlier budget,
-    before the fixes of the snoop data bound, the write-back order and the
-    miss path and before the snoop forwarding. A run of rbh_st_smb of
-    rbh_top_smt2 under the current constraints was stopped after 86
-    minutes, at 30 % of the first pass of the detailed router, to free
-    memory for the units whose RTL had changed.
-  - rbh_snoop of rbh_top_smt2 passed on b42c6e9 under the earlier budget,
-    before the single line read of a snoop slot and the snoop forwarding.
-    A run on 0f09141 was stopped after 81 minutes, at 30 % of the second
-    pass of the detailed router, to free the machine for the test command.
-  - `rbh_arrays_tag` has no finished run in rbh_top_smt2. A run on
-    f86e767 was stopped in the detailed route, with its router at 12.3 GB,
-    to free memory for test runs. A run on 0f09141 was stopped after 56
-    minutes, at 90 % of the first pass of the detailed router with 5,830
-    violations left and the router at 11.8 GB, when the memory of the
-    machine ran out beside the synthesis of rbh_top_smt2. Its run of rbh_top_st passed with the
-    15 ps hold margin, after a run under the earlier margin of 5 ps failed
-    hold at BC by -2.4 ps on 2ab95f7.
-- The test command passed as `.ci/run` on 4ae9365 on an 8-core machine
-  (Measured results). Its time on two cores has not been measured. CI
-  requires it within 120 minutes there.
+  the shipped tree, so no release is tagged. rbh_st_smb of both tops has no
+  run on its current RTL under the minimum output delay of 0 ps of
+  `syn/constraints.sdc`, which makes the hold budgets of the units compose
+  (`make pnr TOPS=<top> UNITS=rbh_st_smb`, 2,600 ps clock). Both passed on
+  0c0668b under the earlier minimum output delay of 50 ps, before the fixes
+  of the snoop data bound, the write-back order and the miss path and before
+  the snoop forwarding. A run of rbh_top_smt2 under the current constraints
+  was stopped after 86 minutes, at 30 % of the first pass of the detailed
+  router, to free memory for the units whose RTL had changed. On 0c0668b the
+  unit of rbh_top_smt2 took 126 minutes of flow time with two threads
+  (Synthesis and layout, section Layout results).
+- The test command took 113 minutes on two cores (Measured results),
+  against the aim of half an hour in the requirements, and leaves only 7
+  minutes to the 120 minutes within which a CI run must finish. On two
+  cores the directed suite of rbh_top_smt2 took 68 minutes from the start
+  of its build to the end of its last test, and the 30 rows of `make
+  mutants`, run one at a time after the unit runs, took 20 minutes.
