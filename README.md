@@ -298,6 +298,7 @@ issues.
 | rbh_victim | rbh_top_smt2 | 930ddd1 | 300 | 29 um2 | 43.3 % | +403.7 ps | +729.7 ps | +101.2 ps | +48.7 ps | 363 | 0 | 3 min |
 | rbh_wbuf | rbh_top_st | 20a2ec7 | 40,976 | 4,955 um2 | 38.3 % | +89.1 ps | +529.6 ps | +13.2 ps | +3.6 ps | 41,117 | 0 | 62 min |
 | rbh_wbuf | rbh_top_smt2 | edf2969 | 41,783 | 4,989 um2 | 38.5 % | +120.5 ps | +567.7 ps | +14.8 ps | +3.2 ps | 41,927 | 0 | 100 min |
+
 The data bank has no hart count, and rbh_coh and rbh_txctl have one netlist
 for both tops, so one run serves both. The array units repair hold to 15 ps
 and the others to 5 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The reason
